@@ -1,0 +1,186 @@
+Ludlow-STP architecture
+=======================
+
+Ludlow-STP is built as a pipeline of message units in front of three storage
+servers. Messages come in through ``ldw_ingress``, take a snapshot of the
+tables and an instrument hazard in ``ldw_dispatch``, and are executed by
+``ldw_update``, which hands crossing orders to ``ldw_walk``. The book lives in
+``ldw_oid`` (order IDs), ``ldw_level`` (price levels) and ``ldw_bucket`` (the
+orders themselves). ``ldw_report`` merges every producer's records and deltas
+onto the two egress streams, ``ldw_purge`` removes mass-cancelled orders in
+the background, and ``ldw_cfg`` holds the registers and tables. What the ports
+show is specified in the interface specification. This page explains how the
+inside works.
+
+Block diagram
+-------------
+
+::
+
+                 +-------------+    +--------------+    +-------------+
+    msg AXIS --->| ldw_ingress |--->| ldw_dispatch |--->| ldw_update  |---------------+
+                 +-------------+    +--------------+    | 8 contexts  |<--+           |
+                                      ^      ^          +-------------+   |           v
+                      hazard grants   |      |             |   |   |      |    +------------+
+                 +------------+       |      |             v   v   v   +--+---+ | ldw_report |--> rpt AXIS
+    AXI-Lite --->|  ldw_cfg   |-------+      |       ldw_oid ldw_level | walk | |            |--> dlt AXIS
+    irq_error <--|            |  tables,     |             ^   ^   ^   | x2   | +------------+
+                 +------------+  commits     |             |   |   |   | +stp |       ^
+                                      +------+-----+       |   |   +---+------+       |
+                                      | ldw_purge  |-------+---+-------> ldw_bucket    |
+                                      +------------+--------------------------------->+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Storage
+   * - ``ldw_ingress``
+     - Assembles four beats, checks framing, fields and the sequence number
+     - Message FIFO
+   * - ``ldw_dispatch``
+     - Snapshot point, queue, instrument hazards, eight tags, mass-cancel
+       generation and filter opening, re-anchor tokens, purge grants
+     - Flops
+   * - ``ldw_update``
+     - One context per tag that runs add, cancel, modify, mass-cancel
+       acknowledgment and re-anchor against the servers
+     - Flops
+   * - ``ldw_walk``, ``ldw_stp``
+     - Two sweep contexts with the bucket pipeline, STP classification and
+       the two-stage fill
+     - Flops
+   * - ``ldw_oid``
+     - Two-way cuckoo table with four entries per row, stash, kick engine,
+       delete queue and per-instrument pending counts
+     - Eight entry RAMs, delete queue RAM
+   * - ``ldw_level``
+     - Two hash banks, level pool and free list, bitmaps, summaries, best
+       price cache, anchors, next-best search
+     - One RAM per structure
+   * - ``ldw_bucket``
+     - Link, attribute and status RAMs, free list, port arbitration
+     - Nine RAMs
+   * - ``ldw_purge``
+     - Mass-cancel filters, circular scan of the level pool, removal of
+       covered orders, compaction when buckets run low
+     - Flops
+   * - ``ldw_report``
+     - Per-cycle arbitration of producers into the report and delta FIFOs
+     - Two FIFOs
+   * - ``ldw_cfg``
+     - AXI4-Lite, shadow and active tables, epoch, fault halts, error log,
+       counters, interrupt
+     - Flops
+
+Shared definitions are in ``ldw_pkg``: sizes, field widths, the message,
+record and delta layouts, the storage words and every server operation. Units
+talk through SystemVerilog interfaces (``ldw_*_if``) with modports. Every RAM
+is an ``ldw_ram_1p``, usually inside ``ldw_ram_secded``, and every FIFO that
+moves a word in and a word out per cycle is an ``ldw_fifo`` built from flops
+or from two single-port banks.
+
+Message path
+------------
+
+Every message with a usable instrument goes through dispatch, rejected or
+not, so its record keeps its place in the instrument's order. Framing and
+unknown-instrument rejects have no place, so dispatch turns them straight into
+records.
+
+At the queue entry, in sequence order, the message takes its snapshot: the
+active epoch, its instrument's effective state and scope, its participant's
+valid bit and default policy, and the mass-cancel generation. A mass cancel
+increments the generation and opens its filter in the same cycle, and a
+commit is applied between two messages by a one-cycle copy of the shadow
+tables. A re-anchor command enters the queue here as a token on its
+instrument, so it can never overtake a message that was accepted before the
+halt.
+
+Dispatch issues the oldest queued entry whose instrument is free when a tag is
+free. The tag holds the instrument until update has handed every record,
+delta and storage operation of the message to its consumer. Order-ID deletes
+count as handed over once queued, and ``ldw_oid`` holds back the next
+lookup or insert on that instrument until its queued deletes are done.
+
+An update context runs one message. An add does an insert-if-absent in the
+order-ID table, reads the best opposite price and looks up its own level in
+parallel, and then either rests the order or hands it to a walk context. A
+price-changing modify does every check that could reject it before it takes
+the order off its level, so a rejected modify leaves the book as it was.
+
+Storage servers
+---------------
+
+The three servers take operations, not RAM accesses. Each does its own
+read-decide-write steps and keeps the rows between a read and its write in a
+pending table, which stalls a later request to the same row. This matters
+because order-ID rows and hash sets are shared by all instruments, so the
+instrument hazard does not protect them.
+
+The order-ID table has two ways of rows with four entries, each entry position
+in its own RAM, so a lookup reads one row per way and compares eight keys. The
+stash and the kick victim are in flops and are searched with every lookup. A
+kick chain starts only when a stash entry is free for its last victim, so it
+never has to be undone.
+
+The level server keeps a bitmap word of 64 prices per (instrument, side, word)
+and a 32-bit summary of non-empty words. Bit positions are price modulo 2,048,
+so a re-anchor moves no bits and searches run on a circular window from the
+anchor. The anchor's own word holds both the nearest and the farthest prices
+of the window when the anchor is not a multiple of 64, so we search it in two
+parts: its near part first and its wrapped part last. The hash table has two
+banks of 8-way sets with independent hashes, and a create goes to the emptier
+of the two candidate sets. With one bank a full pool would overflow a set
+about four times in five.
+
+The bucket store has one port shared by nine RAMs: the link word, four slot
+attribute words and four slot status words of one bucket. Walk write-backs
+come first, then walk reads (round robin), then update, then purge, which gets
+at most one access in four cycles. A request from update or purge that has
+waited 16 cycles wins one access over walk reads, because a steady stream of
+long sweeps would otherwise hold a purge, and with it an instrument, for as
+long as the sweeps last.
+
+Walk
+----
+
+A walk context reads one bucket every two cycles. The link word of a bucket
+comes back one cycle after the read is granted, is decoded and becomes the
+next read address, which is the only path from a RAM output into a RAM
+address. Behind the read the four slots are put in time order, ``ldw_stp``
+classifies them, stage A of the fill takes prefix sums of the quantity each
+slot would consume and finds the first slot that stops the sweep, and stage B
+applies them to the remaining quantity. A changed bucket is written back once,
+in the other context's read slot. When a context enters a level it asks for
+the next level, so level changes overlap the sweep. A FOK order runs the same
+pipeline with write-back and records suppressed before it executes.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage of a non-crossing limit add on an idle engine
+     - Cycles
+   * - Ingress assembly and field checks after the last beat
+     - 3
+   * - Snapshot, queue and issue
+     - 3
+   * - Order-ID insert, best-opposite read and level lookup in parallel
+     - 8
+   * - Level record read and slot allocation
+     - 5
+   * - Slot, record and order-ID writes accepted
+     - 3
+   * - Record build, FIFO and egress register
+     - 4
+   * - Total (requirement 36)
+     - 26
+
+The measured figure is in the README with the make target that measured it.

@@ -1,0 +1,1002 @@
+Ludlow-STP interface specification
+===================================
+
+Ludlow-STP keeps a price-time order book for up to 256 instruments and matches
+incoming orders against it with self-trade prevention (STP). Sequenced order
+messages arrive on one AXI4-Stream, execution reports leave on a second and
+level deltas on a third. Software configures the block through AXI4-Lite and
+is told of errors through one interrupt. This document specifies everything
+that can be seen at those ports and registers. It is written so that a
+reference model can be built from it alone, and where two requests can meet on
+one order, level or register it says what the outcome is or that the order is
+free.
+
+The block runs on one clock (``clk``) with one synchronous, active-low reset
+(``rst_n``). All multi-byte fields on every stream are little-endian, and byte
+0 of a stream word is carried in bits 7:0 of ``tdata``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 320 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_msg_tdata``
+     - in
+     - 128
+     - Order message beat, 16 bytes
+   * - ``s_axis_msg_tkeep``
+     - in
+     - 16
+     - Must be all ones
+   * - ``s_axis_msg_tlast``
+     - in
+     - 1
+     - Set on the fourth beat of a message
+   * - ``s_axis_msg_tvalid`` / ``tready``
+     - in / out
+     - 1
+     - Message handshake
+   * - ``m_axis_rpt_tdata``
+     - out
+     - 512
+     - Two 32-byte report records
+   * - ``m_axis_rpt_tkeep``
+     - out
+     - 64
+     - All ones for two records, bits 31:0 only for one
+   * - ``m_axis_rpt_tlast``
+     - out
+     - 1
+     - Always 1
+   * - ``m_axis_rpt_tvalid`` / ``tready``
+     - out / in
+     - 1
+     - Report handshake
+   * - ``m_axis_dlt_tdata``
+     - out
+     - 128
+     - One 16-byte level delta
+   * - ``m_axis_dlt_tlast``
+     - out
+     - 1
+     - Always 1
+   * - ``m_axis_dlt_tvalid`` / ``tready``
+     - out / in
+     - 1
+     - Delta handshake
+   * - ``s_axil_*``
+     - in / out
+     - 16-bit address, 32-bit data
+     - AXI4-Lite slave with ``awprot`` and ``arprot`` (ignored)
+   * - ``irq_error``
+     - out
+     - 1
+     - High while any enabled interrupt status bit is set
+
+Every stream follows the AXI4-Stream rules. Once ``tvalid`` is asserted it
+stays asserted, with its payload stable, until the beat is accepted. The
+report and delta streams take any amount of backpressure without loss or
+duplication.
+
+Sizes
+-----
+
+The block is built with the full sizes below. ``ldw_top`` takes module
+parameters that shrink the storage for tests and layout. Field widths never
+change with the parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Meaning
+   * - ``INSTR_COUNT``
+     - 256
+     - Instruments. An instrument field at or above it is unknown
+   * - ``PART_COUNT``
+     - 1,024
+     - Participants. A participant field at or above it is rejected
+   * - ``BUCKET_COUNT``
+     - 16,384
+     - Buckets of four order slots (65,536 resting orders)
+   * - ``LEVEL_COUNT``
+     - 16,384
+     - Price levels, shared by all instruments and both sides
+   * - ``LEVEL_SETS``
+     - 4,096
+     - Sets in each of the two 8-way level hash banks
+   * - ``OID_ROWS``
+     - 16,384
+     - Rows of four entries in each of the two order-ID ways
+
+Reset and start-up
+------------------
+
+While ``rst_n`` is low every port is idle. ``s_axis_msg_tready``,
+``m_axis_rpt_tvalid``, ``m_axis_dlt_tvalid``, the AXI4-Lite ready and valid
+outputs and ``irq_error`` are all low, and no transfer is accepted. Because the
+block has a single clock and a single reset, a reset always resets the whole
+block. Any message, record or delta that was in flight is lost, and the book
+is empty afterwards.
+
+After reset each storage unit clears the valid state that it keeps in RAM.
+This takes about ``OID_ROWS`` cycles at most. ``s_axis_msg_tready`` stays low
+until the clear is done, and ``STATUS.CLEAR_DONE`` then reads 1. A message beat
+offered before that is not taken, and it is taken normally on the first cycle
+in which ``tready`` is high. AXI4-Lite accesses are answered from the first
+cycle after reset, also during the clear. A commit or a re-anchor written
+during the clear is held until the clear is done.
+
+After reset the tables hold these values:
+
+* every instrument is open, with participant scope, and both of its bands are
+  anchored at price 0 (prices 0 to 2,047)
+* every participant is valid, with the default policy cancel newest
+* the epoch and the mass-cancel generation are 0
+* no instrument is fault-halted, every counter is 0, the error log is empty
+  and every interrupt is disabled
+
+Order messages
+--------------
+
+A message is 64 bytes sent in four beats of 16 bytes. Beat 0 carries bytes 0
+to 15. ``tkeep`` must be all ones on every beat and ``tlast`` must be set on
+the fourth beat and no other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Values
+   * - 0
+     - ``msg_type``
+     - 1 add, 2 cancel, 3 modify, 4 mass cancel
+   * - 1
+     - ``order_type``
+     - 0 limit, 1 market, 2 IOC, 3 FOK, 4 post-only
+   * - 2
+     - ``side``
+     - 0 buy, 1 sell
+   * - 3
+     - ``policy``
+     - STP override: 0 none, 1 cancel newest, 2 cancel oldest, 3 cancel
+       both, 4 decrement and cancel, 5 skip
+   * - 4
+     - ``instrument``
+     - Instrument ID
+   * - 5
+     - ``mc_scope``
+     - Mass-cancel scope: 0 participant, 1 firm, 2 STP key, 3 instrument
+   * - 6 to 7
+     - reserved
+     - Ignored
+   * - 8 to 15
+     - ``sequence``
+     - Sequence number from the upstream sequencer
+   * - 16 to 23
+     - ``order_id``
+     - Order ID, unique per instrument among live orders
+   * - 24 to 27
+     - ``price``
+     - Limit price in ticks, unsigned
+   * - 28 to 31
+     - ``quantity``
+     - Quantity (add), new remaining quantity (modify)
+   * - 32 to 33
+     - ``participant``
+     - Participant ID
+   * - 34 to 35
+     - ``firm``
+     - Firm ID
+   * - 36 to 37
+     - ``stp_key``
+     - STP group key
+   * - 38 to 39
+     - ``mc_value``
+     - Participant, firm or STP key named by a mass cancel
+   * - 40 to 63
+     - reserved
+     - Ignored
+
+Which fields a message uses:
+
+* An add uses every field except ``mc_scope`` and ``mc_value``.
+* A cancel uses ``instrument``, ``sequence`` and ``order_id``.
+* A modify uses ``order_type``, ``policy``, ``instrument``, ``sequence``,
+  ``order_id``, ``price`` and ``quantity``. The side, participant, firm and STP
+  key of the resting order are kept.
+* A mass cancel uses ``instrument``, ``sequence``, ``mc_scope`` and, unless the
+  scope is instrument, ``mc_value``.
+
+Framing
+~~~~~~~
+
+A message is broken when any beat has ``tkeep`` other than all ones, when
+``tlast`` comes on the first, second or third beat, or when the fourth beat
+comes without ``tlast``. A message ended early by ``tlast`` is dropped at that
+beat, and the next beat starts a new message. When the fourth beat lacks
+``tlast``, beats are discarded up to and including the next beat with
+``tlast``, and the beat after it starts a new message. A broken message
+produces one ``REJECT`` record with code ``FRAMING``, with instrument, order ID
+and sequence all 0 and the active epoch. It is logged and counted, and it does
+not change the sequence state. Its fields are never trusted, so its record is
+outside every instrument's order and may appear anywhere among other records.
+
+Field checks
+~~~~~~~~~~~~
+
+The checks below run in this order, and the first that fails gives the reject
+code. The codes are listed under Reject codes.
+
+#. ``SEQUENCE``: ``sequence`` is at or below the last accepted sequence number.
+   The first message after reset sets the baseline and is never stale. Every
+   message that passes this check becomes the last accepted one, even if a
+   later check rejects it. A sequence number more than one above the last is a
+   gap. The gap is logged and counted, ``INT_STATUS.SEQ_GAP`` is set, and the
+   message is processed as usual.
+#. ``MSG_TYPE``: ``msg_type`` is not 1 to 4.
+#. ``INSTRUMENT``: ``instrument`` is at or above ``INSTR_COUNT``.
+#. ``PARTICIPANT`` (add only): ``participant`` is at or above ``PART_COUNT``, or
+   the participant is not valid in the active participant table.
+#. ``SIDE`` (add only): ``side`` is above 1.
+#. ``ORDER_TYPE``: for an add, ``order_type`` is above 4. For a modify it must
+   be limit or post-only.
+#. ``POLICY`` (add and modify): ``policy`` is above 5.
+#. ``QUANTITY`` (add and modify): ``quantity`` is 0.
+#. ``SCOPE`` (mass cancel): ``mc_scope`` is above 3.
+
+A message rejected with ``INSTRUMENT`` has no usable instrument, so its record
+is outside every instrument's order like a framing reject. Every other rejected
+message keeps its place in its instrument's order. Stale messages with a usable
+instrument field are ordered too.
+
+Report records
+--------------
+
+Each record is 32 bytes. Two records fill a 512-bit beat, with the first in
+``tdata[255:0]``. A beat with one record has ``tkeep[31:0]`` set and
+``tkeep[63:32]`` clear, and its upper half is undefined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``rec_type``
+     - Record type
+   * - 1
+     - ``flags``
+     - Bit 0 ``TERMINAL``: the order in ``order_id`` has ended. Bit 1
+       ``TERMINAL_OTHER``: the order in ``other`` has ended. Bit 2 ``SIDE``:
+       side of the order in ``order_id`` (1 sell)
+   * - 2
+     - ``code``
+     - Reject code, STP policy, scope or modify kind, per type
+   * - 3
+     - ``epoch``
+     - Epoch of the message that produced the record
+   * - 4
+     - ``instrument``
+     - Instrument
+   * - 5
+     - ``detail``
+     - Order type or scope, per type
+   * - 6 to 7
+     - ``aux``
+     - Mass-cancel value, per type
+   * - 8 to 15
+     - ``order_id``
+     - Primary order
+   * - 16 to 23
+     - ``other``
+     - Second order ID, sequence number or generation, per type
+   * - 24 to 27
+     - ``price``
+     - Price or quantity, per type
+   * - 28 to 31
+     - ``quantity``
+     - Quantity or count, per type
+
+Fields not named for a type below are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Fields
+   * - 1
+     - ``ACK_ADD``
+     - ``order_id``, ``other`` = sequence, ``price``, ``quantity`` = order
+       quantity, ``detail`` = order type, ``SIDE``
+   * - 2
+     - ``ACK_MODIFY``
+     - ``order_id``, ``other`` = sequence, ``price`` = new price,
+       ``quantity`` = new quantity, ``code`` = 0 in place or 1 requeued,
+       ``SIDE``
+   * - 3
+     - ``CANCEL``
+     - ``order_id``, ``other`` = sequence, ``price``, ``quantity`` = quantity
+       cancelled, ``TERMINAL``, ``SIDE``
+   * - 4
+     - ``REJECT``
+     - ``order_id``, ``other`` = sequence, ``code`` = reject code, ``detail``
+       = message type. ``TERMINAL`` for a rejected add
+   * - 5
+     - ``TRADE``
+     - ``order_id`` = aggressor, ``other`` = resting order, ``price`` = resting
+       order's price, ``quantity`` = traded quantity, ``TERMINAL`` and
+       ``TERMINAL_OTHER`` when the aggressor or the resting order is filled,
+       ``SIDE`` = aggressor's side
+   * - 6
+     - ``EXPIRE``
+     - ``order_id``, ``other`` = sequence, ``quantity`` = quantity expired,
+       ``code`` = 0, or the capacity reject code when a remainder could not
+       rest, ``TERMINAL``, ``SIDE``
+   * - 7
+     - ``STP``
+     - ``order_id`` = aggressor, ``other`` = resting order, ``code`` = policy
+       applied, ``detail`` = scope, ``price`` = quantity removed from the
+       aggressor, ``quantity`` = quantity removed from the resting order,
+       ``TERMINAL`` and ``TERMINAL_OTHER`` when either ends, ``SIDE`` =
+       aggressor's side
+   * - 8
+     - ``MASS_CANCEL``
+     - ``order_id`` = removed order, ``other`` = generation of the mass cancel
+       that covered it, ``price``, ``quantity`` = quantity removed,
+       ``TERMINAL``, ``SIDE``
+   * - 9
+     - ``MASS_ACK``
+     - ``other`` = sequence, ``price`` = its generation, ``code`` = scope,
+       ``aux`` = value
+   * - 10
+     - ``MASS_DONE``
+     - ``other`` = generation, ``quantity`` = number of orders it removed,
+       ``code`` = scope, ``aux`` = value
+   * - 11
+     - ``FAULT``
+     - ``order_id``, ``other`` = sequence, ``code`` = ``ENGINE_FAULT``,
+       ``TERMINAL`` when it ends an add that is not resting
+
+For example, a buy of 300 lots (order 77, participant 5) that meets a resting
+sell of 100 lots at price 1,010 (order 40, participant 9) in epoch 3 on
+instrument 12 produces this ``TRADE`` record::
+
+    byte  0: 05             rec_type TRADE
+    byte  1: 02             TERMINAL_OTHER, buyer
+    byte  2: 00
+    byte  3: 03             epoch
+    byte  4: 0c             instrument 12
+    bytes 8-15:  4d 00 00 00 00 00 00 00   aggressor 77
+    bytes 16-23: 28 00 00 00 00 00 00 00   resting 40
+    bytes 24-27: f2 03 00 00               price 1010
+    bytes 28-31: 64 00 00 00               quantity 100
+
+Reject codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - ``FRAMING``
+     - Broken framing
+   * - 2
+     - ``MSG_TYPE``
+     - Unknown message type
+   * - 3
+     - ``ORDER_TYPE``
+     - Order type out of range, or not limit or post-only in a modify
+   * - 4
+     - ``SIDE``
+     - Side above 1
+   * - 5
+     - ``POLICY``
+     - STP override above 5
+   * - 6
+     - ``SEQUENCE``
+     - Stale or repeated sequence number
+   * - 7
+     - ``INSTRUMENT``
+     - Instrument at or above ``INSTR_COUNT``
+   * - 8
+     - ``PARTICIPANT``
+     - Participant out of range or not valid
+   * - 9
+     - ``QUANTITY``
+     - Zero quantity
+   * - 10
+     - ``PRICE_BAND``
+     - Price outside the band of the order's side
+   * - 11
+     - ``CLOSED``
+     - Add or modify on a closed instrument
+   * - 12
+     - ``HALTED``
+     - Crossing add or modify on a halted instrument
+   * - 13
+     - ``POST_ONLY``
+     - Post-only order would cross
+   * - 14
+     - ``DUPLICATE_ID``
+     - Order ID already live on the instrument
+   * - 15
+     - ``UNKNOWN_ID``
+     - Cancel or modify of an order that is not live
+   * - 16
+     - ``OID_FULL``
+     - Order-ID table full
+   * - 17
+     - ``LEVEL_FULL``
+     - No level record or hash way for a new level
+   * - 18
+     - ``BUCKET_FULL``
+     - No free bucket
+   * - 19
+     - ``FOK_UNFILLABLE``
+     - FOK order cannot be filled in full
+   * - 20
+     - ``SCOPE``
+     - Mass-cancel scope above 3
+   * - 21
+     - ``ENGINE_FAULT``
+     - Uncorrectable storage error (``FAULT`` records only)
+
+Level deltas
+------------
+
+A level delta gives the new totals of one price level, in one 16-byte beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``side``
+     - 0 bid, 1 ask
+   * - 1
+     - ``instrument``
+     - Instrument
+   * - 2
+     - ``epoch``
+     - Epoch of the message that produced it
+   * - 3
+     - reserved
+     - 0
+   * - 4 to 7
+     - ``price``
+     - Level price
+   * - 8 to 13
+     - ``total_quantity``
+     - Sum of the remaining quantities resting at the level
+   * - 14 to 15
+     - ``order_count``
+     - Orders resting at the level, saturating at 65,535
+
+A delta with ``order_count`` 0 and ``total_quantity`` 0 means that the level
+is gone. A message sends one delta for each level whose totals it changed,
+carrying the totals it left behind. A message that changes nothing in the book
+sends no delta. For example, a cancel of 40 lots from a bid level at 1,000
+with three orders and 150 lots on instrument 2 in epoch 0 gives side 0,
+instrument 2, price 1,000, total 110 and count 2.
+
+Order handling
+--------------
+
+Instrument state
+~~~~~~~~~~~~~~~~
+
+Each instrument is open, halted or closed in the active instrument table. An
+uncorrectable storage error sets a fault halt on the instrument that owns the
+word, which software clears in ``FAULT_HALT``. The effective state is closed
+when the table says closed, else halted when the table says halted or the
+fault halt is set, else open. A message uses the effective state taken when it
+was sequenced into the engine (see Epochs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Effective state
+     - Add and modify
+     - Cancel and mass cancel
+   * - Open
+     - Accepted
+     - Accepted
+   * - Halted
+     - Accepted if it does not cross, otherwise rejected with ``HALTED``
+     - Accepted
+   * - Closed
+     - Rejected with ``CLOSED``
+     - Accepted
+
+Price band
+~~~~~~~~~~
+
+Each side of each instrument has a band of 2,048 ticks that starts at its
+anchor, so an order is in band when ``anchor <= price <= anchor + 2047``. The
+price of a limit, IOC, FOK or post-only add, and the new price of a modify,
+must be in the band of the order's own side, or the message is rejected with
+``PRICE_BAND``. A market order has no price and is not checked.
+
+Crossing
+~~~~~~~~
+
+A buy crosses when the ask side holds an order at or below its price. A sell
+crosses when the bid side holds an order at or above its price. A market order
+crosses when the opposite side holds any order. Orders covered by a mass
+cancel never count (see Mass cancel). Own orders do count, so a post-only
+order that would only meet its own orders is still rejected.
+
+Add
+~~~
+
+An add is checked in this order after the field checks: closed, price band,
+duplicate order ID (``DUPLICATE_ID``), order-ID table full (``OID_FULL``),
+then crossing. None of these rejects trades or changes the book.
+
+* A non-crossing limit or post-only order rests. It gets ``ACK_ADD`` and a
+  delta. When it cannot rest because no level record or hash way is free, or
+  no bucket is free, it gets ``REJECT`` with ``LEVEL_FULL`` or
+  ``BUCKET_FULL`` instead.
+* A non-crossing IOC or market order gets ``ACK_ADD`` and then ``EXPIRE``
+  with its whole quantity.
+* A non-crossing FOK order is rejected with ``FOK_UNFILLABLE``.
+* A crossing order on a halted instrument is rejected with ``HALTED``. A
+  crossing post-only order is rejected with ``POST_ONLY``.
+* A crossing limit, IOC or market order gets ``ACK_ADD`` and then sweeps the
+  opposite side. Its remainder, if any, rests (limit) or expires (IOC and
+  market). A limit remainder that cannot rest for capacity gets ``EXPIRE``
+  with code ``LEVEL_FULL`` or ``BUCKET_FULL``.
+* A crossing FOK order is first checked for a fill in full (see STP). If it
+  cannot be filled, it gets ``REJECT`` with ``FOK_UNFILLABLE`` and nothing
+  else happens. Otherwise it gets ``ACK_ADD`` and sweeps.
+
+A rejected add ends with its ``REJECT`` record, which carries ``TERMINAL``.
+
+Sweep and priority
+~~~~~~~~~~~~~~~~~~
+
+The sweep visits the opposite side's levels from the best price outwards, and
+the orders within a level in time order, until the aggressor has no
+remaining quantity, its price limit stops it (a buy does not go above its
+price, a sell not below it), the side is empty, or an STP action stops it. A
+trade is at the resting order's price for the smaller of the two remaining
+quantities. Every resting order that is met produces exactly one record: a
+``TRADE``, an ``STP`` record or a ``MASS_CANCEL``. The records of a sweep come
+in the order the resting orders were met.
+
+A resting order's time priority is the moment it entered its level. An order
+that rests after a sweep, or after a requeueing modify, joins the end of its
+level.
+
+Cancel
+~~~~~~
+
+A cancel names ``{instrument, order_id}``. When the order is live it is
+removed and a ``CANCEL`` record with ``TERMINAL`` and a delta follow.
+Otherwise the cancel is rejected with ``UNKNOWN_ID``, and the record does not
+carry ``TERMINAL``.
+
+Modify
+~~~~~~
+
+A modify names a live order and gives a new price and a new remaining
+quantity. An unknown order gives ``UNKNOWN_ID``.
+
+* Same price and a quantity at or below the remaining quantity: the order
+  keeps its place. ``ACK_MODIFY`` has code 0 and a delta follows when the
+  quantity changed.
+* Any other change (a new price, or more quantity) loses priority. The modify
+  is checked first as if it were a new add of the order at its new price and
+  quantity, for state, band, crossing on a halted instrument, post-only
+  crossing (``order_type`` 4) and room to rest. A rejected modify leaves the
+  order exactly as it was, with its priority, and its ``REJECT`` record does
+  not carry ``TERMINAL``. An accepted modify gets ``ACK_MODIFY`` with code 1.
+  The order leaves its level and enters again as a limit order (post-only
+  when ``order_type`` is 4) with the same order ID, side, participant, firm
+  and STP key, the modify's STP override and the modify's mass-cancel
+  generation. It can cross and trade like an add, and its records follow the
+  ``ACK_MODIFY``.
+
+For quantity conservation a decrease counts as cancelled quantity and an
+increase adds to the order's quantity.
+
+Self-trade prevention
+---------------------
+
+Each order carries a participant, a firm and an STP key. The active
+instrument table sets the scope in which two orders are own orders:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Own when
+   * - Participant (0)
+     - The participant IDs are equal
+   * - Firm (1)
+     - The firm IDs are equal
+   * - STP group (2)
+     - The STP keys are equal and not 0
+
+The aggressor's policy is its ``policy`` override when that is not 0, and
+otherwise its participant's default policy. It applies whenever the sweep
+meets an own resting order, and every action produces an ``STP`` record with
+the policy as its code. In the table, R is the aggressor's remaining quantity
+and q the resting order's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Policy
+     - Action
+     - Sweep
+   * - 1 cancel newest
+     - The aggressor's remainder R is cancelled. The resting order is left
+     - Stops
+   * - 2 cancel oldest
+     - The resting order (q) is cancelled
+     - Continues
+   * - 3 cancel both
+     - Both are cancelled
+     - Stops
+   * - 4 decrement and cancel
+     - Both are reduced by min(R, q) with no trade. An order that reaches 0 is
+       cancelled, both when R equals q
+     - Continues while R is not 0
+   * - 5 skip
+     - Nothing changes. The record has 0 in both quantity fields
+     - Continues past the order
+
+The ``STP`` record names the aggressor in ``order_id`` and the resting order
+in ``other``, with the quantities removed from each. An order cancelled by an
+STP action ends with that record (``TERMINAL`` or ``TERMINAL_OTHER``). A
+resting order reduced by decrement and cancel keeps its priority.
+
+A FOK order is checked before any fill. Its quantity must be covered by the
+resting orders it could trade with within its price limit, leaving out its own
+orders in the active scope and orders covered by a mass cancel. When it is not
+covered, the FOK order is rejected and neither a trade nor an STP action is
+made. When it is covered, it sweeps as above.
+
+Epochs
+------
+
+The participant table (valid, default policy) and the instrument table (state,
+scope) each have an active copy and a shadow copy. Software writes the shadow
+copy and then writes ``CTRL.COMMIT``. At the next message boundary, within 64
+cycles, the whole shadow copy becomes active and the epoch increments by one,
+wrapping at 256.
+
+A message takes a snapshot when it is sequenced into the engine: the epoch,
+its instrument's effective state and scope, its participant's valid bit and
+default policy, and the mass-cancel generation. Everything it does uses the
+snapshot, and every record and delta it produces carries the snapshot epoch.
+A sweep in flight when a commit lands finishes under its own epoch. Messages
+are sequenced into the engine in arrival order, so every message before the
+commit point uses the old tables and every message after it the new ones.
+
+Band re-anchor
+--------------
+
+Software moves a band by writing ``REANCHOR_TARGET`` (instrument and side),
+``REANCHOR_PRICE`` (new anchor) and then ``REANCHOR_CTRL.GO``. The command is
+sequenced into the engine like a message, behind every message that arrived
+before it, and runs when those on its instrument have finished. It is applied
+only when the instrument's effective state at that point is halted and every
+resting order of that side lies within the new band. Otherwise it is refused
+with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes.
+
+Mass cancel
+-----------
+
+A mass cancel removes every resting order in its scope: every order of a
+participant, of a firm, of an STP key, or of an instrument (the message's
+instrument field). It takes effect at its sequence point. When it is
+sequenced the generation increments to g and filter g opens. Filter g covers
+a resting order in its scope that was entered by a message sequenced before
+the mass cancel, and it applies to every message sequenced after it. An order
+that entered again through a modify counts as entered by that modify. At most
+four filters are open. A fifth mass cancel waits at the sequence point, with
+backpressure, until a filter closes.
+
+The mass cancel itself gets ``MASS_ACK`` in its instrument's order. Covered
+orders are removed in the background, and a message sequenced after the mass
+cancel that meets a covered order removes it first. In both cases the order
+gets one ``MASS_CANCEL`` record and its level a delta. A covered order never
+trades, never takes part in an STP action and never causes a reject of a later
+message (a post-only cross, a halted cross, a duplicate order ID or a FOK
+check). A model can treat it as gone from the book when the mass cancel is
+sequenced. When every covered order is gone, ``MASS_DONE`` gives the number
+of ``MASS_CANCEL`` records produced for g.
+
+Capacity
+--------
+
+The book holds up to 65,536 resting orders in ``BUCKET_COUNT`` buckets of four
+slots and ``LEVEL_COUNT`` levels. Order IDs go into a cuckoo table with
+2 x ``OID_ROWS`` x 4 entries and an 8-entry stash. An add that cannot get an
+order-ID entry is rejected with ``OID_FULL`` before it trades. An order that
+cannot get a level or a bucket is rejected before any trade when it does not
+cross, and expires with the capacity code after trading when it does.
+Cancelled orders leave holes in their bucket, which are reused by the next
+order at that level's tail or reclaimed when the whole bucket empties.
+Because of holes and hash placement, a capacity reject can happen before the
+nominal sizes are reached. Below 90% of ``BUCKET_COUNT`` resting orders and
+below 90% of ``LEVEL_COUNT`` levels, ``LEVEL_FULL`` and ``BUCKET_FULL`` are
+not expected, and below 50% of the order-ID entries ``OID_FULL`` is not
+expected. Near full, which of two adds on different instruments gets the last
+free resource is not specified.
+
+Storage errors
+--------------
+
+Every RAM word is protected by SECDED. A corrected error is logged and counted,
+sets ``INT_STATUS.ECC_CORRECTED``, and the corrected data is used, so nothing
+else is seen. An uncorrectable error is logged and counted, sets
+``INT_STATUS.ECC_UNCORRECTABLE`` and fault-halts the instrument that owns the
+word (for a shared order-ID row or hash set, the instrument of the request).
+The message whose operation read the word ends with a ``FAULT`` record. When
+background work (deleting order-ID entries, moving entries, mass-cancel
+removal) finds the error, no record is sent. The bad row is written back
+invalid, ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST`` are set when order-ID
+entries may have been lost, and the work continues.
+
+Ordering
+--------
+
+These rules hold between the streams and within them:
+
+* The records and deltas of one instrument leave in the order its messages
+  were sequenced. Within a message its records come in the order described
+  above, which starts with its acknowledgment or reject.
+* Framing rejects and ``INSTRUMENT`` rejects belong to no instrument and may
+  leave anywhere.
+* ``MASS_CANCEL`` records and deltas from background removal leave between the
+  messages of that instrument, at any boundary after the mass cancel was
+  sequenced. ``MASS_DONE`` comes after every ``MASS_CANCEL`` record of its
+  generation.
+* A ``MASS_CANCEL`` record produced by a post-only order or by an order on a
+  halted instrument comes before that order's ``ACK_ADD`` or ``ACK_MODIFY``.
+  One produced by a sweep comes after it, in sweep order.
+* Records and deltas are on separate streams, and no order between them is
+  given.
+* Messages on different instruments are processed in parallel, and their
+  records may interleave in any way.
+* Two adds that race for the last free level, bucket or order-ID entry are
+  served in no set order.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. Reads and writes
+to an unmapped address, writes to a read-only register, and writes of an
+invalid table value get ``SLVERR`` and change nothing. Byte strobes are
+honoured for read-write registers. The AW and W channels are independent and
+either may arrive first. The C header ``include/ldw_regs.h`` gives the same
+map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4C445701
+     - Block identifier
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 ``COMMIT``: write 1 to request an epoch commit, reads 1 while
+       it is pending. Bit 1 ``COUNTER_CLEAR``: write 1 to clear every counter,
+       reads 0
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 ``CLEAR_DONE``, bit 1 ``COMMIT_PENDING``, bit 2 ``OID_LOST``
+       (sticky until reset), bit 3 ``ERRLOG_OVERFLOW``
+   * - 0x000C
+     - ``EPOCH``
+     - RO
+     - 0
+     - Active epoch in bits 7:0
+   * - 0x0010
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - Bit 0 ``ECC_UNCORRECTABLE``, bit 1 ``ECC_CORRECTED``, bit 2
+       ``SEQ_GAP``, bit 3 ``FRAMING``, bit 4 ``ERRLOG_OVERFLOW``, bit 5
+       ``OID_LOST``
+   * - 0x0014
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Same bits. ``irq_error`` is the OR of ``INT_STATUS`` and
+       ``INT_ENABLE``
+   * - 0x0018
+     - ``GENERATION``
+     - RO
+     - 0
+     - Mass-cancel generation
+   * - 0x001C
+     - ``LAST_SEQ_LO``
+     - RO
+     - 0
+     - Last accepted sequence number, bits 31:0
+   * - 0x0020
+     - ``LAST_SEQ_HI``
+     - RO
+     - 0
+     - Last accepted sequence number, bits 63:32
+   * - 0x0030
+     - ``REANCHOR_TARGET``
+     - RW
+     - 0
+     - Bits 7:0 instrument, bit 8 side
+   * - 0x0034
+     - ``REANCHOR_PRICE``
+     - RW
+     - 0
+     - New anchor
+   * - 0x0038
+     - ``REANCHOR_CTRL``
+     - RW
+     - 0
+     - Write bit 0 ``GO`` to start (``SLVERR`` while busy). Reads: bit 0
+       ``BUSY``, bit 1 ``DONE`` (cleared by ``GO``), bits 5:4 ``RESULT``
+       (1 applied, 2 refused as not halted, 3 refused as out of band)
+   * - 0x0040
+     - ``ERRLOG_COUNT``
+     - RO
+     - 0
+     - Entries held, up to 16
+   * - 0x0044
+     - ``ERRLOG_DATA0``
+     - RO
+     - 0
+     - Oldest entry: bits 7:0 kind (1 ECC corrected, 2 ECC uncorrectable,
+       3 sequence gap, 4 framing, 5 background loss), bits 15:8 RAM ID, bits
+       23:16 instrument, bit 24 instrument valid. 0 when empty
+   * - 0x0048
+     - ``ERRLOG_DATA1``
+     - RO
+     - 0
+     - Oldest entry: RAM address, or bits 31:0 of the sequence number for a
+       gap
+   * - 0x004C
+     - ``ERRLOG_POP``
+     - WO
+     - n/a
+     - Any write drops the oldest entry
+   * - 0x0100 + 4k
+     - ``FAULT_HALT[k]``
+     - W1C
+     - 0
+     - Bit j is the fault halt of instrument 32k + j, for k from 0 to 7
+   * - 0x0200
+     - ``CNT_MSG_ADD``
+     - RO
+     - 0
+     - Add messages received (framed, valid type)
+   * - 0x0204
+     - ``CNT_MSG_CANCEL``
+     - RO
+     - 0
+     - Cancel messages received
+   * - 0x0208
+     - ``CNT_MSG_MODIFY``
+     - RO
+     - 0
+     - Modify messages received
+   * - 0x020C
+     - ``CNT_MSG_MASS_CANCEL``
+     - RO
+     - 0
+     - Mass-cancel messages received
+   * - 0x0210
+     - ``CNT_TRADES``
+     - RO
+     - 0
+     - ``TRADE`` records sent
+   * - 0x0214
+     - ``CNT_SEQ_GAPS``
+     - RO
+     - 0
+     - Sequence gaps
+   * - 0x0218
+     - ``CNT_FRAMING``
+     - RO
+     - 0
+     - Framing errors
+   * - 0x021C
+     - ``CNT_MASS_REMOVED``
+     - RO
+     - 0
+     - ``MASS_CANCEL`` records sent
+   * - 0x0220
+     - ``CNT_ACKS``
+     - RO
+     - 0
+     - ``ACK_ADD`` records sent
+   * - 0x0280 + 4c
+     - ``CNT_REJECT[c]``
+     - RO
+     - 0
+     - ``REJECT`` records with code c, for c from 0 to 31
+   * - 0x0300 + 4p
+     - ``CNT_STP[p]``
+     - RO
+     - 0
+     - ``STP`` records with policy p, for p from 0 to 7
+   * - 0x0380 + 4r
+     - ``CNT_ECC_CORRECTED[r]``
+     - RO
+     - 0
+     - Corrected errors in RAM r, for r from 0 to 15
+   * - 0x03C0 + 4r
+     - ``CNT_ECC_UNCORRECTABLE[r]``
+     - RO
+     - 0
+     - Uncorrectable errors in RAM r
+   * - 0x1000 + 4i
+     - ``INST_SHADOW[i]``
+     - RW
+     - 0
+     - Bits 1:0 state (0 open, 1 halted, 2 closed), bits 3:2 scope (0
+       participant, 1 firm, 2 STP group). A value of 3 in either field gets
+       ``SLVERR``
+   * - 0x1400 + 4i
+     - ``INST_ACTIVE[i]``
+     - RO
+     - 0
+     - Active copy, same layout
+   * - 0x2000 + 4p
+     - ``PART_SHADOW[p]``
+     - RW
+     - 0x3
+     - Bit 0 valid, bits 3:1 default policy (1 to 5; any other value gets
+       ``SLVERR``)
+   * - 0x3000 + 4p
+     - ``PART_ACTIVE[p]``
+     - RO
+     - 0x3
+     - Active copy, same layout
+
+Table registers exist for i below ``INSTR_COUNT`` and p below ``PART_COUNT``,
+and higher indices are unmapped. Counters are 32 bits and wrap. Every counter
+counts at the report output or at ingress, so a record is counted when it is
+sent and a message when its last beat is taken.
+
+RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
+2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
+free list, 7 bucket link, 8 bucket attribute, 9 bucket status and 10 report
+FIFO.
