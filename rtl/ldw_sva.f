@@ -1,0 +1,2 @@
+rtl/common/ldw_fifo_checker.sv
+rtl/common/ldw_fifo_banked_checker.sv

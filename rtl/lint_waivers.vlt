@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers, each with the reason it is safe
