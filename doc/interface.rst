@@ -998,5 +998,5 @@ sent and a message when its last beat is taken.
 
 RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
 2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
-free list, 7 bucket link, 8 bucket attribute, 9 bucket status and 10 report
-FIFO.
+free list, 7 bucket link, 8 bucket attribute, 9 bucket status, 10 report FIFO
+and 11 level side state (summary, best and worst price, anchor).

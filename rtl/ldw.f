@@ -6,3 +6,27 @@ rtl/common/ldw_ram_secded.sv
 rtl/common/ldw_fifo_flop.sv
 rtl/common/ldw_fifo_banked.sv
 rtl/common/ldw_fifo.sv
+rtl/common/ldw_pkg.sv
+rtl/common/ldw_msg_if.sv
+rtl/common/ldw_token_if.sv
+rtl/common/ldw_table_if.sv
+rtl/common/ldw_reanchor_if.sv
+rtl/common/ldw_hazard_if.sv
+rtl/common/ldw_walk_if.sv
+rtl/common/ldw_oid_if.sv
+rtl/common/ldw_oid_del_if.sv
+rtl/common/ldw_level_if.sv
+rtl/common/ldw_bucket_if.sv
+rtl/common/ldw_bucket_walk_if.sv
+rtl/common/ldw_rec_if.sv
+rtl/common/ldw_dlt_if.sv
+rtl/common/ldw_ecc_if.sv
+rtl/level/ldw_level_pkg.sv
+rtl/level/ldw_level_hash.sv
+rtl/level/ldw_level_search.sv
+rtl/level/ldw_level_set.sv
+rtl/level/ldw_level_side.sv
+rtl/level/ldw_level_pool.sv
+rtl/level/ldw_level_ecc.sv
+rtl/level/ldw_level_issue.sv
+rtl/level/ldw_level.sv

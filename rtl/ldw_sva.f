@@ -1,2 +1,3 @@
 rtl/common/ldw_fifo_checker.sv
 rtl/common/ldw_fifo_banked_checker.sv
+rtl/level/ldw_level_checker.sv

@@ -362,7 +362,8 @@ package ldw_pkg;
     RAM_BUCKET_LINK  = 8'd7,
     RAM_BUCKET_ATTR  = 8'd8,
     RAM_BUCKET_STAT  = 8'd9,
-    RAM_REPORT_FIFO  = 8'd10
+    RAM_REPORT_FIFO  = 8'd10,
+    RAM_LEVEL_SIDE   = 8'd11
   } ram_id_e;
 
   // Order-ID server operations

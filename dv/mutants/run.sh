@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Applies each mutant of mutants.tsv to a copy of the tree and runs its test.
+# Usage: run.sh UNIT... (only rows in those units run)
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+work=build/mutants
+units=" $* "
+mkdir -p "$work"
+[ -f "$table" ] || { echo "error: $table is missing" >&2; exit 1; }
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv Makefile "$copy"/
+  local current
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [ "$current" != "$old" ]; then
+    echo "$id ERROR line $file:$line no longer holds the drawn text"
+    return
+  fi
+  NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
+    "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
+  if make -C "$copy" --no-print-directory BUILD=build JOBS=1 "test-$test" > "$copy/run.log" 2>&1; then
+    echo "$id SURVIVED $test"
+  elif grep -q '^BUILD' "$copy/run.log" && ! grep -qE '^(FAIL|KNOWN-FAIL|PASS) ' "$copy/run.log"; then
+    echo "$id ERROR build failed, see $copy/run.log"
+  else
+    echo "$id KILLED $test"
+  fi
+}
+
+results=$work/results.txt
+: > "$results"
+pids=()
+while IFS=$'\t' read -r id file line class old new test waiver; do
+  case "$id" in id|\#*|'') continue ;; esac
+  unit=$(echo "$file" | cut -d/ -f2)
+  case "$units" in *" $unit "*) ;; *) continue ;; esac
+  if [ -n "${waiver:-}" ]; then
+    echo "$id WAIVED $waiver" >> "$results"
+    continue
+  fi
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" >> "$results" &
+  pids+=($!)
+  if [ ${#pids[@]} -ge "${MUTANT_JOBS:-4}" ]; then
+    wait "${pids[0]}"
+    pids=("${pids[@]:1}")
+  fi
+done < "$table"
+wait
+
+sort "$results"
+if [ ! -s "$results" ]; then
+  echo "error: no mutant ran" >&2
+  exit 1
+fi
+! grep -qE ' (SURVIVED|ERROR) ' "$results"

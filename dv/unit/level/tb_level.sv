@@ -1,0 +1,665 @@
+// ldw_level unit testbench, test chosen with +TEST=<name>
+`timescale 1ns / 1ps
+
+module tb_level;
+  import ldw_pkg::*;
+  import tb_level_pkg::*;
+
+  /* verilator lint_off VARHIDDEN */
+  parameter int INSTR_COUNT = 8;
+  parameter int LEVEL_COUNT = 128;
+  parameter int LEVEL_SETS = 16;
+  /* verilator lint_on VARHIDDEN */
+
+  localparam int SET_W = $clog2(LEVEL_SETS);
+
+  logic     clk;
+  longint   cycle;
+  longint   watchdog_limit;
+  string    test;
+  string    test_name;
+  level_env env;
+
+  tb_level_if bus (.clk(clk));
+  ldw_level_if upd ();
+  ldw_level_if walk ();
+  ldw_level_if prg ();
+  ldw_ecc_if ecc ();
+
+  assign upd.req_valid = bus.req_valid[0];
+  assign upd.req = bus.req[0];
+  assign upd.rsp_ready = bus.rsp_ready[0];
+  assign bus.req_ready[0] = upd.req_ready;
+  assign bus.rsp_valid[0] = upd.rsp_valid;
+  assign bus.rsp[0] = upd.rsp;
+  assign walk.req_valid = bus.req_valid[1];
+  assign walk.req = bus.req[1];
+  assign walk.rsp_ready = bus.rsp_ready[1];
+  assign bus.req_ready[1] = walk.req_ready;
+  assign bus.rsp_valid[1] = walk.rsp_valid;
+  assign bus.rsp[1] = walk.rsp;
+  assign prg.req_valid = bus.req_valid[2];
+  assign prg.req = bus.req[2];
+  assign prg.rsp_ready = bus.rsp_ready[2];
+  assign bus.req_ready[2] = prg.req_ready;
+  assign bus.rsp_valid[2] = prg.rsp_valid;
+  assign bus.rsp[2] = prg.rsp;
+  assign bus.ecc_valid = ecc.valid;
+  assign bus.ecc = ecc.ecc;
+
+  ldw_level #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .LEVEL_COUNT(LEVEL_COUNT),
+      .LEVEL_SETS (LEVEL_SETS)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (bus.rst_n),
+      .upd       (upd.server),
+      .walk      (walk.server),
+      .prg       (prg.server),
+      .clear_done(bus.clear_done),
+      .ecc       (ecc.source)
+  );
+
+  // Clock, cycle count and watchdog
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "FAIL %s: watchdog after %0d cycles", test_name, cycle);
+    end
+  end
+
+  // Clients and ECC monitor, all at the falling edge
+  always @(negedge clk) begin
+    if (env != null && bus.rst_n) begin
+      foreach (env.clients[p]) env.clients[p].step();
+      if (bus.ecc_valid) env.ecc_events.push_back(bus.ecc);
+    end
+  end
+
+  // Helpers
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    bus.req_valid = '0;
+    bus.rsp_ready = '0;
+    if (env != null) env.reset();
+    repeat (cycles) @(negedge clk);
+    bus.rst_n = 1'b1;
+  endtask
+
+  task automatic wait_clear();
+    while (!bus.clear_done) @(negedge clk);
+  endtask
+
+  task automatic wait_idle(longint limit = 100000);
+    longint start;
+    start = cycle;
+    do @(negedge clk); while (!env.idle() && cycle - start < limit);
+    if (!env.idle()) $fatal(1, "FAIL %s: traffic did not drain", test_name);
+  endtask
+
+  task automatic run_op(int port, level_req_t req, output level_rsp_t rsp);
+    env.clients[port].send(req);
+    wait_idle();
+    rsp = env.clients[port].last_rsp;
+  endtask
+
+  function automatic level_req_t create_req(int instrument, side_e side, price_t price);
+    level_req_t req;
+    req = level_env::make_req(LVL_CREATE, instr_t'(instrument), side, price);
+    req.record = level_env::random_record(instr_t'(instrument), side, price);
+    return req;
+  endfunction
+
+  task automatic create(int instrument, side_e side, price_t price, output level_t level);
+    level_rsp_t rsp;
+    run_op(0, create_req(instrument, side, price), rsp);
+    level = rsp.level;
+  endtask
+
+  task automatic delete_level(int instrument, side_e side, price_t price);
+    level_req_t req;
+    level_rsp_t rsp;
+    int level;
+    int domain;
+    domain = level_model::domain_of(instr_t'(instrument), side);
+    level = env.model.level_of(domain, int'(price[10:0]));
+    req = level_env::make_req(LVL_DELETE, '0, SIDE_BUY, '0, level_t'(level));
+    req.record = env.model.pool[level];
+    run_op(0, req, rsp);
+  endtask
+
+  task automatic simple_op(level_op_e op, int instrument, side_e side, price_t price,
+                           output level_rsp_t rsp);
+    run_op(0, level_env::make_req(op, instr_t'(instrument), side, price), rsp);
+  endtask
+
+  function automatic void expect_price(string what, level_rsp_t rsp, price_t price);
+    if (rsp.status != LVL_OK || rsp.price != price) begin
+      env.model.error(
+          $sformatf(
+          "%s: got %s price %0d, expected price %0d", what, rsp.status.name(), rsp.price, price));
+    end
+  endfunction
+
+  // Unaligned anchor at 1000: prices 1001 and 3010 share word 15, 1100 is in word 17
+  task automatic test_basic();
+    level_rsp_t rsp;
+    level_t level;
+    create(1, SIDE_SELL, 10, level);
+    create(1, SIDE_SELL, 75, level);
+    create(1, SIDE_SELL, 2000, level);
+    create(1, SIDE_BUY, 5, level);
+    create(1, SIDE_BUY, 100, level);
+    simple_op(LVL_BEST, 1, SIDE_SELL, 0, rsp);
+    expect_price("best ask", rsp, 10);
+    simple_op(LVL_BEST, 1, SIDE_BUY, 0, rsp);
+    expect_price("best bid", rsp, 100);
+    simple_op(LVL_NEXT, 1, SIDE_SELL, 10, rsp);
+    simple_op(LVL_NEXT, 1, SIDE_SELL, 75, rsp);
+    simple_op(LVL_NEXT, 1, SIDE_SELL, 2000, rsp);
+    simple_op(LVL_NEXT, 1, SIDE_BUY, 100, rsp);
+    simple_op(LVL_NEXT, 1, SIDE_BUY, 5, rsp);
+    simple_op(LVL_RANGE, 1, SIDE_SELL, 0, rsp);
+    simple_op(LVL_RANGE, 1, SIDE_BUY, 0, rsp);
+    simple_op(LVL_LOOKUP, 1, SIDE_SELL, 75, rsp);
+    simple_op(LVL_LOOKUP, 1, SIDE_SELL, 76, rsp);
+    simple_op(LVL_LOOKUP, 1, SIDE_SELL, 75 + 2048, rsp);
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level), rsp);
+    delete_level(1, SIDE_SELL, 10);
+    simple_op(LVL_BEST, 1, SIDE_SELL, 0, rsp);
+    expect_price("best ask after delete", rsp, 75);
+    delete_level(1, SIDE_SELL, 2000);
+    simple_op(LVL_RANGE, 1, SIDE_SELL, 0, rsp);
+
+    for (int s = 0; s < 2; s++) begin
+      side_e side;
+      side = side_e'(s);
+      simple_op(LVL_SET_ANCHOR, 2, side, 1000, rsp);
+      create(2, side, 1001, level);
+      create(2, side, 1100, level);
+      create(2, side, 3010, level);
+    end
+    simple_op(LVL_BEST, 2, SIDE_SELL, 0, rsp);
+    expect_price("best ask, unaligned anchor", rsp, 1001);
+    delete_level(2, SIDE_SELL, 1001);
+    simple_op(LVL_BEST, 2, SIDE_SELL, 0, rsp);
+    expect_price("best ask after the anchor word's near price left", rsp, 1100);
+    simple_op(LVL_NEXT, 2, SIDE_SELL, 1100, rsp);
+    expect_price("next ask", rsp, 3010);
+    simple_op(LVL_BEST, 2, SIDE_BUY, 0, rsp);
+    expect_price("best bid, unaligned anchor", rsp, 3010);
+    delete_level(2, SIDE_BUY, 3010);
+    simple_op(LVL_BEST, 2, SIDE_BUY, 0, rsp);
+    expect_price("best bid after the anchor word's far price left", rsp, 1100);
+    simple_op(LVL_NEXT, 2, SIDE_BUY, 1100, rsp);
+    expect_price("next bid", rsp, 1001);
+    simple_op(LVL_RANGE, 2, SIDE_SELL, 0, rsp);
+    simple_op(LVL_RANGE, 2, SIDE_BUY, 0, rsp);
+  endtask
+
+  // Random operations from three clients on their own instruments
+  task automatic test_random(longint operations, int gap_percent, int ready_percent);
+    int instruments[PORTS][$];
+    longint issued;
+    longint start_cycle;
+    longint start_accepted;
+    longint accepted;
+    real rate;
+    env.model.exact = 1'b0;
+    for (int i = 0; i < INSTR_COUNT; i++) instruments[i%PORTS].push_back(i);
+    foreach (env.clients[p]) begin
+      env.clients[p].gap_percent   = gap_percent;
+      env.clients[p].ready_percent = ready_percent;
+    end
+    issued = 0;
+    start_cycle = cycle;
+    start_accepted = 0;
+    foreach (env.clients[p]) start_accepted += env.clients[p].accepted;
+    while (issued < operations) begin
+      @(negedge clk);
+      foreach (env.clients[p]) begin
+        if (env.clients[p].send_queue.size() < 2 && env.random_op(
+                p, instruments[p], LEVEL_COUNT * 3 / 4
+            )) begin
+          issued++;
+        end
+      end
+    end
+    wait_idle();
+    accepted = -start_accepted;
+    foreach (env.clients[p]) accepted += env.clients[p].accepted;
+    rate = real'(accepted) / real'(cycle - start_cycle);
+    $display("%s: %0d operations in %0d cycles, %.3f accepted per cycle", test_name, accepted,
+             cycle - start_cycle, rate);
+  endtask
+
+  // Read-only operations back to back on every port, after a mixed fill
+  task automatic test_stream(longint operations);
+    int instruments[PORTS][$];
+    longint start_cycle;
+    longint accepted;
+    test_random(3000, 0, 100);
+    for (int i = 0; i < INSTR_COUNT; i++) instruments[i%PORTS].push_back(i);
+    accepted = 0;
+    foreach (env.clients[p]) accepted -= env.clients[p].accepted;
+    start_cycle = cycle;
+    for (longint issued = 0; issued < operations;) begin
+      @(negedge clk);
+      foreach (env.clients[p]) begin
+        if (env.clients[p].send_queue.size() < 4) begin
+          env.random_read_op(p, instruments[p]);
+          issued++;
+        end
+      end
+    end
+    wait_idle();
+    foreach (env.clients[p]) accepted += env.clients[p].accepted;
+    $display("%s: read stream of %0d operations in %0d cycles, %.3f accepted per cycle", test_name,
+             accepted, cycle - start_cycle, real'(accepted) / real'(cycle - start_cycle));
+  endtask
+
+  // Keys that share both candidate sets, returned in keys
+  int keys[$];
+
+  function automatic void same_sets(int set0, int set1, int count);
+    keys.delete();
+    for (int key = 0; key < INSTR_COUNT * 2 * BAND; key++) begin
+      int set0_of_key;
+      int set1_of_key;
+      set0_of_key = env.model.hash(0, instr_t'(key / 4096), side_e'((key / 2048) % 2), key % 2048);
+      set1_of_key = env.model.hash(1, instr_t'(key / 4096), side_e'((key / 2048) % 2), key % 2048);
+      if (set0_of_key == set0 && set1_of_key == set1 && keys.size() < count) keys.push_back(key);
+    end
+  endfunction
+
+  function automatic level_req_t key_create(int key);
+    return create_req(key / 4096, side_e'((key / 2048) % 2), price_t'(key % 2048));
+  endfunction
+
+  task automatic test_collision();
+    level_rsp_t rsp;
+    // Pairs of creates into the same sets from different instruments, same cycle
+    for (int round = 0; round < 8; round++) begin
+      int set0;
+      int set1;
+      set0 = $urandom_range(LEVEL_SETS - 1);
+      set1 = $urandom_range(LEVEL_SETS - 1);
+      same_sets(set0, set1, 64);
+      keys.shuffle();
+      begin
+        int picked[$];
+        foreach (keys[k]) begin
+          bit clash;
+          clash = 1'b0;
+          foreach (picked[j]) if (picked[j] / 4096 == keys[k] / 4096) clash = 1'b1;
+          if (!clash && picked.size() < 3) picked.push_back(keys[k]);
+        end
+        foreach (picked[j]) env.clients[j].send(key_create(picked[j]));
+        wait_idle();
+        foreach (picked[j]) begin
+          simple_op(LVL_LOOKUP, picked[j] / 4096, side_e'((picked[j] / 2048) % 2),
+                    price_t'(picked[j] % 2048), rsp);
+        end
+      end
+    end
+
+    // Fill one pair of candidate sets until both are full
+    begin
+      int full_count;
+      full_count = 0;
+      same_sets(3 % LEVEL_SETS, 5 % LEVEL_SETS, 2 * WAYS + 4);
+      foreach (keys[k]) begin
+        level_rsp_t result;
+        int domain;
+        domain = level_model::domain_of(instr_t'(keys[k] / 4096), side_e'((keys[k] / 2048) % 2));
+        if (!env.model.is_occupied(domain, keys[k] % 2048)) begin
+          run_op(k % PORTS, key_create(keys[k]), result);
+          if (result.status == LVL_FULL) full_count++;
+        end
+      end
+      if (full_count == 0) env.model.error("both candidate sets never filled");
+    end
+    // A key sharing only one of the two sets still finds room
+    same_sets(3 % LEVEL_SETS, 6 % LEVEL_SETS, 2);
+    foreach (keys[k]) run_op(0, key_create(keys[k]), rsp);
+  endtask
+
+  task automatic test_pool();
+    level_rsp_t rsp;
+    int placed;
+    int tries;
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(5)), rsp);
+    placed = 0;
+    tries  = 0;
+    while (env.model.live_count < LEVEL_COUNT && tries < 100000) begin
+      int instrument;
+      side_e side;
+      int band_bit;
+      int bank;
+      instrument = $urandom_range(INSTR_COUNT - 1);
+      side = side_e'($urandom_range(1));
+      band_bit = $urandom_range(2047);
+      tries++;
+      if (!env.model.is_occupied(
+              level_model::domain_of(instr_t'(instrument), side), band_bit
+          ) && env.model.create_fits(
+              instr_t'(instrument), side, band_bit, bank
+          )) begin
+        env.clients[placed%PORTS].send(create_req(instrument, side, price_t'(band_bit)));
+        placed++;
+        if (placed % 16 == 0) wait_idle();
+      end
+    end
+    wait_idle();
+    if (env.model.live_count != LEVEL_COUNT) begin
+      env.model.error($sformatf("pool holds %0d levels", env.model.live_count));
+    end
+    // Empty pool
+    for (int i = 0; i < 4; i++) begin
+      int instrument;
+      side_e side;
+      int band_bit;
+      int bank;
+      do begin
+        instrument = $urandom_range(INSTR_COUNT - 1);
+        side = side_e'($urandom_range(1));
+        band_bit = $urandom_range(2047);
+      end while (env.model.is_occupied(
+          level_model::domain_of(instr_t'(instrument), side), band_bit
+      ) || !env.model.create_fits(
+          instr_t'(instrument), side, band_bit, bank
+      ));
+      run_op(i % PORTS, create_req(instrument, side, price_t'(band_bit)), rsp);
+    end
+    // Delete and create back to back while the pool is empty, then reads of freed records
+    for (int round = 0; round < 40; round++) begin
+      int levels[$];
+      int level;
+      int instrument;
+      side_e side;
+      int band_bit;
+      int bank;
+      level_req_t req;
+      foreach (env.model.live_domain[l]) levels.push_back(l);
+      level = levels[$urandom_range(levels.size()-1)];
+      req = level_env::make_req(LVL_DELETE, '0, SIDE_BUY, '0, level_t'(level));
+      req.record = env.model.pool[level];
+      env.clients[0].send(req);
+      if (round % 2 == 0) begin
+        env.clients[0].send(level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(level)));
+      end
+      do begin
+        instrument = $urandom_range(INSTR_COUNT - 1);
+        side = side_e'($urandom_range(1));
+        band_bit = $urandom_range(2047);
+      end while (env.model.is_occupied(
+          level_model::domain_of(instr_t'(instrument), side), band_bit
+      ) || env.model.hash(
+          0, instr_t'(instrument), side, band_bit
+      ) == env.model.hash(
+          0, req.record.instrument, req.record.side, int'(req.record.price[10:0])
+      ));
+      env.clients[0].send(create_req(instrument, side, price_t'(band_bit)));
+      wait_idle();
+    end
+  endtask
+
+  // Searches over the whole window after re-anchors, most of them unaligned
+  task automatic test_band(int rounds);
+    level_rsp_t rsp;
+    for (int round = 0; round < rounds; round++) begin
+      int instrument;
+      side_e side;
+      int domain;
+      int count;
+      price_t price;
+      instrument = $urandom_range(INSTR_COUNT - 1);
+      side = side_e'($urandom_range(1));
+      domain = level_model::domain_of(instr_t'(instrument), side);
+      // Clear the side, then move its anchor anywhere
+      while (env.model.domain_count[domain] != 0) begin
+        int level;
+        level = env.pick_level(domain);
+        delete_level(instrument, side, env.model.pool[level].price);
+      end
+      simple_op(LVL_SET_ANCHOR, instrument, side, price_t'($urandom_range(100000)), rsp);
+      count = $urandom_range(1, 24);
+      for (int i = 0; i < count; i++) begin
+        int offset;
+        int bank;
+        // Crowd the ends of the window and the anchor word
+        case ($urandom_range(
+            3
+        ))
+          0: offset = $urandom_range(63);
+          1: offset = 2047 - $urandom_range(63);
+          default: offset = $urandom_range(2047);
+        endcase
+        price = env.model.anchor[domain] + price_t'(offset);
+        if (!env.model.is_occupied(
+                domain, int'(price[10:0])
+            ) && env.model.live_count < LEVEL_COUNT && env.model.create_fits(
+                instr_t'(instrument), side, int'(price[10:0]), bank
+            )) begin
+          level_t level;
+          create(instrument, side, price, level);
+        end
+      end
+      // Walk the side from the best price, then from random prices
+      simple_op(LVL_BEST, instrument, side, 0, rsp);
+      while (rsp.status == LVL_OK) begin
+        simple_op(LVL_NEXT, instrument, side, rsp.price, rsp);
+      end
+      repeat (8) begin
+        simple_op(LVL_NEXT, instrument, side, env.model.anchor[domain] + price_t'($urandom_range(
+                  2047)), rsp);
+      end
+      simple_op(LVL_RANGE, instrument, side, 0, rsp);
+      // Delete from the ends and the middle, checking best and range each time
+      repeat (4) begin
+        int level;
+        level = env.pick_level(domain);
+        if (level >= 0) begin
+          if ($urandom_range(1)) begin
+            simple_op(LVL_BEST, instrument, side, 0, rsp);
+            if (rsp.status == LVL_OK) level = int'(rsp.level);
+          end
+          delete_level(instrument, side, env.model.pool[level].price);
+          simple_op(LVL_BEST, instrument, side, 0, rsp);
+          simple_op(LVL_RANGE, instrument, side, 0, rsp);
+        end
+      end
+      // Move the window while every level stays in it
+      simple_op(LVL_SET_ANCHOR, instrument, side, env.legal_anchor(domain), rsp);
+      simple_op(LVL_BEST, instrument, side, 0, rsp);
+      while (rsp.status == LVL_OK) begin
+        simple_op(LVL_NEXT, instrument, side, rsp.price, rsp);
+      end
+      simple_op(LVL_RANGE, instrument, side, 0, rsp);
+    end
+  endtask
+
+  // ECC: one flip is corrected and reported, two give LVL_FAULT
+  function automatic void expect_event(string what, bit uncorrectable, int ram_id, int address,
+                                       int instrument);
+    if (env.ecc_events.size() != 1) begin
+      env.model.error($sformatf("%s: %0d ECC events", what, env.ecc_events.size()));
+    end else begin
+      ecc_event_t event_seen;
+      event_seen = env.ecc_events.pop_front();
+      if (event_seen.uncorrectable != uncorrectable || int'(event_seen.ram_id) != ram_id ||
+          int'(event_seen.address) != address || !event_seen.instrument_valid ||
+          int'(event_seen.instrument) != instrument) begin
+        env.model.error($sformatf("%s: event %p", what, event_seen));
+      end
+    end
+    env.ecc_events.delete();
+  endfunction
+
+  task automatic flip(int ram, int bank, int address, int bit_index);
+    case (ram)
+      3: begin
+        if (bank == 0) u_dut.g_bank[0].u_hash.flip_bit(address, bit_index);
+        else u_dut.g_bank[1].u_hash.flip_bit(address, bit_index);
+      end
+      4: u_dut.u_records.flip_bit(address, bit_index);
+      5: u_dut.u_bitmap.flip_bit(address, bit_index);
+      default: u_dut.u_side.flip_bit(address, bit_index);
+    endcase
+  endtask
+
+  task automatic expect_fault(level_req_t req);
+    env.model.fault_next = 1'b1;
+    env.clients[1].send(req);
+    wait_idle();
+  endtask
+
+  task automatic test_ecc();
+    level_rsp_t rsp;
+    level_t record_level;
+    level_req_t lookup;
+    int bank;
+    int set_index;
+    int side_row;
+    int word_row;
+    int instrument;
+    instrument = 3;
+    create(instrument, SIDE_SELL, 500, record_level);
+    create(instrument, SIDE_SELL, 700, record_level);
+    record_level = env.model.level_of(level_model::domain_of(3, SIDE_SELL), 500);
+    env.ecc_events.delete();
+    bank = env.model.bank_of(int'(record_level));
+    set_index = env.model.hash(bank, 3, SIDE_SELL, 500);
+    side_row = instrument * 2 + 1;
+    word_row = side_row * 32 + 500 / 64;
+    lookup = level_env::make_req(LVL_LOOKUP, 3, SIDE_SELL, 500);
+
+    // Hash set
+    flip(3, bank, set_index, 17);
+    run_op(0, lookup, rsp);
+    expect_event("hash single", 0, 3, (bank << SET_W) | set_index, instrument);
+    flip(3, bank, set_index, 40);
+    expect_fault(lookup);
+    expect_event("hash double", 1, 3, (bank << SET_W) | set_index, instrument);
+    flip(3, bank, set_index, 17);
+    flip(3, bank, set_index, 40);
+
+    // Side row
+    flip(11, 0, side_row, 70);
+    simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
+    expect_event("side single", 0, 11, side_row, instrument);
+    flip(11, 0, side_row, 5);
+    expect_fault(level_env::make_req(LVL_BEST, 3, SIDE_SELL));
+    expect_event("side double", 1, 11, side_row, instrument);
+    flip(11, 0, side_row, 70);
+    flip(11, 0, side_row, 5);
+
+    // Bitmap word, as the start word and as the second word of a search
+    flip(5, 0, word_row, 9);
+    simple_op(LVL_NEXT, instrument, SIDE_SELL, 500, rsp);
+    expect_event("bitmap start word", 0, 5, word_row, instrument);
+    simple_op(LVL_NEXT, instrument, SIDE_SELL, 400, rsp);
+    expect_event("bitmap second word", 0, 5, word_row, instrument);
+    flip(5, 0, word_row, 30);
+    expect_fault(level_env::make_req(LVL_NEXT, 3, SIDE_SELL, 400));
+    expect_event("bitmap double", 1, 5, word_row, instrument);
+    flip(5, 0, word_row, 9);
+    flip(5, 0, word_row, 30);
+
+    // Level record
+    flip(4, 0, int'(record_level), 100);
+    run_op(0, level_env::make_req(LVL_READ, 3, SIDE_SELL, '0, record_level), rsp);
+    expect_event("record single", 0, 4, int'(record_level), instrument);
+    flip(4, 0, int'(record_level), 3);
+    expect_fault(level_env::make_req(LVL_READ, 3, SIDE_SELL, '0, record_level));
+    expect_event("record double", 1, 4, int'(record_level), instrument);
+    flip(4, 0, int'(record_level), 100);
+    flip(4, 0, int'(record_level), 3);
+
+    // Everything still works
+    simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
+    delete_level(instrument, SIDE_SELL, 500);
+    simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
+    if (env.ecc_events.size() != 0) env.model.error("ECC events after the flips were undone");
+  endtask
+
+  // Reset in mid-traffic, then an operation waiting for the first cycle after the clear
+  task automatic test_reset();
+    level_rsp_t rsp;
+    longint accept_cycle;
+    longint done_cycle;
+    for (int round = 0; round < 3; round++) begin
+      fork
+        test_random(400 + $urandom_range(400), 20, 70);
+        begin
+          repeat ($urandom_range(200, 600)) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      reset_dut($urandom_range(1, 4));
+      env.clients[0].send(create_req(1, SIDE_SELL, 77));
+      // Watch the request wait through the clear
+      done_cycle   = -1;
+      accept_cycle = -1;
+      while (accept_cycle < 0) begin
+        @(negedge clk);
+        if (bus.clear_done && done_cycle < 0) done_cycle = cycle;
+        if (bus.req_valid[0] && bus.req_ready[0]) accept_cycle = cycle;
+        if (bus.req_ready != '0 && !bus.clear_done) env.model.error("ready during the clear");
+      end
+      if (accept_cycle != done_cycle) begin
+        env.model.error($sformatf(
+                        "accepted at cycle %0d, clear done at %0d", accept_cycle, done_cycle));
+      end
+      wait_idle();
+      simple_op(LVL_BEST, 1, SIDE_SELL, 0, rsp);
+      expect_price("best after reset", rsp, 77);
+      test_random(1000, 10, 80);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    bus.rst_n = 1'b0;
+    bus.req_valid = '0;
+    bus.req = '0;
+    bus.rsp_ready = '0;
+    cycle = 0;
+    watchdog_limit = 400000;
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = {"level_", test};
+    seed = 1;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    env = new(bus, INSTR_COUNT, LEVEL_COUNT, LEVEL_SETS);
+    env.model.name = test_name;
+    reset_dut(4);
+    wait_clear();
+    case (test)
+      "basic": test_basic();
+      "random": test_random(20000, 20, 70);
+      "stream": test_stream(20000);
+      "collision": test_collision();
+      "pool": test_pool();
+      "band": test_band(150);
+      "ecc": test_ecc();
+      "reset": test_reset();
+      default: $fatal(1, "FAIL unknown test %s", test_name);
+    endcase
+    wait_idle();
+    repeat (20) @(negedge clk);
+    $display("%s: %0d responses checked", test_name, env.model.checks);
+    if (env.model.errors == 0 && env.model.checks > 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d errors, %0d responses checked", test_name, env.model.errors,
+               env.model.checks);
+    end
+    $finish;
+  end
+
+endmodule

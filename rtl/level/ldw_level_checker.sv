@@ -1,0 +1,188 @@
+// Handshake, hazard and free-list checks, bound to ldw_level
+module ldw_level_checker
+  import ldw_pkg::*;
+  import ldw_level_pkg::*;
+#(
+    // Size parameters keep the names of the full sizes in ldw_pkg
+    /* verilator lint_off VARHIDDEN */
+    parameter int LEVEL_COUNT = ldw_pkg::LEVEL_COUNT,
+    /* verilator lint_on VARHIDDEN */
+    parameter int RSP_DEPTH = 8,
+    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
+    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           clear_done,
+    input logic       [  PORT_COUNT-1:0]                  req_valid,
+    input level_req_t [  PORT_COUNT-1:0]                  req,
+    input logic       [  PORT_COUNT-1:0]                  req_ready,
+    input logic       [  PORT_COUNT-1:0]                  rsp_valid,
+    input level_rsp_t [  PORT_COUNT-1:0]                  rsp_data,
+    input logic       [  PORT_COUNT-1:0]                  rsp_ready,
+    input logic       [  PORT_COUNT-1:0]                  rsp_push,
+    input logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_count,
+    input logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] in_flight,
+    input stage_ops_t                                     stages,
+    input logic                                           hash_write4,
+    input logic                                           hash_read1,
+    input logic                                           hash_read6,
+    input logic                                           side_write4,
+    input logic                                           side_write9,
+    input logic                                           side_read1,
+    input logic                                           bitmap_write4,
+    input logic                                           bitmap_read1,
+    input logic                                           bitmap_read3,
+    input logic                                           alloc_take,
+    input logic                                           alloc_ready,
+    input logic       [POOL_COUNT_W-1:0]                  free_count,
+    input logic       [POOL_COUNT_W-1:0]                  high_water,
+    input logic       [POOL_COUNT_W-1:0]                  stack_count,
+    input logic                                           queue_push,
+    input logic                                           queue_ready,
+    input logic                                           next_done,
+    input logic                                           next_found,
+    input logic                                           next_level_hit,
+    input logic       [             7:0]                  events_dropped
+);
+
+  // Client handshakes
+  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
+    a_no_ready_before_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_done |-> !req_ready[p]);
+
+    a_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
+        req[p]
+    ));
+
+    a_response_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid[p] && !rsp_ready[p] |=> rsp_valid[p] && $stable(
+        rsp_data[p]
+    ));
+
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (RSP_COUNT_W + 1)'(in_flight[p]) + (RSP_COUNT_W + 1)'(rsp_count[p]) <=
+        (RSP_COUNT_W + 1)'(RSP_DEPTH));
+
+    a_push_has_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_push[p] |-> rsp_count[p] != RSP_COUNT_W'(RSP_DEPTH));
+  end
+
+  // Pending rows: no younger operation may be inside the window in which an
+  // older one still has to write what the younger reads
+  logic side_overlap;
+  logic set_overlap;
+
+  always_comb begin
+    side_overlap = 1'b0;
+    set_overlap  = 1'b0;
+    for (int older = 2; older <= LAST_STAGE; older++) begin
+      for (int younger = 1; younger < older; younger++) begin
+        if (stages[older].valid && stages[younger].valid) begin
+          if (uses_side(
+                  stages[older].op.op
+              ) && uses_side(
+                  stages[younger].op.op
+              ) && stages[older].op.instrument == stages[younger].op.instrument && stages[
+                  older].op.side == stages[younger].op.side && older - younger < side_write_stage(
+                  stages[older].op.op
+              )) begin
+            side_overlap = 1'b1;
+          end
+          if (stages[older].op.op inside {LVL_CREATE, LVL_DELETE} && uses_hash_key(
+                  stages[younger].op.op
+              ) && older - younger < 4 && (stages[older].op.set0 == stages[younger].op.set0 ||
+                                           stages[older].op.set1 == stages[younger].op.set1)) begin
+            set_overlap = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_side_rows_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !side_overlap);
+
+  a_hash_sets_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_overlap);
+
+  // One access per RAM port and cycle
+  a_one_hash_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {hash_write4, hash_read1, hash_read6}
+  ));
+
+  a_one_side_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {side_write4, side_write9, side_read1}
+  ));
+
+  a_one_bitmap_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {bitmap_write4, bitmap_read1, bitmap_read3}
+  ));
+
+  // Free list
+  a_alloc_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_ready);
+
+  a_free_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_count <= POOL_COUNT_W'(LEVEL_COUNT) && stack_count <= POOL_COUNT_W'(LEVEL_COUNT) &&
+      high_water <= POOL_COUNT_W'(LEVEL_COUNT));
+
+  a_queue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
+
+  // Every bit in a bitmap has a hash entry
+  a_next_finds_level :
+  assert property (@(posedge clk) disable iff (!rst_n) next_done && next_found |-> next_level_hit);
+
+  a_no_event_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) events_dropped == '0);
+
+endmodule
+
+bind ldw_level ldw_level_checker #(
+    .LEVEL_COUNT(LEVEL_COUNT),
+    .RSP_DEPTH  (RSP_DEPTH)
+) u_level_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear_done    (clear_done),
+    .req_valid     (req_valid),
+    .req           (req),
+    .req_ready     (req_ready),
+    .rsp_valid     (rsp_valid),
+    .rsp_data      (rsp_data),
+    .rsp_ready     (rsp_ready),
+    .rsp_push      (rsp_push),
+    .rsp_count     (rsp_count),
+    .in_flight     (u_issue.in_flight),
+    .stages        (stages),
+    .hash_write4   (hash_write4),
+    .hash_read1    (stages[1].valid && uses_hash_key(stages[1].op.op)),
+    .hash_read6    (track6.lookup_read),
+    .side_write4   (side_write4),
+    .side_write9   (side_write9),
+    .side_read1    (stages[1].valid && uses_side(stages[1].op.op)),
+    .bitmap_write4 (bitmap_write4),
+    .bitmap_read1  (stages[1].valid && stages[1].op.op inside {LVL_CREATE, LVL_DELETE, LVL_NEXT}),
+    .bitmap_read3  (second_read3),
+    .alloc_take    (alloc_take),
+    .alloc_ready   (alloc_ready),
+    .free_count    (free_count),
+    .high_water    (high_water),
+    .stack_count   (u_pool.stack_count),
+    .queue_push    (u_pool.queue_push),
+    .queue_ready   (u_pool.queue_ready),
+    .next_done     (stages[9].valid && stages[9].op.op == LVL_NEXT && !track[9].fault),
+    .next_found    (track[9].found),
+    .next_level_hit(track[9].lookup_hit),
+    .events_dropped(events_dropped)
+);

@@ -1,0 +1,324 @@
+// Issue stage of the level server. Each client port has a two-entry input
+// FIFO. Every cycle we check the three heads against the operations in flight
+// and issue at most one, round robin among those that can go. An operation
+// waits while an older one will still write state it reads (same instrument
+// and side, or same hash set), while a RAM port it needs is taken in one of
+// its slots, while its port has no response credit, or while a create would
+// find the pool empty but a freed record is on its way.
+module ldw_level_issue
+  import ldw_pkg::*;
+  import ldw_level_pkg::*;
+#(
+    // Size parameters keep the names of the full sizes in ldw_pkg
+    /* verilator lint_off VARHIDDEN */
+    parameter int LEVEL_COUNT = ldw_pkg::LEVEL_COUNT,
+    /* verilator lint_on VARHIDDEN */
+    parameter int SET_W = 12,
+    parameter int RSP_DEPTH = 8,
+    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
+    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           clear_done,
+    input  logic       [  PORT_COUNT-1:0]                  req_valid,
+    input  level_req_t [  PORT_COUNT-1:0]                  req,
+    output logic       [  PORT_COUNT-1:0]                  req_ready,
+    input  flights_t                                       flights,
+    input  logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_count,
+    input  logic       [  PORT_COUNT-1:0]                  rsp_push,
+    input  logic                                           alloc_ready,
+    input  level_t                                         alloc_level,
+    input  logic                                           refill_pending,
+    input  logic       [POOL_COUNT_W-1:0]                  high_water,
+    output logic                                           alloc_take,
+    output stage_op_t                                      issue
+);
+
+  localparam int RESERVE_W = LAST_STAGE;
+
+  typedef logic [RESERVE_W:1] reserve_t;
+
+  // RAM slots, bit k is stage k
+  function automatic reserve_t hash_slots(level_op_e op);
+    reserve_t slots;
+    slots = '0;
+    case (op)
+      LVL_LOOKUP: slots[1] = 1'b1;
+      LVL_CREATE: begin
+        slots[1] = 1'b1;
+        slots[4] = 1'b1;
+      end
+      LVL_DELETE: begin
+        slots[1] = 1'b1;
+        slots[4] = 1'b1;
+        slots[6] = 1'b1;
+      end
+      LVL_NEXT: slots[6] = 1'b1;
+      default: ;
+    endcase
+    return slots;
+  endfunction
+
+  function automatic reserve_t side_slots(level_op_e op);
+    reserve_t slots;
+    slots = '0;
+    slots[1] = uses_side(op);
+    case (op)
+      LVL_CREATE, LVL_SET_ANCHOR: slots[4] = 1'b1;
+      LVL_DELETE: slots[9] = 1'b1;
+      default: ;
+    endcase
+    return slots;
+  endfunction
+
+  function automatic reserve_t bitmap_slots(level_op_e op);
+    reserve_t slots;
+    slots = '0;
+    case (op)
+      LVL_CREATE: begin
+        slots[1] = 1'b1;
+        slots[4] = 1'b1;
+      end
+      LVL_DELETE: begin
+        slots[1] = 1'b1;
+        slots[3] = 1'b1;
+        slots[4] = 1'b1;
+      end
+      LVL_NEXT: begin
+        slots[1] = 1'b1;
+        slots[3] = 1'b1;
+      end
+      default: ;
+    endcase
+    return slots;
+  endfunction
+
+  // Input FIFOs
+  logic [PORT_COUNT-1:0] head_valid;
+  level_req_t [PORT_COUNT-1:0] head_req;
+  logic [PORT_COUNT-1:0] head_pop;
+  level_op_t [PORT_COUNT-1:0] head_op;
+  logic [PORT_COUNT-1:0] fifo_ready;
+
+  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
+    logic [1:0] unused_count;
+    set_index_t set0;
+    set_index_t set1;
+    instr_t instrument;
+    side_e side;
+    price_t price;
+
+    ldw_fifo #(
+        .WIDTH($bits(level_req_t)),
+        .DEPTH(2),
+        .IMPL ("FLOP")
+    ) u_input (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(req_valid[p] && clear_done),
+        .s_ready(fifo_ready[p]),
+        .s_data (req[p]),
+        .m_valid(head_valid[p]),
+        .m_ready(head_pop[p]),
+        .m_data (head_req[p]),
+        .count  (unused_count)
+    );
+
+    assign req_ready[p] = fifo_ready[p] && clear_done;
+
+    // A delete names its level by the record it passes
+    assign instrument = (head_req[p].op == LVL_DELETE) ? head_req[p].record.instrument :
+        head_req[p].instrument;
+    assign side = (head_req[p].op == LVL_DELETE) ? head_req[p].record.side : head_req[p].side;
+    assign price = (head_req[p].op == LVL_DELETE) ? head_req[p].record.price : head_req[p].price;
+
+    ldw_level_hash #(
+        .SET_W(SET_W)
+    ) u_hash (
+        .instrument(instrument),
+        .side      (side),
+        .band_bit  (price[BAND_W-1:0]),
+        .set0      (set0),
+        .set1      (set1)
+    );
+
+    assign head_op[p] = '{
+            op: head_req[p].op,
+            port: PORT_W'(p),
+            tag: head_req[p].tag,
+            instrument: instrument,
+            side: side,
+            price: price,
+            level: head_req[p].level,
+            record: head_req[p].record,
+            set0: set0,
+            set1: set1
+        };
+  end
+
+  // RAM slot reservations, bit k set when the port is taken k cycles ahead
+  reserve_t hash_reserved;
+  reserve_t side_reserved;
+  reserve_t bitmap_reserved;
+
+  // Response credits
+  logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] in_flight;
+
+  // Pool state seen by a create
+  logic returns_pending;
+
+  always_comb begin
+    returns_pending = refill_pending;
+    for (int k = 1; k <= 4; k++) begin
+      if (flights[k].valid && (flights[k].op == LVL_DELETE || flights[k].alloc_valid)) begin
+        returns_pending = 1'b1;
+      end
+    end
+  end
+
+  // Checks per head
+  logic [PORT_COUNT-1:0] eligible;
+
+  always_comb begin
+    for (int p = 0; p < PORT_COUNT; p++) begin
+      logic blocked;
+      blocked = !head_valid[p];
+
+      // Older operations
+      for (int k = 1; k < LAST_STAGE; k++) begin
+        logic same_side;
+        same_side = uses_side(flights[k].op) && uses_side(head_op[p].op) &&
+            flights[k].instrument == head_op[p].instrument && flights[k].side == head_op[p].side;
+        if (flights[k].valid) begin
+          if (same_side && k < side_write_stage(flights[k].op)) begin
+            blocked = 1'b1;
+          end
+          // A next reads a hash set at stage 6 that a younger delete would
+          // otherwise write first
+          if (same_side && writes_side(head_op[p].op) && flights[k].op == LVL_NEXT && k <= 2) begin
+            blocked = 1'b1;
+          end
+          if (uses_hash_key(
+                  head_op[p].op
+              ) && flights[k].op inside {LVL_CREATE, LVL_DELETE} && k <= 3 &&
+                  (flights[k].set0 == head_op[p].set0 || flights[k].set1 == head_op[p].set1)) begin
+            blocked = 1'b1;
+          end
+          // Keep responses of one port in issue order
+          if (!is_long(
+                  head_op[p].op
+              ) && is_long(
+                  flights[k].op
+              ) && flights[k].port == PORT_W'(p) && k <= LONG_DONE_STAGE - SHORT_DONE_STAGE) begin
+            blocked = 1'b1;
+          end
+        end
+      end
+
+      // RAM slots
+      if ((hash_slots(
+              head_op[p].op
+          ) & hash_reserved) != '0 || (side_slots(
+              head_op[p].op
+          ) & side_reserved) != '0 || (bitmap_slots(
+              head_op[p].op
+          ) & bitmap_reserved) != '0) begin
+        blocked = 1'b1;
+      end
+
+      // Response credit
+      if ((RSP_COUNT_W + 1)'(in_flight[p]) + (RSP_COUNT_W + 1)'(rsp_count[p]) >=
+          (RSP_COUNT_W + 1)'(RSP_DEPTH)) begin
+        blocked = 1'b1;
+      end
+
+      // Pool
+      if (head_op[p].op == LVL_CREATE && !alloc_ready && returns_pending) begin
+        blocked = 1'b1;
+      end
+
+      eligible[p] = !blocked;
+    end
+  end
+
+  // Round robin
+  logic [PORT_W-1:0] last_grant;
+  logic [PORT_COUNT-1:0] grant;
+  logic [PORT_W-1:0] grant_port;
+
+  always_comb begin
+    grant = '0;
+    grant_port = '0;
+    for (int offset = PORT_COUNT; offset >= 1; offset--) begin
+      int p;
+      p = (int'(last_grant) + offset) % PORT_COUNT;
+      if (eligible[p]) begin
+        grant = PORT_COUNT'(1) << p;
+        grant_port = PORT_W'(p);
+      end
+    end
+  end
+
+  assign head_pop = grant;
+
+  // Issued operation
+  level_op_t chosen;
+  logic      chosen_create;
+
+  assign chosen = head_op[grant_port];
+  assign chosen_create = grant != '0 && chosen.op == LVL_CREATE;
+  assign alloc_take = chosen_create && alloc_ready;
+
+  assign issue = '{
+          valid: grant != '0,
+          op: chosen,
+          alloc_valid: alloc_take,
+          alloc_level: alloc_level,
+          pool_empty: chosen_create && !alloc_ready,
+          never_used:
+          chosen.op
+          ==
+          LVL_READ
+          && (
+          LEVEL_W + 1
+          )'(
+          chosen.level
+          ) >= (
+          LEVEL_W + 1
+          )'(
+          high_water
+          )
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hash_reserved <= '0;
+      side_reserved <= '0;
+      bitmap_reserved <= '0;
+      last_grant <= '0;
+    end else begin
+      hash_reserved   <= (hash_reserved | (issue.valid ? hash_slots(chosen.op) : '0)) >> 1;
+      side_reserved   <= (side_reserved | (issue.valid ? side_slots(chosen.op) : '0)) >> 1;
+      bitmap_reserved <= (bitmap_reserved | (issue.valid ? bitmap_slots(chosen.op) : '0)) >> 1;
+      if (issue.valid) begin
+        last_grant <= grant_port;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      for (int p = 0; p < PORT_COUNT; p++) begin
+        if (grant[p] && !rsp_push[p]) begin
+          in_flight[p] <= in_flight[p] + 1'b1;
+        end else if (!grant[p] && rsp_push[p]) begin
+          in_flight[p] <= in_flight[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
