@@ -675,11 +675,14 @@ in ``other``, with the quantities removed from each. An order cancelled by an
 STP action ends with that record (``TERMINAL`` or ``TERMINAL_OTHER``). A
 resting order reduced by decrement and cancel keeps its priority.
 
-A FOK order is checked before any fill. Its quantity must be covered by the
-resting orders it could trade with within its price limit, leaving out its own
-orders in the active scope and orders covered by a mass cancel. When it is not
-covered, the FOK order is rejected and neither a trade nor an STP action is
-made. When it is covered, it sweeps as above.
+A FOK order is checked before any fill by a dry run of its sweep, with its own
+policy and nothing changed. The order executes only when the trades of that
+sweep alone would fill its whole quantity. Own orders never count, orders
+covered by a mass cancel never count, and a policy that would stop the sweep
+(cancel newest, cancel both) or reduce the order without a trade (decrement
+and cancel) before the fill is complete makes the order unfillable. When it is
+unfillable, the FOK order is rejected and neither a trade nor an STP action is
+made. Otherwise it sweeps as above, and the sweep then fills it in full.
 
 Epochs
 ------

@@ -30,3 +30,11 @@ rtl/level/ldw_level_pool.sv
 rtl/level/ldw_level_ecc.sv
 rtl/level/ldw_level_issue.sv
 rtl/level/ldw_level.sv
+rtl/walk/ldw_walk_pkg.sv
+rtl/stp/ldw_stp.sv
+rtl/walk/ldw_walk_front.sv
+rtl/walk/ldw_walk_fill.sv
+rtl/walk/ldw_walk_emit.sv
+rtl/walk/ldw_walk_arbiter.sv
+rtl/walk/ldw_walk_context.sv
+rtl/walk/ldw_walk.sv

@@ -1,0 +1,160 @@
+// Walk context assertions
+module ldw_walk_checker
+  import ldw_pkg::*;
+#(
+    parameter int CONTEXT = 0,
+    parameter int PROGRESS_BOUND = 64
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   cmd_valid,
+    input logic                   cmd_ready,
+    input logic                   rsp_valid,
+    input logic                   rsp_ready,
+    input walk_rsp_t              rsp,
+    input logic                   busy,
+    input logic                   dry,
+    input logic                   bkt_valid,
+    input logic                   bkt_ready,
+    input bucket_walk_req_t       bkt_req,
+    input logic                   bkt_rsp_valid,
+    input logic                   lvl_valid,
+    input logic                   lvl_ready,
+    input level_req_t             lvl_req,
+    input logic                   lvl_rsp_valid,
+    input logic                   expect_valid,
+    input logic                   del_valid,
+    input logic                   del_ready,
+    input oid_delete_row_t        del_row,
+    input logic                   rec_valid,
+    input logic                   rec_ready,
+    input rec_beat_t              rec_beat,
+    input logic                   dlt_valid,
+    input logic                   dlt_ready,
+    input delta_t                 dlt_delta,
+    input logic                   token_valid,
+    input logic             [1:0] token_count,
+    input logic                   drained
+);
+
+  logic bkt_read_fire;
+  logic progress;
+  logic waiting;
+  int   quiet_cycles;
+
+  assign bkt_read_fire = bkt_valid && bkt_ready && bkt_req.op == BW_READ;
+
+  // Ports quiet in reset
+  assert property (@(posedge clk) !rst_n |-> !cmd_ready && !rsp_valid && !bkt_valid && !lvl_valid
+                   && !del_valid && !rec_valid && !dlt_valid);
+
+  // Requests hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && !bkt_ready |=> bkt_valid && $stable(
+      bkt_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && !lvl_ready |=> lvl_valid && $stable(
+      lvl_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      del_valid && !del_ready |=> del_valid && $stable(
+      del_row
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_beat
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dlt_valid && !dlt_ready |=> dlt_valid && $stable(
+      dlt_delta
+  ));
+
+  // One command at a time, answered only when everything it sent was taken
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |=> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rsp_valid) |-> busy && drained);
+
+  // Read answers come one cycle after the grant and always find room
+  assert property (@(posedge clk) disable iff (!rst_n) bkt_rsp_valid |-> $past(bkt_read_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> token_count < 2'd2);
+
+  // Level answers belong to a request of this context
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_rsp_valid |-> expect_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_valid |-> lvl_req.tag == tag_t'(CONTEXT));
+
+  // What the walk may send
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && bkt_req.op == BW_WRITE |-> bkt_req.enable.attr == '0
+          && (bkt_req.enable.link || bkt_req.enable.status != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && bkt_req.op == BW_FREE_CHAIN |-> bkt_req.count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid |-> lvl_req.op inside {LVL_READ, LVL_NEXT, LVL_WRITE, LVL_DELETE});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> rec_beat.count inside {2'd1, 2'd2});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      del_valid |-> del_row[0].valid || del_row[1].valid || del_row[2].valid || del_row[3].valid);
+
+  // A dry pass changes nothing
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && dry |-> !(bkt_valid && bkt_req.op != BW_READ) && !rec_valid && !dlt_valid
+          && !del_valid && !(lvl_valid && lvl_req.op inside {LVL_WRITE, LVL_DELETE}));
+
+  // Progress: a busy context that waits on no port does something within
+  // PROGRESS_BOUND cycles
+  assign progress = bkt_valid && bkt_ready || lvl_valid && lvl_ready || lvl_rsp_valid
+      || del_valid && del_ready || rec_valid && rec_ready || dlt_valid && dlt_ready || rsp_valid;
+  assign waiting = bkt_valid && !bkt_ready || lvl_valid && !lvl_ready || expect_valid
+      || del_valid && !del_ready || rec_valid && !rec_ready || dlt_valid && !dlt_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !busy || progress || waiting) begin
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_cycles < PROGRESS_BOUND);
+
+endmodule
+
+bind ldw_walk_context ldw_walk_checker #(
+    .CONTEXT(CONTEXT)
+) u_walk_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cmd_valid    (cmd.cmd_valid),
+    .cmd_ready    (cmd.cmd_ready),
+    .rsp_valid    (cmd.rsp_valid),
+    .rsp_ready    (cmd.rsp_ready),
+    .rsp          (cmd.rsp),
+    .busy         (busy),
+    .dry          (command.dry),
+    .bkt_valid    (bkt.req_valid),
+    .bkt_ready    (bkt.req_ready),
+    .bkt_req      (bkt.req),
+    .bkt_rsp_valid(bkt.rsp_valid),
+    .lvl_valid    (lvl.req_valid),
+    .lvl_ready    (lvl.req_ready),
+    .lvl_req      (lvl.req),
+    .lvl_rsp_valid(lvl.rsp_valid),
+    .expect_valid (expect_valid),
+    .del_valid    (del.valid),
+    .del_ready    (del.ready),
+    .del_row      (del.row),
+    .rec_valid    (rec.valid),
+    .rec_ready    (rec.ready),
+    .rec_beat     (rec.beat),
+    .dlt_valid    (dlt.valid),
+    .dlt_ready    (dlt.ready),
+    .dlt_delta    (dlt.delta),
+    .token_valid  (token_valid),
+    .token_count  (token_count),
+    .drained      (drained)
+);

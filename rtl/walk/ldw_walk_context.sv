@@ -1,0 +1,514 @@
+// One walk context: front end, token FIFO, classification, the two fill
+// stages and the back end, with FIFOs in front of every port so a stalled port
+// holds the pipeline without losing a read response. The bucket port carries
+// the chain reads and the write-backs of the same context.
+// The level port tags its requests with the context number and routes each
+// response to the front end or drops it, by the order in which they were sent.
+module ldw_walk_context
+  import ldw_pkg::*;
+  import ldw_walk_pkg::*;
+#(
+    parameter int CONTEXT = 0
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+          ldw_walk_if.walk          cmd,
+          ldw_bucket_walk_if.client bkt,
+          ldw_level_if.client       lvl,
+          ldw_oid_del_if.client     del,
+          ldw_rec_if.producer       rec,
+          ldw_dlt_if.producer       dlt,
+    input filter_t                  filters[FILTER_COUNT]
+);
+
+  localparam int TOKEN_DEPTH = 2;
+  localparam int TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
+  localparam int LEVEL_DEPTH = 4;
+  localparam int REC_DEPTH = 4;
+  localparam int DEL_DEPTH = 2;
+  localparam int OP_DEPTH = 4;
+  localparam int LVL_DEPTH = 2;
+  localparam int DLT_DEPTH = 2;
+  localparam int EXPECT_DEPTH = 4;
+  localparam int TOKEN_W = $bits(walk_token_t);
+  localparam int LEVEL_ENTRY_W = $bits(walk_level_t);
+
+  // Command
+  walk_cmd_t                                    command;
+  logic                                         busy;
+  logic                                         start;
+  logic                                         finish;
+  logic                                         sweep_over;
+  logic                                         drained;
+  logic                                         rsp_valid;
+  walk_rsp_t                                    rsp;
+
+  // Front end
+  logic                                         read_valid;
+  logic                                         read_ready;
+  bucket_t                                      read_bucket;
+  logic                                         token_valid;
+  walk_token_t                                  token;
+  logic            [         TOKEN_COUNT_W-1:0] token_count;
+  logic                                         front_level_valid;
+  logic                                         front_level_ready;
+  walk_level_t                                  front_level;
+  logic                                         front_lvl_valid;
+  logic                                         front_lvl_ready;
+  level_req_t                                   front_lvl_req;
+  logic                                         front_rsp_valid;
+  logic                                         front_idle;
+  logic                                         front_done;
+  logic                                         front_fault;
+
+  // Token FIFO and classification
+  logic                                         head_valid;
+  logic                                         head_ready;
+  walk_token_t                                  head;
+  slot_action_e    [            SLOT_COUNT-1:0] actions;
+  gen_t            [            SLOT_COUNT-1:0] cover_generation;
+  walk_bucket_t                                 classified;
+  logic                                         class_valid;
+  walk_bucket_t                                 class_q;
+
+  // Fill
+  logic                                         fill_in_ready;
+  logic                                         fill_out_valid;
+  logic                                         fill_out_ready;
+  walk_result_t                                 fill_result;
+  logic                                         fill_busy;
+  logic                                         stopped;
+  qty_t                                         remaining;
+  logic                                         exhausted;
+  logic                                         aggressor_ended;
+  logic                                         traded;
+  logic                                         fill_fault;
+
+  // Level queue
+  logic                                         queue_valid;
+  logic                                         queue_ready;
+  logic                                         queue_drop;
+  walk_level_t                                  queue_head;
+  logic            [ $clog2(LEVEL_DEPTH+1)-1:0] queue_count;
+  logic                                         emit_level_ready;
+
+  // Back end
+  logic                                         emit_busy;
+  logic                                         emit_rec_valid;
+  logic                                         emit_rec_ready;
+  rec_beat_t                                    emit_rec_beat;
+  logic                                         emit_del_valid;
+  logic                                         emit_del_ready;
+  oid_delete_row_t                              emit_del_row;
+  logic                                         emit_op_valid;
+  logic                                         emit_op_ready;
+  walk_bucket_op_t                              emit_op;
+  logic                                         emit_lvl_valid;
+  logic                                         emit_lvl_ready;
+  level_req_t                                   emit_lvl_req;
+  logic                                         emit_dlt_valid;
+  logic                                         emit_dlt_ready;
+  delta_t                                       emit_dlt_delta;
+
+  // Port FIFOs
+  logic            [   $clog2(REC_DEPTH+1)-1:0] rec_count;
+  logic            [   $clog2(DEL_DEPTH+1)-1:0] del_count;
+  logic            [    $clog2(OP_DEPTH+1)-1:0] op_count;
+  logic            [   $clog2(LVL_DEPTH+1)-1:0] lvl_count;
+  logic            [   $clog2(DLT_DEPTH+1)-1:0] dlt_count;
+  logic            [$clog2(EXPECT_DEPTH+1)-1:0] expect_count;
+  logic                                         op_head_valid;
+  logic                                         op_head_ready;
+  walk_bucket_op_t                              op_head;
+  logic                                         lvl_head_valid;
+  logic                                         lvl_head_ready;
+  level_req_t                                   lvl_head;
+
+  // Port selection
+  logic                                         bkt_hold;
+  logic                                         bkt_hold_op;
+  logic                                         bkt_pick_op;
+  logic                                         lvl_hold;
+  logic                                         lvl_hold_back;
+  logic                                         lvl_pick_back;
+  logic                                         lvl_room;
+  logic                                         expect_ready;
+  logic                                         expect_valid;
+  logic                                         expect_front;
+  logic                                         lvl_fire;
+
+  // Command and response
+  assign cmd.cmd_ready = !busy && rst_n;
+  assign start = cmd.cmd_valid && cmd.cmd_ready;
+  assign cmd.rsp_valid = rsp_valid && rst_n;
+  assign cmd.rsp = rsp;
+
+  assign sweep_over = stopped || front_done;
+  assign drained = front_idle && token_count == '0 && !class_valid && !fill_busy && !emit_busy
+      && queue_count == '0 && rec_count == '0 && del_count == '0 && op_count == '0
+      && lvl_count == '0 && dlt_count == '0 && expect_count == '0;
+  assign finish = busy && !rsp_valid && !start && sweep_over && drained;
+
+  // Entries for levels the sweep never reached are dropped once it is over
+  assign queue_drop = sweep_over && front_idle && token_count == '0 && !class_valid
+      && !fill_busy && !emit_busy;
+  assign queue_ready = emit_level_ready || queue_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      rsp_valid <= 1'b0;
+    end else begin
+      if (start) begin
+        busy <= 1'b1;
+      end else if (rsp_valid && cmd.rsp_ready) begin
+        busy <= 1'b0;
+      end
+      if (finish) begin
+        rsp_valid <= 1'b1;
+      end else if (cmd.rsp_ready) begin
+        rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      command <= cmd.cmd;
+    end
+    if (finish) begin
+      rsp.tag <= command.tag;
+      rsp.remaining <= remaining;
+      rsp.traded <= traded;
+      rsp.aggressor_ended <= aggressor_ended && !command.dry;
+      rsp.fillable <= command.dry && exhausted;
+      rsp.fault <= fill_fault || (!stopped && front_fault);
+    end
+  end
+
+  ldw_walk_front #(
+      .TOKEN_DEPTH(TOKEN_DEPTH)
+  ) u_front (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .cmd           (start ? cmd.cmd : command),
+      .stop          (stopped),
+      .read_valid    (read_valid),
+      .read_ready    (read_ready),
+      .read_bucket   (read_bucket),
+      .read_rsp_valid(bkt.rsp_valid),
+      .read_rsp      (bkt.rsp),
+      .token_count   (token_count),
+      .token_valid   (token_valid),
+      .token         (token),
+      .level_valid   (front_level_valid),
+      .level_ready   (front_level_ready),
+      .level         (front_level),
+      .lvl_valid     (front_lvl_valid),
+      .lvl_ready     (front_lvl_ready),
+      .lvl_req       (front_lvl_req),
+      .lvl_rsp_valid (front_rsp_valid),
+      .lvl_rsp       (lvl.rsp),
+      .idle          (front_idle),
+      .done          (front_done),
+      .fault         (front_fault)
+  );
+
+  // Room for every read in flight is reserved before the read is sent, so a
+  // push always finds the FIFO ready and s_ready is left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldw_fifo #(
+      .WIDTH(TOKEN_W),
+      .DEPTH(TOKEN_DEPTH)
+  ) u_tokens (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(token_valid),
+      .s_ready(),
+      .s_data (token),
+      .m_valid(head_valid),
+      .m_ready(head_ready),
+      .m_data (head),
+      .count  (token_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  ldw_fifo #(
+      .WIDTH(LEVEL_ENTRY_W),
+      .DEPTH(LEVEL_DEPTH)
+  ) u_levels (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(front_level_valid),
+      .s_ready(front_level_ready),
+      .s_data (front_level),
+      .m_valid(queue_valid),
+      .m_ready(queue_ready),
+      .m_data (queue_head),
+      .count  (queue_count)
+  );
+
+  // Classification
+  ldw_stp u_stp (
+      .scope           (command.scope),
+      .policy          (command.policy),
+      .participant     (command.participant),
+      .firm            (command.firm),
+      .stp_key         (command.stp_key),
+      .generation      (command.generation),
+      .instrument      (command.instrument),
+      .filters         (filters),
+      .attr            (head.word.attr),
+      .status          (head.word.status),
+      .action          (actions),
+      .cover_generation(cover_generation)
+  );
+
+  // Slots in time order. A slot named twice by a damaged order field is
+  // taken once, at its first position.
+  always_comb begin
+    classified = '0;
+    classified.bucket = head.bucket;
+    classified.link = head.word.link;
+    classified.first = head.first;
+    classified.last = head.last;
+    classified.tail = head.tail;
+    classified.fault = head.uncorrectable.link || head.uncorrectable.status != '0
+        || head.uncorrectable.attr != '0;
+    for (int p = 0; p < SLOT_COUNT; p++) begin
+      slot_t slot;
+      logic  repeated;
+      slot = head.word.link.order[p];
+      repeated = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        repeated = repeated || head.word.link.order[q] == slot;
+      end
+      classified.slots[p].slot = slot;
+      classified.slots[p].action = repeated ? ACT_HOLE : actions[slot];
+      classified.slots[p].quantity = head.word.status[slot].quantity;
+      classified.slots[p].order_id = head.word.attr[slot].order_id;
+      classified.slots[p].generation = cover_generation[slot];
+    end
+  end
+
+  assign head_ready = !class_valid || fill_in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_valid <= 1'b0;
+    end else if (head_ready) begin
+      class_valid <= head_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_ready && head_valid) begin
+      class_q <= classified;
+    end
+  end
+
+  ldw_walk_fill u_fill (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .dry            (command.dry),
+      .quantity       (cmd.cmd.quantity),
+      .in_valid       (class_valid),
+      .in_ready       (fill_in_ready),
+      .in_bucket      (class_q),
+      .out_valid      (fill_out_valid),
+      .out_ready      (fill_out_ready),
+      .out_result     (fill_result),
+      .busy           (fill_busy),
+      .stopped        (stopped),
+      .remaining      (remaining),
+      .exhausted      (exhausted),
+      .aggressor_ended(aggressor_ended),
+      .traded         (traded),
+      .fault          (fill_fault)
+  );
+
+  ldw_walk_emit u_emit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd        (command),
+      .in_valid   (fill_out_valid),
+      .in_ready   (fill_out_ready),
+      .in_result  (fill_result),
+      .level_valid(queue_valid),
+      .level_ready(emit_level_ready),
+      .level      (queue_head),
+      .rec_valid  (emit_rec_valid),
+      .rec_ready  (emit_rec_ready),
+      .rec_beat   (emit_rec_beat),
+      .del_valid  (emit_del_valid),
+      .del_ready  (emit_del_ready),
+      .del_row    (emit_del_row),
+      .op_valid   (emit_op_valid),
+      .op_ready   (emit_op_ready),
+      .op         (emit_op),
+      .lvl_valid  (emit_lvl_valid),
+      .lvl_ready  (emit_lvl_ready),
+      .lvl_req    (emit_lvl_req),
+      .dlt_valid  (emit_dlt_valid),
+      .dlt_ready  (emit_dlt_ready),
+      .dlt_delta  (emit_dlt_delta),
+      .busy       (emit_busy)
+  );
+
+  // Port FIFOs
+  ldw_fifo #(
+      .WIDTH($bits(rec_beat_t)),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit_rec_valid),
+      .s_ready(emit_rec_ready),
+      .s_data (emit_rec_beat),
+      .m_valid(rec.valid),
+      .m_ready(rec.ready),
+      .m_data (rec.beat),
+      .count  (rec_count)
+  );
+
+  ldw_fifo #(
+      .WIDTH($bits(oid_delete_row_t)),
+      .DEPTH(DEL_DEPTH)
+  ) u_del_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit_del_valid),
+      .s_ready(emit_del_ready),
+      .s_data (emit_del_row),
+      .m_valid(del.valid),
+      .m_ready(del.ready),
+      .m_data (del.row),
+      .count  (del_count)
+  );
+
+  ldw_fifo #(
+      .WIDTH($bits(delta_t)),
+      .DEPTH(DLT_DEPTH)
+  ) u_dlt_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit_dlt_valid),
+      .s_ready(emit_dlt_ready),
+      .s_data (emit_dlt_delta),
+      .m_valid(dlt.valid),
+      .m_ready(dlt.ready),
+      .m_data (dlt.delta),
+      .count  (dlt_count)
+  );
+
+  ldw_fifo #(
+      .WIDTH($bits(walk_bucket_op_t)),
+      .DEPTH(OP_DEPTH)
+  ) u_op_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit_op_valid),
+      .s_ready(emit_op_ready),
+      .s_data (emit_op),
+      .m_valid(op_head_valid),
+      .m_ready(op_head_ready),
+      .m_data (op_head),
+      .count  (op_count)
+  );
+
+  ldw_fifo #(
+      .WIDTH($bits(level_req_t)),
+      .DEPTH(LVL_DEPTH)
+  ) u_lvl_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit_lvl_valid),
+      .s_ready(emit_lvl_ready),
+      .s_data (emit_lvl_req),
+      .m_valid(lvl_head_valid),
+      .m_ready(lvl_head_ready),
+      .m_data (lvl_head),
+      .count  (lvl_count)
+  );
+
+  // Bucket port. A chain read goes first because it can only come every
+  // other cycle, so write-backs and frees take the cycles in between and the
+  // chain keeps its pace. A request that was shown and not taken keeps its
+  // source until it is taken.
+  assign bkt_pick_op = bkt_hold ? bkt_hold_op : !read_valid;
+  assign bkt.req_valid = (op_head_valid || read_valid) && rst_n;
+  assign op_head_ready = bkt_pick_op && bkt.req_ready;
+  assign read_ready = !bkt_pick_op && bkt.req_ready;
+
+  always_comb begin
+    bkt.req = '0;
+    bkt.req.instrument = command.instrument;
+    if (bkt_pick_op) begin
+      bkt.req.op = op_head.op;
+      bkt.req.bucket = op_head.bucket;
+      bkt.req.enable = op_head.enable;
+      bkt.req.word.link = op_head.link;
+      bkt.req.word.status = op_head.status;
+      bkt.req.tail = op_head.tail;
+      bkt.req.count = op_head.count;
+    end else begin
+      bkt.req.op = BW_READ;
+      bkt.req.bucket = read_bucket;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bkt_hold <= 1'b0;
+      bkt_hold_op <= 1'b0;
+    end else begin
+      bkt_hold <= bkt.req_valid && !bkt.req_ready;
+      bkt_hold_op <= bkt_pick_op;
+    end
+  end
+
+  // Level port, back-end writes ahead of front-end lookups
+  assign lvl_room = expect_ready;
+  assign lvl_pick_back = lvl_hold ? lvl_hold_back : lvl_head_valid;
+  assign lvl.req_valid = (lvl_head_valid || front_lvl_valid) && lvl_room && rst_n;
+  assign lvl_fire = lvl.req_valid && lvl.req_ready;
+  assign lvl_head_ready = lvl_pick_back && lvl_fire;
+  assign front_lvl_ready = !lvl_pick_back && lvl_fire;
+
+  always_comb begin
+    lvl.req = lvl_pick_back ? lvl_head : front_lvl_req;
+    lvl.req.tag = tag_t'(CONTEXT);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lvl_hold <= 1'b0;
+      lvl_hold_back <= 1'b0;
+    end else begin
+      lvl_hold <= lvl.req_valid && !lvl.req_ready;
+      lvl_hold_back <= lvl_pick_back;
+    end
+  end
+
+  // Who sent each level request still waiting for its response
+  ldw_fifo #(
+      .WIDTH(1),
+      .DEPTH(EXPECT_DEPTH)
+  ) u_expect (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(lvl_fire),
+      .s_ready(expect_ready),
+      .s_data (!lvl_pick_back),
+      .m_valid(expect_valid),
+      .m_ready(lvl.rsp_valid),
+      .m_data (expect_front),
+      .count  (expect_count)
+  );
+
+  assign lvl.rsp_ready   = 1'b1;
+  assign front_rsp_valid = lvl.rsp_valid && expect_valid && expect_front;
+
+endmodule
