@@ -38,3 +38,13 @@ rtl/walk/ldw_walk_emit.sv
 rtl/walk/ldw_walk_arbiter.sv
 rtl/walk/ldw_walk_context.sv
 rtl/walk/ldw_walk.sv
+rtl/oid/ldw_oid_pkg.sv
+rtl/oid/ldw_oid_hash.sv
+rtl/oid/ldw_oid_ways.sv
+rtl/oid/ldw_oid_port.sv
+rtl/oid/ldw_oid_delq.sv
+rtl/oid/ldw_oid_pending.sv
+rtl/oid/ldw_oid_stash.sv
+rtl/oid/ldw_oid_kick.sv
+rtl/oid/ldw_oid_decide.sv
+rtl/oid/ldw_oid.sv

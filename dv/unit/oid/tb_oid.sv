@@ -1,0 +1,911 @@
+// ldw_oid unit testbench, scenario chosen with +test=<name>
+
+module tb_oid;
+  import ldw_pkg::*;
+  import ldw_oid_pkg::*;
+  import ldw_secded_pkg::*;
+  import oid_tb_pkg::*;
+
+  /* verilator lint_off VARHIDDEN */
+  parameter int INSTR_COUNT = 8;
+  parameter int OID_ROWS = 64;
+  parameter int OID_DELETE_ROWS = ldw_pkg::OID_DELETE_ROWS;
+  /* verilator lint_on VARHIDDEN */
+
+  localparam int CODE_W = OID_ENTRY_W + ldw_secded_check_bits(OID_ENTRY_W);
+
+  logic                   clk;
+  longint                 cycle;
+  longint                 watchdog_limit;
+  string                  test_name;
+  string                  scenario;
+  oid_env                 env;
+  bit                     stepping;
+
+  logic   [OID_KEY_W-1:0] hash_masks     [OID_WAYS][OID_ROW_W];
+
+  oid_tb_if bus (.clk(clk));
+  ldw_oid_if upd ();
+  ldw_oid_if prg ();
+  ldw_oid_del_if walk_del ();
+  ldw_oid_del_if prg_del ();
+  ldw_ecc_if ecc ();
+
+  assign upd.req_valid = bus.req_valid[PORT_UPD];
+  assign upd.req = bus.req[PORT_UPD];
+  assign upd.rsp_ready = bus.rsp_ready[PORT_UPD];
+  assign bus.req_ready[PORT_UPD] = upd.req_ready;
+  assign bus.rsp_valid[PORT_UPD] = upd.rsp_valid;
+  assign bus.rsp[PORT_UPD] = upd.rsp;
+  assign prg.req_valid = bus.req_valid[PORT_PRG];
+  assign prg.req = bus.req[PORT_PRG];
+  assign prg.rsp_ready = bus.rsp_ready[PORT_PRG];
+  assign bus.req_ready[PORT_PRG] = prg.req_ready;
+  assign bus.rsp_valid[PORT_PRG] = prg.rsp_valid;
+  assign bus.rsp[PORT_PRG] = prg.rsp;
+  assign walk_del.valid = bus.del_valid[0];
+  assign walk_del.row = bus.del_row[0];
+  assign bus.del_ready[0] = walk_del.ready;
+  assign prg_del.valid = bus.del_valid[1];
+  assign prg_del.row = bus.del_row[1];
+  assign bus.del_ready[1] = prg_del.ready;
+  assign bus.ecc_valid = ecc.valid;
+  assign bus.ecc = ecc.ecc;
+
+  ldw_oid #(
+      .INSTR_COUNT    (INSTR_COUNT),
+      .OID_ROWS       (OID_ROWS),
+      .OID_DELETE_ROWS(OID_DELETE_ROWS)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (bus.rst_n),
+      .upd       (upd),
+      .prg       (prg),
+      .walk_del  (walk_del),
+      .prg_del   (prg_del),
+      .ecc       (ecc),
+      .clear_done(bus.clear_done),
+      .oid_lost  (bus.oid_lost)
+  );
+
+  // Clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "FAIL %s: watchdog after %0d cycles", test_name, cycle);
+    end
+  end
+
+  // Pipeline trace with +trace
+  bit trace;
+
+  always @(posedge clk) begin
+    if (trace && bus.clear_done) begin
+      if (u_dut.issue_valid) begin
+        $display("%0d issue source %0d op %0d key %0d/%h rows %h", cycle, u_dut.issue_work.source,
+                 u_dut.issue_work.op, u_dut.issue_work.key.instrument,
+                 u_dut.issue_work.key.order_id, u_dut.issue_work.rows);
+      end
+      if (u_dut.d_valid) begin
+        $display("%0d decide source %0d op %0d status %0d found %0d", cycle, u_dut.d_work.source,
+                 u_dut.d_work.op, u_dut.d_status, u_dut.d_found);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (stepping) begin
+      env.step();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Helpers
+
+  function automatic oid_rows_t rows_of(oid_key_t key);
+    oid_rows_t rows;
+    for (int w = 0; w < OID_WAYS; w++) begin
+      for (int b = 0; b < OID_ROW_W; b++) begin
+        rows[w][b] = ^(key & hash_masks[w][b]);
+      end
+      rows[w] = rows[w] & oid_row_t'(OID_ROWS - 1);
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] read_codeword(int way, int entry, int row);
+    case (way * OID_ENTRIES + entry)
+      0: return u_dut.u_ways.g_way[0].g_entry[0].u_ram.backdoor_read_codeword(row);
+      1: return u_dut.u_ways.g_way[0].g_entry[1].u_ram.backdoor_read_codeword(row);
+      2: return u_dut.u_ways.g_way[0].g_entry[2].u_ram.backdoor_read_codeword(row);
+      3: return u_dut.u_ways.g_way[0].g_entry[3].u_ram.backdoor_read_codeword(row);
+      4: return u_dut.u_ways.g_way[1].g_entry[0].u_ram.backdoor_read_codeword(row);
+      5: return u_dut.u_ways.g_way[1].g_entry[1].u_ram.backdoor_read_codeword(row);
+      6: return u_dut.u_ways.g_way[1].g_entry[2].u_ram.backdoor_read_codeword(row);
+      default: return u_dut.u_ways.g_way[1].g_entry[3].u_ram.backdoor_read_codeword(row);
+    endcase
+  endfunction
+
+  task automatic flip_bit(int way, int entry, int row, int bit_index);
+    case (way * OID_ENTRIES + entry)
+      0: u_dut.u_ways.g_way[0].g_entry[0].u_ram.flip_bit(row, bit_index);
+      1: u_dut.u_ways.g_way[0].g_entry[1].u_ram.flip_bit(row, bit_index);
+      2: u_dut.u_ways.g_way[0].g_entry[2].u_ram.flip_bit(row, bit_index);
+      3: u_dut.u_ways.g_way[0].g_entry[3].u_ram.flip_bit(row, bit_index);
+      4: u_dut.u_ways.g_way[1].g_entry[0].u_ram.flip_bit(row, bit_index);
+      5: u_dut.u_ways.g_way[1].g_entry[1].u_ram.flip_bit(row, bit_index);
+      6: u_dut.u_ways.g_way[1].g_entry[2].u_ram.flip_bit(row, bit_index);
+      default: u_dut.u_ways.g_way[1].g_entry[3].u_ram.flip_bit(row, bit_index);
+    endcase
+  endtask
+
+  // Location of a key in the ways through the backdoor, for fault injection
+  function automatic bit locate(oid_key_t key, output int way, output int entry, output int row);
+    oid_rows_t rows;
+    rows = rows_of(key);
+    for (int w = 0; w < OID_WAYS; w++) begin
+      for (int e = 0; e < OID_ENTRIES; e++) begin
+        oid_entry_t stored;
+        stored = read_codeword(w, e, int'(rows[w])) [OID_ENTRY_W-1:0];
+        if (stored.valid && stored.key == key) begin
+          way   = w;
+          entry = e;
+          row   = int'(rows[w]);
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic oid_entry_t stored_entry(int way, int entry, int row);
+    return read_codeword(way, entry, row) [OID_ENTRY_W-1:0];
+  endfunction
+
+  // A key difference that leaves both rows unchanged, so base ^ d collides
+  // with base. The instrument part stays inside INSTR_COUNT.
+  function automatic oid_key_t kernel_vector();
+    oid_key_t d;
+    do begin
+      d.instrument = instr_t'($urandom() % INSTR_COUNT);
+      d.order_id   = {$urandom(), $urandom()};
+    end while (rows_of(
+        d
+    ) != '0 || d == '0);
+    return d;
+  endfunction
+
+  function automatic oid_key_t random_key(int instruments);
+    oid_key_t key;
+    key.instrument = instr_t'($urandom() % instruments);
+    key.order_id   = {$urandom(), $urandom()};
+    return key;
+  endfunction
+
+  task automatic cycles_wait(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle(int limit = 200000);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (!env.idle()) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        $display("outstanding: to send %0d/%0d, responses %0d/%0d, busy %b", env.to_send[0].size(),
+                 env.to_send[1].size(), env.expected[0].size(), env.expected[1].size(), u_dut.busy);
+        $fatal(1, "FAIL %s: traffic did not drain", test_name);
+      end
+    end
+    // Let queued deletes and kicks settle
+    cycles_wait(64);
+    while (u_dut.u_delq.head_valid || u_dut.u_delq.a_valid || u_dut.u_delq.pop_valid ||
+           u_dut.victim.valid || u_dut.r_valid || u_dut.c_valid || u_dut.d_valid) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic reset_dut(int hold_cycles);
+    bus.rst_n = 1'b0;
+    env.reset_state();
+    env.drive_idle();
+    cycles_wait(hold_cycles);
+    @(negedge clk);
+    bus.rst_n = 1'b1;
+  endtask
+
+  task automatic wait_clear();
+    while (!bus.clear_done) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Every pool key and every extra key is looked up and checked
+  task automatic check_all_keys(oid_key_t extra[$]);
+    foreach (env.pool[i]) begin
+      env.send(i % 2, OID_LOOKUP, env.pool[i], '0);
+    end
+    foreach (extra[i]) begin
+      env.send(i % 2, OID_LOOKUP, extra[i], '0);
+    end
+    wait_idle();
+  endtask
+
+  task automatic finish();
+    if (env.errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, env.errors);
+    end
+    $finish;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Tests
+
+  // Contract walk-through and an operation in the first cycle after the clear
+  task automatic test_basic();
+    oid_key_t a;
+    oid_key_t b;
+    handle_t h;
+    handle_t pending;
+    longint clear_cycle;
+    longint accept_cycle;
+    longint sent_cycle;
+    oid_delete_row_t row;
+    oid_key_t none[$];
+
+    a = random_key(INSTR_COUNT);
+    b = random_key(INSTR_COUNT);
+    h = random_handle();
+
+    // Offered from reset on, taken in the first ready cycle
+    env.send(PORT_UPD, OID_INSERT, a, '0);
+    @(posedge bus.clear_done);
+    clear_cycle = cycle;
+    while (!bus.req_fire[PORT_UPD]) @(posedge clk);
+    accept_cycle = cycle - 1;
+    if (accept_cycle != clear_cycle) begin
+      env.error($sformatf(
+                "first operation taken at cycle %0d, clear done at %0d", accept_cycle, clear_cycle
+                ));
+    end
+    wait_idle();
+
+    env.send(PORT_UPD, OID_INSERT, a, h);
+    env.send(PORT_UPD, OID_LOOKUP, a, '0);
+    env.send(PORT_PRG, OID_LOOKUP, b, '0);
+    env.send(PORT_UPD, OID_SET_HANDLE, a, h);
+    env.send(PORT_UPD, OID_LOOKUP, a, '0);
+    env.send(PORT_UPD, OID_SET_HANDLE, b, h);
+    pending = h;
+    pending.slot = pending.slot + 1'b1;
+    env.send(PORT_UPD, OID_DELETE, a, pending);
+    env.send(PORT_UPD, OID_LOOKUP, a, '0);
+    env.send(PORT_UPD, OID_DELETE, a, h);
+    env.send(PORT_UPD, OID_LOOKUP, a, '0);
+    env.send(PORT_UPD, OID_DELETE, a, h);
+    wait_idle();
+
+    // A queued delete is seen by the next lookup of its instrument
+    env.send(PORT_PRG, OID_INSERT, b, '0);
+    env.send(PORT_PRG, OID_SET_HANDLE, b, h);
+    wait_idle();
+    row = '0;
+    row[2] = '{valid: 1'b1, instrument: b.instrument, order_id: b.order_id, handle: h};
+    env.send_delete_row(0, row);
+    @(negedge clk);
+    env.send(PORT_UPD, OID_LOOKUP, b, '0);
+    wait_idle();
+
+    // Latency of one lookup on an idle server
+    env.send(PORT_UPD, OID_LOOKUP, b, '0);
+    while (!bus.req_fire[PORT_UPD]) @(posedge clk);
+    sent_cycle = cycle - 1;
+    while (!bus.rsp_fire[PORT_UPD]) @(posedge clk);
+    $display("lookup latency: %0d cycles from request to response", cycle - 1 - sent_cycle);
+    wait_idle();
+    check_all_keys(none);
+  endtask
+
+  // Random operations on all four ports with response backpressure
+  task automatic test_random(int run_cycles, int keys, int instruments);
+    oid_key_t none[$];
+    longint start_cycle;
+    longint start_accepted;
+    env.make_pool(keys, instruments, 0);
+    env.p_req[PORT_UPD] = 70;
+    env.p_req[PORT_PRG] = 40;
+    env.p_del[0] = (OID_ROWS > 8) ? 8 : 1;
+    env.p_del[1] = (OID_ROWS > 8) ? 4 : 1;
+    env.p_rsp_ready[PORT_UPD] = 70;
+    env.p_rsp_ready[PORT_PRG] = 50;
+    env.p_gap = 20;
+    start_cycle = cycle;
+    start_accepted = env.accepted;
+    env.random_on = 1'b1;
+    cycles_wait(run_cycles);
+    env.random_on = 1'b0;
+    $display("random: %0d operations and %0d queued deletes in %0d cycles (%.3f per cycle)",
+             env.accepted - start_accepted, env.deletes_pushed, cycle - start_cycle,
+             real'(env.accepted - start_accepted) / real'(cycle - start_cycle));
+    wait_idle();
+    env.p_rsp_ready[PORT_UPD] = 100;
+    env.p_rsp_ready[PORT_PRG] = 100;
+    env.p_gap = 0;
+    check_all_keys(none);
+    $display("random: %0d keys live at the end", env.model.size());
+  endtask
+
+  // Keys that share both rows, from several instruments
+  task automatic test_collide();
+    oid_key_t d[5];
+    oid_key_t base;
+    oid_key_t keys[$];
+    oid_key_t none[$];
+    oid_delete_row_t row;
+    handle_t handles[$];
+
+    base = random_key(INSTR_COUNT);
+    foreach (d[i]) d[i] = kernel_vector();
+    for (int m = 0; m < 32; m++) begin
+      oid_key_t key;
+      key = base;
+      for (int i = 0; i < 5; i++) begin
+        if (m[i]) key = key ^ d[i];
+      end
+      keys.push_back(key);
+    end
+    env.pool = keys;
+    env.pool_state.delete();
+    foreach (keys[i]) env.pool_state.push_back(KEY_IDLE);
+    env.full_floor = 2 * OID_ENTRIES + OID_STASH;
+
+    // Two inserts racing for the last free entry of the pair
+    for (int i = 0; i < 7; i++) env.send(PORT_UPD, OID_INSERT, keys[i], '0);
+    wait_idle();
+    env.send(PORT_UPD, OID_INSERT, keys[7], '0);
+    env.send(PORT_PRG, OID_INSERT, keys[8], '0);
+    wait_idle();
+
+    // Kick chain in flight against deletes and lookups of the same rows
+    for (int i = 0; i < 9; i++) begin
+      handle_t h;
+      h = random_handle();
+      handles.push_back(h);
+      env.send(PORT_UPD, OID_SET_HANDLE, keys[i], h);
+    end
+    wait_idle();
+    env.send(PORT_UPD, OID_INSERT, keys[9], '0);
+    for (int i = 0; i < 9; i++) env.send(PORT_PRG, OID_LOOKUP, keys[i], '0);
+    env.send(PORT_PRG, OID_DELETE, keys[3], handles[3]);
+    env.send(PORT_PRG, OID_DELETE, keys[5], handles[5]);
+    wait_idle();
+    for (int i = 0; i < 10; i++) env.send(PORT_UPD, OID_LOOKUP, keys[i], '0);
+    wait_idle();
+
+    // Fill both rows and the stash, then every further insert is full
+    for (int i = 10; i < 24; i++) env.send(i % 2, OID_INSERT, keys[i], '0);
+    wait_idle();
+    if (env.full_count == 0) begin
+      env.error("no OID_FULL with both rows and the stash full");
+    end
+    $display("collide: %0d of 24 inserts refused as full, %0d keys live", env.full_count,
+             env.model.size());
+    check_all_keys(none);
+
+    // Queued deletes from both ports and a waiting lookup behind them
+    row = '0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      row[s] = '{
+          valid: 1'b1,
+          instrument: keys[s].instrument,
+          order_id: keys[s].order_id,
+          handle: env.model.present(keys[s]) ? env.model.handle_of(keys[s]) : '0
+      };
+    end
+    env.send_delete_row(0, row);
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      row[s] = '{
+          valid: 1'b1,
+          instrument: keys[4+s].instrument,
+          order_id: keys[4+s].order_id,
+          handle: env.model.present(keys[4+s]) ? env.model.handle_of(keys[4+s]) : '0
+      };
+    end
+    env.send_delete_row(1, row);
+    cycles_wait(2);
+    for (int i = 0; i < 8; i++) env.send(PORT_UPD, OID_LOOKUP, keys[i], '0);
+    wait_idle();
+
+    // A delete that meets the key in the victim register ends the chain
+    begin
+      oid_key_t victim_key;
+      int live_before;
+      live_before = env.model.size();
+      for (int i = 8; i < 24 && env.model.size() < live_before + 2; i++) begin
+        if (!env.model.present(keys[i])) begin
+          env.send(PORT_UPD, OID_INSERT, keys[i], '0);
+          wait_idle();
+        end
+      end
+      for (int i = 24; i < 32; i++) begin
+        if (!u_dut.victim.valid) begin
+          env.send(PORT_UPD, OID_INSERT, keys[i], '0);
+          while (!u_dut.victim.valid && !env.idle()) @(negedge clk);
+        end
+      end
+      if (!u_dut.victim.valid) begin
+        env.error("no kick chain to cancel");
+      end else begin
+        victim_key = u_dut.victim.key;
+        env.send(PORT_PRG, OID_DELETE, victim_key, env.model.handle_of(victim_key));
+        while (!bus.rsp_fire[PORT_PRG]) @(posedge clk);
+        @(negedge clk);
+        if (u_dut.victim.valid && u_dut.victim.key == victim_key) begin
+          env.error("victim still held after its delete");
+        end
+      end
+      wait_idle();
+      check_all_keys(none);
+    end
+
+    // Refill, the stash drains back into the rows as space appears
+    for (int i = 24; i < 32; i++) env.send(PORT_PRG, OID_INSERT, keys[i], '0);
+    wait_idle();
+    check_all_keys(none);
+    $display("collide: %0d keys live at the end", env.model.size());
+  endtask
+
+  // Full size: 65,536 keys, then churn with no full reject
+  task automatic test_fill(int churn);
+    oid_key_t live[$];
+    oid_key_t none[$];
+    longint start_cycle;
+    env.p_rsp_ready[PORT_UPD] = 100;
+    env.p_rsp_ready[PORT_PRG] = 100;
+    env.full_floor = -1;
+    start_cycle = cycle;
+    for (int i = 0; i < SLOT_COUNT * BUCKET_COUNT; i++) begin
+      oid_key_t key;
+      key = random_key(INSTR_COUNT);
+      live.push_back(key);
+      env.send(i % 2, OID_INSERT, key, '0);
+      if (i % 64 == 63) begin
+        while (env.to_send[0].size() + env.to_send[1].size() > 16) @(negedge clk);
+      end
+    end
+    wait_idle();
+    $display("fill: %0d keys in %0d cycles, %0d live, %0d in the stash", live.size(),
+             cycle - start_cycle, env.model.size(), 8 - u_dut.stash_free_count);
+    start_cycle = cycle;
+    for (int i = 0; i < churn; i++) begin
+      int index;
+      oid_key_t key;
+      index = $urandom() % live.size();
+      env.send(i % 2, OID_DELETE, live[index], '0);
+      key = random_key(INSTR_COUNT);
+      live[index] = key;
+      env.send(i % 2, OID_INSERT, key, '0);
+      if (i % 32 == 31) begin
+        while (env.to_send[0].size() + env.to_send[1].size() > 16) @(negedge clk);
+      end
+    end
+    wait_idle();
+    $display("fill: %0d deletes and inserts in %0d cycles, %0d live", churn, cycle - start_cycle,
+             env.model.size());
+    for (int i = 0; i < live.size(); i += 7) begin
+      env.send(i % 2, OID_LOOKUP, live[i], '0);
+      if (i % 448 == 0) begin
+        while (env.to_send[0].size() + env.to_send[1].size() > 16) @(negedge clk);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // Tiny table filled past capacity, then emptied and refilled
+  task automatic test_capacity();
+    oid_key_t keys[$];
+    oid_key_t none[$];
+    int peak;
+    env.full_floor = 2 * OID_ENTRIES + OID_STASH;
+    for (int i = 0; i < 80; i++) begin
+      oid_key_t key;
+      key = random_key(INSTR_COUNT);
+      keys.push_back(key);
+      env.send(i % 2, OID_INSERT, key, '0);
+    end
+    wait_idle();
+    peak = env.model.size();
+    $display("capacity: %0d of %0d entries used, %0d inserts refused", peak,
+             2 * OID_ROWS * OID_ENTRIES + OID_STASH, env.full_count);
+    if (env.full_count == 0) env.error("no OID_FULL past capacity");
+    foreach (keys[i]) env.send(i % 2, OID_LOOKUP, keys[i], '0);
+    wait_idle();
+
+    // Delete half of the live keys, the stash moves back and refills
+    foreach (keys[i]) begin
+      if (i % 2 == 0 && env.model.present(keys[i])) begin
+        env.send(PORT_UPD, OID_DELETE, keys[i], env.model.handle_of(keys[i]));
+      end
+    end
+    wait_idle();
+    for (int i = 0; i < 40; i++) begin
+      oid_key_t key;
+      key = random_key(INSTR_COUNT);
+      keys.push_back(key);
+      env.send(i % 2, OID_INSERT, key, '0);
+    end
+    wait_idle();
+    foreach (keys[i]) env.send(i % 2, OID_LOOKUP, keys[i], '0);
+    wait_idle();
+    $display("capacity: %0d keys live after refill, %0d refused in all", env.model.size(),
+             env.full_count);
+  endtask
+
+  // Expect exactly one ECC event with the given fields
+  function automatic void expect_event(bit uncorrectable, instr_t instrument, string what);
+    if (env.events.size() != 1) begin
+      env.error($sformatf("%s: %0d ECC events, expected 1", what, env.events.size()));
+    end else if (env.events[0].uncorrectable != uncorrectable ||
+                 env.events[0].ram_id != RAM_OID_ENTRY || !env.events[0].instrument_valid ||
+                 env.events[0].instrument != instrument) begin
+      env.error($sformatf("%s: wrong ECC event %p", what, env.events[0]));
+    end
+    env.events.delete();
+  endfunction
+
+  // Single flips corrected, double flips in foreground and background work
+  task automatic test_ecc();
+    oid_key_t keys[$];
+    oid_key_t none[$];
+    oid_key_t twin;
+    oid_key_t victim_key;
+    oid_delete_row_t row;
+    handle_t h;
+    int way;
+    int entry;
+    int row_index;
+
+    for (int i = 0; i < 16; i++) begin
+      keys.push_back(random_key(INSTR_COUNT));
+      env.send(PORT_UPD, OID_INSERT, keys[i], '0);
+    end
+    wait_idle();
+
+    // Corrected: data used, event sent
+    void'(locate(keys[0], way, entry, row_index));
+    flip_bit(way, entry, row_index, 17);
+    env.send(PORT_UPD, OID_LOOKUP, keys[0], '0);
+    wait_idle();
+    expect_event(1'b0, keys[0].instrument, "single flip");
+
+    // Foreground uncorrectable: fault response, nothing written
+    void'(locate(keys[1], way, entry, row_index));
+    flip_bit(way, entry, row_index, 3);
+    flip_bit(way, entry, row_index, 40);
+    env.send(PORT_PRG, OID_LOOKUP, keys[1], '0, 1'b1);
+    wait_idle();
+    expect_event(1'b1, keys[1].instrument, "double flip, lookup");
+    if (bus.oid_lost) env.error("oid_lost set by a foreground fault");
+
+    // Background uncorrectable: the queued delete rewrites the row invalid
+    h = env.model.handle_of(keys[1]);
+    row = '0;
+    row[1] = '{
+        valid: 1'b1,
+        instrument: keys[1].instrument,
+        order_id: keys[1].order_id,
+        handle: h
+    };
+    env.send_delete_row(1, row);
+    wait_idle();
+    expect_event(1'b1, keys[1].instrument, "double flip, queued delete");
+    if (!bus.oid_lost) env.error("oid_lost not set by background loss");
+    env.send(PORT_UPD, OID_LOOKUP, keys[1], '0);
+    wait_idle();
+    if (env.events.size() != 0) env.error("row still damaged after the rewrite");
+
+    // A queued delete of one key loses a damaged neighbour in the same row
+    twin = keys[2] ^ kernel_vector();
+    env.send(PORT_UPD, OID_INSERT, twin, '0);
+    wait_idle();
+    void'(locate(keys[2], way, entry, row_index));
+    flip_bit(way, entry, row_index, 5);
+    flip_bit(way, entry, row_index, 6);
+    row = '0;
+    row[0] = '{
+        valid: 1'b1,
+        instrument: twin.instrument,
+        order_id: twin.order_id,
+        handle: env.model.handle_of(twin)
+    };
+    env.send_delete_row(0, row);
+    wait_idle();
+    env.model.table_.delete(keys[2]);
+    expect_event(1'b1, twin.instrument, "double flip, neighbour of a queued delete");
+    env.send(PORT_UPD, OID_LOOKUP, keys[2], '0);
+    wait_idle();
+
+    // A kick step meets a damaged entry: it takes the place, the old key is lost
+    begin
+      oid_key_t d[3];
+      oid_key_t group[$];
+      oid_entry_t damaged;
+      foreach (d[i]) d[i] = kernel_vector();
+      for (int m = 0; m < 8; m++) begin
+        oid_key_t key;
+        key = keys[3];
+        for (int i = 0; i < 3; i++) if (m[i]) key = key ^ d[i];
+        if (m != 0) group.push_back(key);
+      end
+      group.push_back(keys[3] ^ d[0] ^ kernel_vector());
+      foreach (group[i]) env.send(PORT_UPD, OID_INSERT, group[i], '0);
+      wait_idle();
+      env.events.delete();
+      victim_key = keys[3] ^ kernel_vector();
+      env.send(PORT_UPD, OID_INSERT, victim_key, '0);
+      while (!bus.req_fire[PORT_UPD]) @(posedge clk);
+      // After the insert has written its row and before the kick step reads
+      while (!u_dut.victim.valid) @(posedge clk);
+      #0.5;
+      way = 0;
+      row_index = int'(rows_of(victim_key) [0]);
+      entry = -1;
+      for (int e = 0; e < OID_ENTRIES; e++) begin
+        damaged = stored_entry(way, e, row_index);
+        if (entry < 0 && damaged.valid && damaged.key != victim_key) entry = e;
+      end
+      damaged = stored_entry(way, entry, row_index);
+      flip_bit(way, entry, row_index, 9);
+      flip_bit(way, entry, row_index, 10);
+      wait_idle();
+      env.model.table_.delete(damaged.key);
+      if (!bus.oid_lost) env.error("kick step loss did not set oid_lost");
+      if (env.events.size() == 0 || !env.events[0].uncorrectable) begin
+        env.error("kick step did not report the damaged entry");
+      end
+      env.events.delete();
+      group.push_back(victim_key);
+      group.push_back(damaged.key);
+      check_all_keys(group);
+    end
+    check_all_keys(keys);
+  endtask
+
+  // Queued rows damaged in the delete queue RAM: a corrected delete still
+  // runs, a lost one leaves its key and never holds its instrument busy
+  localparam int DELETE_W = $bits(oid_delete_t);
+  localparam int DELETE_CODE_W = DELETE_W + ldw_secded_check_bits(DELETE_W);
+  localparam int QUEUE_BANK_ROWS = OID_DELETE_ROWS / 2;
+
+  function automatic logic [SLOT_COUNT*DELETE_CODE_W-1:0] queue_word(int bank, int row);
+    if (bank == 0) begin
+      return u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[0].u_ram.backdoor_read(row);
+    end
+    return u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[1].u_ram.backdoor_read(row);
+  endfunction
+
+  task automatic queue_flip(int bank, int row, int bit_index);
+    if (bank == 0) begin
+      u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[0].u_ram.flip_bit(row, bit_index);
+    end else begin
+      u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[1].u_ram.flip_bit(row, bit_index);
+    end
+  endtask
+
+  function automatic bit find_queued(oid_delete_t target, int slot, output int bank,
+                                     output int row);
+    for (int b = 0; b < 2; b++) begin
+      for (int r = 0; r < QUEUE_BANK_ROWS; r++) begin
+        if (queue_word(b, r) [slot*DELETE_CODE_W+:DELETE_W] == target) begin
+          bank = b;
+          row  = r;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_queue_ecc();
+    oid_key_t keys[$];
+    oid_delete_row_t rows[$];
+    oid_key_t none[$];
+    int bank;
+    int row_index;
+    int corrected_events;
+    int lost_events;
+    for (int i = 0; i < 48; i++) begin
+      keys.push_back(random_key(INSTR_COUNT));
+      env.send(i % 2, OID_INSERT, keys[i], '0);
+    end
+    wait_idle();
+
+    // The FIFO checker compares data bit for bit, so it is off while the
+    // queue RAM is damaged on purpose
+    $assertoff(0, u_dut.u_delq.u_queue);
+    for (int r = 0; r < 12; r++) begin
+      oid_delete_row_t row;
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        oid_key_t key;
+        key = keys[r*SLOT_COUNT+s];
+        row[s] = '{
+            valid: 1'b1,
+            instrument: key.instrument,
+            order_id: key.order_id,
+            handle: env.model.handle_of(key)
+        };
+      end
+      rows.push_back(row);
+      env.send_delete_row(0, row);
+    end
+    while (env.del_to_send[0].size() != 0 || env.del_offering[0]) @(negedge clk);
+
+    if (!find_queued(rows[11][0], 0, bank, row_index)) begin
+      env.error("last queued row not found in the queue RAM");
+    end else begin
+      queue_flip(bank, row_index, 2);
+      queue_flip(bank, row_index, 30);
+      env.model.table_[{rows[11][0].instrument, rows[11][0].order_id}] = rows[11][0].handle;
+    end
+    if (!find_queued(rows[10][1], 1, bank, row_index)) begin
+      env.error("row before the last not found in the queue RAM");
+    end else begin
+      queue_flip(bank, row_index, DELETE_CODE_W + 7);
+    end
+
+    // The instrument of the lost delete must not stay busy
+    env.send(PORT_UPD, OID_LOOKUP, {rows[11][0].instrument, rows[11][0].order_id}, '0);
+    wait_idle();
+    $asserton(0, u_dut.u_delq.u_queue);
+
+    corrected_events = 0;
+    lost_events = 0;
+    foreach (env.events[i]) begin
+      if (env.events[i].ram_id == RAM_OID_DELETE && env.events[i].uncorrectable &&
+          !env.events[i].instrument_valid) begin
+        lost_events++;
+      end
+      if (env.events[i].ram_id == RAM_OID_DELETE && !env.events[i].uncorrectable &&
+          env.events[i].instrument_valid && env.events[i].instrument == rows[10][1].instrument) begin
+        corrected_events++;
+      end
+    end
+    if (lost_events != 1 || corrected_events != 1 || env.events.size() != 2) begin
+      env.error($sformatf(
+                "queue ECC events: %0d lost, %0d corrected, %0d in all",
+                lost_events,
+                corrected_events,
+                env.events.size()
+                ));
+    end
+    if (!bus.oid_lost) env.error("oid_lost not set by a lost queued delete");
+    env.events.delete();
+    check_all_keys(keys);
+  endtask
+
+  // Reset in the middle of traffic, then the table is empty
+  task automatic test_reset();
+    oid_key_t old_keys[$];
+    env.make_pool(200, INSTR_COUNT, 0);
+    env.p_req[PORT_UPD] = 80;
+    env.p_req[PORT_PRG] = 50;
+    env.p_del[0] = 10;
+    env.p_del[1] = 5;
+    env.p_rsp_ready[PORT_UPD] = 60;
+    env.p_rsp_ready[PORT_PRG] = 60;
+    env.random_on = 1'b1;
+    cycles_wait(3000);
+    old_keys = env.pool;
+    reset_dut(3);
+    env.send(PORT_UPD, OID_LOOKUP, old_keys[0], '0);
+    wait_clear();
+    env.p_rsp_ready[PORT_UPD] = 100;
+    env.p_rsp_ready[PORT_PRG] = 100;
+    check_all_keys(old_keys);
+    env.make_pool(200, INSTR_COUNT, 0);
+    env.p_rsp_ready[PORT_UPD] = 60;
+    env.p_rsp_ready[PORT_PRG] = 60;
+    env.random_on = 1'b1;
+    cycles_wait(3000);
+    env.random_on = 1'b0;
+    wait_idle();
+    env.p_rsp_ready[PORT_UPD] = 100;
+    env.p_rsp_ready[PORT_PRG] = 100;
+    check_all_keys(old_keys);
+  endtask
+
+  // Accepted operations per cycle, both ports streaming, no backpressure
+  task automatic test_rate();
+    oid_key_t keys[$];
+    longint start_cycle;
+    longint start_accepted;
+    for (int i = 0; i < 3 * OID_ROWS; i++) keys.push_back(random_key(INSTR_COUNT));
+    foreach (keys[i]) env.send(i % 2, OID_INSERT, keys[i], '0);
+    wait_idle();
+
+    // Lookups alternate instruments so none waits for its own count
+    start_cycle = cycle;
+    start_accepted = env.accepted;
+    for (int i = 0; i < 2000; i++) begin
+      oid_key_t key;
+      key = keys[i%keys.size()];
+      key.instrument = instr_t'(i % INSTR_COUNT);
+      env.send(i % 2, OID_LOOKUP, key, '0);
+    end
+    wait_idle();
+    $display("rate: lookups %.3f per cycle",
+             real'(env.accepted - start_accepted) / real'(cycle - start_cycle - 64));
+
+    start_cycle = cycle;
+    start_accepted = env.accepted;
+    for (int i = 0; i < 2000; i++) begin
+      env.send(i % 2, OID_SET_HANDLE, keys[i%keys.size()], random_handle());
+    end
+    wait_idle();
+    $display("rate: handle writes %.3f per cycle",
+             real'(env.accepted - start_accepted) / real'(cycle - start_cycle - 64));
+  endtask
+
+  // -------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    cycle = 0;
+    watchdog_limit = 400000;
+    stepping = 1'b0;
+    if (!$value$plusargs("test=%s", scenario)) scenario = "basic";
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = {"oid_", scenario};
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int w = 0; w < OID_WAYS; w++) begin
+      for (int b = 0; b < OID_ROW_W; b++) begin
+        hash_masks[w][b] = oid_hash_mask(w, b);
+      end
+    end
+    trace = $test$plusargs("trace");
+    env   = new(bus);
+    env.drive_idle();
+    bus.rst_n = 1'b0;
+    cycles_wait(4);
+    @(negedge clk);
+    stepping  = 1'b1;
+    bus.rst_n = 1'b1;
+    if (scenario != "basic") wait_clear();
+
+    case (scenario)
+      "basic": test_basic();
+      "random": begin
+        watchdog_limit = 600000;
+        test_random(200000, 400, 6);
+      end
+      "collide": test_collide();
+      "fill": begin
+        watchdog_limit = 2000000;
+        test_fill(65536);
+      end
+      "capacity": test_capacity();
+      "ecc": test_ecc();
+      "random_tiny": begin
+        env.full_floor = 2 * OID_ENTRIES + OID_STASH;
+        env.w_insert = 55;
+        env.w_lookup = 25;
+        env.w_set_handle = 5;
+        test_random(100000, 48, 4);
+        $display("random_tiny: %0d inserts refused as full", env.full_count);
+      end
+      "reset": test_reset();
+      "queue_ecc": test_queue_ecc();
+      "rate": test_rate();
+      default: $fatal(1, "FAIL unknown test %s", scenario);
+    endcase
+    finish();
+  end
+
+endmodule

@@ -1,0 +1,301 @@
+// Delete queue. Rows of up to four deletes from the walk and the purge are
+// stored with SECDED per delete in a banked FIFO and drained one delete at a
+// time into the table pipeline. A marker per instrument remembers the last
+// queued row that holds one of its deletes, so the instrument reads as busy
+// until that row has been drained even if the row itself comes back damaged.
+module ldw_oid_delq
+  import ldw_pkg::*;
+  import ldw_oid_pkg::*;
+  import ldw_secded_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int INSTR_COUNT     = ldw_pkg::INSTR_COUNT,
+    parameter int OID_ROWS        = ldw_pkg::OID_ROWS,
+    parameter int OID_DELETE_ROWS = ldw_pkg::OID_DELETE_ROWS
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   clear_done,
+           ldw_oid_del_if.server                   walk_del,
+           ldw_oid_del_if.server                   prg_del,
+    // Next delete for the table pipeline
+    output logic                                   head_valid,
+    output oid_key_t                               head_key,
+    output handle_t                                head_handle,
+    output oid_rows_t                              head_rows,
+    input  logic                                   head_issue,
+    // Busy state per instrument
+    output logic                 [INSTR_COUNT-1:0] queued,
+    output logic                 [ SLOT_COUNT-1:0] drained_valid,
+    output instr_t               [ SLOT_COUNT-1:0] drained_instrument,
+    // Errors found in queued rows
+    output logic                                   event_valid,
+    output ecc_event_t                             event_data,
+    output logic                                   lost
+);
+
+  localparam int DELETE_W = $bits(oid_delete_t);
+  localparam int DELETE_CODE_W = DELETE_W + ldw_secded_check_bits(DELETE_W);
+  localparam int ROW_CODE_W = SLOT_COUNT * DELETE_CODE_W;
+  localparam int QUEUE_SEQ_W = $clog2(OID_DELETE_ROWS) + 1;
+  localparam int COUNT_W = $clog2(OID_DELETE_ROWS + 1);
+
+  typedef logic [QUEUE_SEQ_W-1:0] queue_seq_t;
+
+  logic                                                 owner_prg;
+  logic                                                 queue_ready;
+  logic                                                 push;
+  oid_delete_row_t                                      push_row;
+  logic            [ SLOT_COUNT-1:0][DELETE_CODE_W-1:0] push_code;
+  logic            [ ROW_CODE_W-1:0]                    pop_code;
+  logic                                                 pop_valid;
+  logic                                                 pop;
+  // Occupancy is left to the FIFO checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [    COUNT_W-1:0]                    queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  queue_seq_t                                           write_seq;
+  queue_seq_t                                           read_seq;
+
+  oid_delete_t     [ SLOT_COUNT-1:0]                    pop_delete;
+  logic            [ SLOT_COUNT-1:0]                    pop_corrected;
+  logic            [ SLOT_COUNT-1:0]                    pop_uncorrectable;
+
+  logic                                                 a_valid;
+  queue_seq_t                                           a_seq;
+  oid_delete_t     [ SLOT_COUNT-1:0]                    a_delete;
+  logic            [ SLOT_COUNT-1:0]                    a_corrected;
+  logic            [ SLOT_COUNT-1:0]                    a_uncorrectable;
+  logic                                                 a_new;
+  logic                                                 a_move;
+  oid_rows_t       [ SLOT_COUNT-1:0]                    a_rows;
+
+  logic            [ SLOT_COUNT-1:0]                    b_pending;
+  oid_delete_t     [ SLOT_COUNT-1:0]                    b_delete;
+  oid_rows_t       [ SLOT_COUNT-1:0]                    b_rows;
+  logic            [ SLOT_COUNT-1:0]                    b_first;
+  logic            [ SLOT_COUNT-1:0]                    b_after_issue;
+
+  logic            [INSTR_COUNT-1:0]                    marker_valid;
+  queue_seq_t      [INSTR_COUNT-1:0]                    marker_seq;
+
+  // Push ports take turns. Ownership moves to the purge when it waits, and
+  // back as soon as the walk has a row, so a lone walk pushes every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_prg <= 1'b0;
+    end else if (!owner_prg) begin
+      owner_prg <= prg_del.valid;
+    end else begin
+      owner_prg <= prg_del.valid && !walk_del.valid;
+    end
+  end
+
+  assign walk_del.ready = queue_ready && clear_done && !owner_prg;
+  assign prg_del.ready = queue_ready && clear_done && owner_prg;
+  assign push = (walk_del.valid && walk_del.ready) || (prg_del.valid && prg_del.ready);
+  assign push_row = owner_prg ? prg_del.row : walk_del.row;
+
+  for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_encode
+    ldw_secded_enc #(
+        .DATA_WIDTH(DELETE_W)
+    ) u_encoder (
+        .data    (push_row[s]),
+        .codeword(push_code[s])
+    );
+  end
+
+  // Queue
+  ldw_fifo #(
+      .WIDTH(ROW_CODE_W),
+      .DEPTH(OID_DELETE_ROWS),
+      .IMPL ("BANKED")
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push),
+      .s_ready(queue_ready),
+      .s_data (push_code),
+      .m_valid(pop_valid),
+      .m_ready(pop),
+      .m_data (pop_code),
+      .count  (queue_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_seq <= '0;
+      read_seq  <= '0;
+    end else begin
+      if (push) begin
+        write_seq <= write_seq + 1'b1;
+      end
+      if (pop) begin
+        read_seq <= read_seq + 1'b1;
+      end
+    end
+  end
+
+  // Decode on the way out
+  for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_decode
+    ldw_secded_dec #(
+        .DATA_WIDTH(DELETE_W)
+    ) u_decoder (
+        .codeword     (pop_code[s*DELETE_CODE_W+:DELETE_CODE_W]),
+        .data         (pop_delete[s]),
+        .corrected    (pop_corrected[s]),
+        .uncorrectable(pop_uncorrectable[s])
+    );
+  end
+
+  // Stage A holds the decoded row while its rows are hashed
+  assign b_after_issue = head_issue ? (b_pending & ~b_first) : b_pending;
+  assign a_move = a_valid && b_after_issue == '0;
+  assign pop = pop_valid && (!a_valid || a_move);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+      a_new   <= 1'b0;
+    end else begin
+      if (pop) begin
+        a_valid <= 1'b1;
+      end else if (a_move) begin
+        a_valid <= 1'b0;
+      end
+      a_new <= pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      a_seq <= read_seq;
+      a_corrected <= pop_corrected;
+      a_uncorrectable <= pop_uncorrectable;
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        a_delete[s] <= pop_delete[s];
+        a_delete[s].valid <= pop_delete[s].valid && !pop_uncorrectable[s];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_hash
+    ldw_oid_hash #(
+        .OID_ROWS(OID_ROWS)
+    ) u_hash (
+        .key ({a_delete[s].instrument, a_delete[s].order_id}),
+        .rows(a_rows[s])
+    );
+  end
+
+  // Stage B issues its deletes in slot order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_pending <= '0;
+    end else if (a_move) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        b_pending[s] <= a_delete[s].valid;
+      end
+    end else begin
+      b_pending <= b_after_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_move) begin
+      b_delete <= a_delete;
+      b_rows   <= a_rows;
+    end
+  end
+
+  always_comb begin
+    b_first = '0;
+    for (int s = SLOT_COUNT - 1; s >= 0; s--) begin
+      if (b_pending[s]) begin
+        b_first = '0;
+        b_first[s] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    head_key = '0;
+    head_handle = '0;
+    head_rows = '0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (b_first[s]) begin
+        head_key = {b_delete[s].instrument, b_delete[s].order_id};
+        head_handle = b_delete[s].handle;
+        head_rows = b_rows[s];
+      end
+    end
+  end
+
+  assign head_valid = b_pending != '0;
+
+  // Drained deletes join the in-progress counts in the cycle their row's
+  // marker can clear
+  for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_drained
+    assign drained_valid[s] = a_new && a_delete[s].valid;
+    assign drained_instrument[s] = a_delete[s].instrument;
+  end
+
+  // Markers of queued rows
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marker_valid <= '0;
+    end else begin
+      for (int i = 0; i < INSTR_COUNT; i++) begin
+        logic set;
+        set = 1'b0;
+        for (int s = 0; s < SLOT_COUNT; s++) begin
+          if (push && push_row[s].valid && 32'(push_row[s].instrument) == i) begin
+            set = 1'b1;
+          end
+        end
+        if (set) begin
+          marker_valid[i] <= 1'b1;
+        end else if (a_new && marker_seq[i] == a_seq) begin
+          marker_valid[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (push && push_row[s].valid && 32'(push_row[s].instrument) == i) begin
+          marker_seq[i] <= write_seq;
+        end
+      end
+    end
+  end
+
+  assign queued = marker_valid;
+
+  // One event per damaged row, the worst entry first
+  always_comb begin
+    event_valid = a_new && (a_corrected != '0 || a_uncorrectable != '0);
+    event_data = '0;
+    event_data.ram_id = RAM_OID_DELETE;
+    event_data.address = RAM_ADDR_W'(a_seq[QUEUE_SEQ_W-2:0]);
+    event_data.uncorrectable = a_uncorrectable != '0;
+    for (int s = SLOT_COUNT - 1; s >= 0; s--) begin
+      if (a_corrected[s] && a_uncorrectable == '0) begin
+        event_data.instrument_valid = 1'b1;
+        event_data.instrument = a_delete[s].instrument;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost <= 1'b0;
+    end else if (a_new && a_uncorrectable != '0) begin
+      lost <= 1'b1;
+    end
+  end
+
+endmodule
