@@ -48,3 +48,8 @@ rtl/oid/ldw_oid_stash.sv
 rtl/oid/ldw_oid_kick.sv
 rtl/oid/ldw_oid_decide.sv
 rtl/oid/ldw_oid.sv
+rtl/purge/ldw_purge_pkg.sv
+rtl/purge/ldw_purge_filters.sv
+rtl/purge/ldw_purge_scan.sv
+rtl/purge/ldw_purge_level.sv
+rtl/purge/ldw_purge.sv

@@ -1,0 +1,899 @@
+// Purge unit testbench with behavioural level, bucket and order-ID servers
+module tb_purge;
+  import ldw_pkg::*;
+
+  localparam int TB_INSTR_COUNT = 4;
+  localparam int TB_LEVEL_COUNT = 16;
+  localparam int TB_BUCKET_COUNT = 64;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int LEVEL_LATENCY = 5;
+  localparam int BUCKET_LATENCY = 2;
+  localparam int OID_LATENCY = 2;
+  localparam int LEVELS_USED = 11;
+
+  typedef struct {
+    order_id_t  id;
+    slot_attr_t attr;
+    qty_t       quantity;
+    bucket_t    bucket;
+  } order_t;
+
+  typedef struct {
+    longint     due;
+    level_rsp_t rsp;
+  } level_pending_t;
+
+  typedef struct {
+    longint      due;
+    bucket_rsp_t rsp;
+  } bucket_pending_t;
+
+  typedef struct {
+    longint   due;
+    oid_rsp_t rsp;
+  } oid_pending_t;
+
+  logic                           clk;
+  logic                           rst_n;
+  longint                         cycle;
+  int                             errors;
+  string                          test_name;
+  string                          scenario;
+  int                             seed;
+  bit                             trace;
+
+  filter_t                        filters           [FILTER_COUNT];
+  logic    [RECORDS_PER_BEAT-1:0] seen_valid;
+  gen_t    [RECORDS_PER_BEAT-1:0] seen_generation;
+  logic    [          BUCKET_W:0] free_count;
+  logic                           inject_valid;
+  gen_t                           inject_generation;
+  bit                             force_low;
+
+  ldw_hazard_if hazard ();
+  ldw_level_if lvl_bus ();
+  ldw_bucket_if bkt_bus ();
+  ldw_oid_if oid_bus ();
+  ldw_oid_del_if del_bus ();
+  ldw_rec_if rec_bus ();
+  ldw_dlt_if dlt_bus ();
+
+  ldw_purge #(
+      .INSTR_COUNT (TB_INSTR_COUNT),
+      .LEVEL_COUNT (TB_LEVEL_COUNT),
+      .BUCKET_COUNT(TB_BUCKET_COUNT)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hazard         (hazard.purge),
+      .filters        (filters),
+      .lvl            (lvl_bus.client),
+      .bkt            (bkt_bus.client),
+      .oid            (oid_bus.client),
+      .del            (del_bus.client),
+      .rec            (rec_bus.producer),
+      .dlt            (dlt_bus.producer),
+      .seen_valid     (seen_valid),
+      .seen_generation(seen_generation),
+      .free_count     (free_count)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d: %s", cycle, message);
+  endtask
+
+  // Book storage behind the servers
+  level_rec_t   level_mem  [ TB_LEVEL_COUNT];
+  bucket_word_t bucket_mem [TB_BUCKET_COUNT];
+  bit           bucket_free[TB_BUCKET_COUNT];
+  handle_t      oid_table  [logic             [INSTR_W+ORDER_ID_W-1:0]];
+
+  function automatic logic [INSTR_W+ORDER_ID_W-1:0] oid_key(instr_t instrument, order_id_t id);
+    return {instrument, id};
+  endfunction
+
+  always @(posedge clk) begin
+    int count;
+    count = 0;
+    for (int b = 0; b < TB_BUCKET_COUNT; b++) count += int'(bucket_free[b]);
+    free_count <= force_low ? '0 : (BUCKET_W + 1)'(count);
+  end
+
+  // Stall draws
+  bit level_stall;
+  bit bucket_stall;
+  bit oid_stall;
+  bit rec_stall;
+  bit dlt_stall;
+  bit del_stall;
+
+  always @(posedge clk) begin
+    level_stall  <= $urandom_range(0, 99) < 25;
+    bucket_stall <= $urandom_range(0, 99) < 20;
+    oid_stall    <= $urandom_range(0, 99) < 30;
+    rec_stall    <= $urandom_range(0, 99) < 30;
+    dlt_stall    <= $urandom_range(0, 99) < 30;
+    del_stall    <= $urandom_range(0, 99) < 30;
+  end
+
+  // Hazard grants from dispatch
+  bit     held;
+  instr_t held_instrument;
+  bit     grant_pending;
+  int     grant_wait;
+  int     grants;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hazard.grant <= 1'b0;
+      held = 0;
+      grant_pending = 0;
+    end else begin
+      hazard.grant <= 1'b0;
+      if (hazard.release_valid) begin
+        if (!held) fail("release without a grant");
+        held = 0;
+      end
+      if (hazard.grant_req && !held && !grant_pending && !hazard.grant) begin
+        grant_pending = 1;
+        grant_wait = $urandom_range(0, 6);
+      end
+      if (grant_pending) begin
+        if (grant_wait == 0) begin
+          hazard.grant <= 1'b1;
+          held = 1;
+          held_instrument = hazard.grant_instrument;
+          grant_pending = 0;
+          grants++;
+        end else begin
+          grant_wait--;
+        end
+      end
+    end
+  end
+
+  // Level server
+  level_pending_t level_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_queue.delete();
+      lvl_bus.req_ready <= 1'b0;
+      lvl_bus.rsp_valid <= 1'b0;
+    end else begin
+      if (lvl_bus.rsp_valid && lvl_bus.rsp_ready) void'(level_queue.pop_front());
+      if (lvl_bus.req_valid && lvl_bus.req_ready) begin
+        level_req_t req;
+        level_rsp_t rsp;
+        req = lvl_bus.req;
+        rsp = '0;
+        rsp.level = req.level;
+        rsp.status = LVL_OK;
+        if (int'(req.level) >= TB_LEVEL_COUNT) fail("level index out of range");
+        if (trace && req.op != LVL_READ) begin
+          $display("%0d level op %0d level %0d head %0d tail %0d buckets %0d orders %0d", cycle,
+                   req.op, req.level, req.record.head, req.record.tail, req.record.bucket_count,
+                   req.record.order_count);
+        end
+        unique case (req.op)
+          LVL_READ: rsp.record = level_mem[req.level];
+          LVL_WRITE: begin
+            if (!held || req.instrument != held_instrument) fail("level write outside the hazard");
+            if (!req.record.valid || !level_mem[req.level].valid) fail("bad level write");
+            level_mem[req.level] = req.record;
+          end
+          LVL_DELETE: begin
+            if (!held || req.instrument != held_instrument) fail("level delete outside the hazard");
+            if (!level_mem[req.level].valid
+                || level_mem[req.level].instrument != req.record.instrument
+                || level_mem[req.level].side != req.record.side
+                || level_mem[req.level].price != req.record.price) begin
+              fail("level delete of a different level");
+            end
+            level_mem[req.level].valid = 1'b0;
+          end
+          default:  fail($sformatf("unexpected level op %0d", req.op));
+        endcase
+        level_queue.push_back('{due: cycle + LEVEL_LATENCY, rsp: rsp});
+      end
+      lvl_bus.req_ready <= !level_stall;
+      lvl_bus.rsp_valid <= level_queue.size() > 0 && level_queue[0].due <= cycle + 1;
+      lvl_bus.rsp <= level_queue.size() > 0 ? level_queue[0].rsp : '0;
+    end
+  end
+
+  // Uncorrectable status word on one bucket, which the purge must leave alone
+  bit              bad_valid;
+  bucket_t         bad_bucket;
+  bucket_t         first_head;
+
+  // Bucket server, one purge access in four cycles
+  bucket_pending_t bucket_queue[$];
+  int              bucket_gap;
+  int              merges;
+
+  task automatic free_chain(bucket_t head, bucket_t tail, int count);
+    bucket_t b;
+    b = head;
+    for (int i = 0; i < count; i++) begin
+      if (bucket_free[b]) fail($sformatf("bucket %0d freed twice", b));
+      bucket_free[b] = 1;
+      if (i == count - 1) begin
+        if (b != tail) fail($sformatf("chain free ends at %0d, not at tail %0d", b, tail));
+      end else begin
+        b = bucket_mem[b].link.next;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bucket_queue.delete();
+      bkt_bus.req_ready <= 1'b0;
+      bkt_bus.rsp_valid <= 1'b0;
+      bucket_gap = 0;
+    end else begin
+      if (bkt_bus.rsp_valid && bkt_bus.rsp_ready) void'(bucket_queue.pop_front());
+      bucket_gap++;
+      if (bkt_bus.req_valid && bkt_bus.req_ready) begin
+        bucket_req_t req;
+        bucket_rsp_t rsp;
+        req = bkt_bus.req;
+        rsp = '0;
+        rsp.status = BKT_OK;
+        rsp.bucket = req.bucket;
+        bucket_gap = 0;
+        if (trace) begin
+          $display("%0d bucket op %0d bucket %0d enable %b link %0d/%0d tail %0d count %0d", cycle,
+                   req.op, req.bucket, req.enable, req.word.link.has_next, req.word.link.next,
+                   req.tail, req.count);
+        end
+        if (!held || req.instrument != held_instrument) fail("bucket access outside the hazard");
+        unique case (req.op)
+          BKT_READ: begin
+            if (bucket_free[req.bucket]) fail($sformatf("read of free bucket %0d", req.bucket));
+            rsp.word = bucket_mem[req.bucket];
+            if (bad_valid && req.bucket == bad_bucket) rsp.uncorrectable.status = 4'b0001;
+          end
+          BKT_WRITE: begin
+            if (bucket_free[req.bucket]) fail($sformatf("write of free bucket %0d", req.bucket));
+            if (req.enable.link) bucket_mem[req.bucket].link = req.word.link;
+            if (req.enable.attr != '0) merges++;
+            for (int s = 0; s < SLOT_COUNT; s++) begin
+              if (req.enable.attr[s]) bucket_mem[req.bucket].attr[s] = req.word.attr[s];
+              if (req.enable.status[s]) bucket_mem[req.bucket].status[s] = req.word.status[s];
+            end
+          end
+          BKT_FREE_CHAIN: free_chain(req.bucket, req.tail, int'(req.count));
+          default: fail($sformatf("unexpected bucket op %0d", req.op));
+        endcase
+        bucket_queue.push_back('{due: cycle + BUCKET_LATENCY, rsp: rsp});
+      end
+      bkt_bus.req_ready <= !bucket_stall && bucket_gap >= PURGE_PORT_WINDOW - 1
+          && !(bkt_bus.req_valid && bkt_bus.req_ready);
+      bkt_bus.rsp_valid <= bucket_queue.size() > 0 && bucket_queue[0].due <= cycle + 1;
+      bkt_bus.rsp <= bucket_queue.size() > 0 ? bucket_queue[0].rsp : '0;
+    end
+  end
+
+  // Order-ID server: handle moves and queued deletes
+  oid_pending_t oid_queue    [$];
+  int           handle_moves;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oid_queue.delete();
+      oid_bus.req_ready <= 1'b0;
+      oid_bus.rsp_valid <= 1'b0;
+      del_bus.ready <= 1'b0;
+    end else begin
+      if (oid_bus.rsp_valid && oid_bus.rsp_ready) void'(oid_queue.pop_front());
+      if (oid_bus.req_valid && oid_bus.req_ready) begin
+        oid_req_t req;
+        oid_rsp_t rsp;
+        req = oid_bus.req;
+        rsp = '0;
+        if (!held || req.instrument != held_instrument) fail("order-ID move outside the hazard");
+        if (req.op != OID_SET_HANDLE) fail("unexpected order-ID op");
+        if (oid_table.exists(oid_key(req.instrument, req.order_id))) begin
+          oid_table[oid_key(req.instrument, req.order_id)] = req.handle;
+          rsp.status = OID_OK;
+          handle_moves++;
+        end else begin
+          fail($sformatf("handle move of unknown order %0d", req.order_id));
+          rsp.status = OID_NOT_FOUND;
+        end
+        oid_queue.push_back('{due: cycle + OID_LATENCY, rsp: rsp});
+      end
+      if (del_bus.valid && del_bus.ready) begin
+        for (int s = 0; s < SLOT_COUNT; s++) begin
+          oid_delete_t entry;
+          entry = del_bus.row[s];
+          if (entry.valid) begin
+            if (!oid_table.exists(
+                    oid_key(entry.instrument, entry.order_id)
+                ) || oid_table[oid_key(
+                    entry.instrument, entry.order_id
+                )] != entry.handle) begin
+              fail($sformatf("delete of order %0d does not match", entry.order_id));
+            end else begin
+              oid_table.delete(oid_key(entry.instrument, entry.order_id));
+            end
+          end
+        end
+      end
+      oid_bus.req_ready <= !oid_stall;
+      del_bus.ready <= !del_stall;
+      oid_bus.rsp_valid <= oid_queue.size() > 0 && oid_queue[0].due <= cycle + 1;
+      oid_bus.rsp <= oid_queue.size() > 0 ? oid_queue[0].rsp : '0;
+    end
+  end
+
+  // Report and delta sinks
+  record_t got_records[$];
+  delta_t  got_deltas [$];
+
+  assign rec_bus.ready = !rec_stall;
+  assign dlt_bus.ready = !dlt_stall;
+
+  always_comb begin
+    for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
+      seen_valid[r] = rec_bus.valid && rec_bus.ready && r < int'(rec_bus.beat.count)
+          && rec_bus.beat.records[r].rec_type == REC_MASS_CANCEL;
+      seen_generation[r] = gen_t'(rec_bus.beat.records[r].other);
+    end
+    if (inject_valid) begin
+      seen_valid[0] = 1'b1;
+      seen_generation[0] = inject_generation;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rec_bus.valid && rec_bus.ready) begin
+      if (rec_bus.beat.count == 2'd0 || rec_bus.beat.count > 2'd2) fail("bad record count");
+      for (int r = 0; r < int'(rec_bus.beat.count); r++) begin
+        got_records.push_back(rec_bus.beat.records[r]);
+      end
+    end
+    if (rst_n && dlt_bus.valid && dlt_bus.ready) begin
+      if (!held || dlt_bus.delta.instrument != held_instrument) fail("delta outside the hazard");
+      got_deltas.push_back(dlt_bus.delta);
+    end
+  end
+
+  // Reference book
+  level_rec_t start_level [TB_LEVEL_COUNT];
+  order_t     start_orders[TB_LEVEL_COUNT] [$];
+  order_t     left_orders [TB_LEVEL_COUNT] [$];
+  record_t    want_records[    order_id_t];
+  order_id_t  want_order  [TB_LEVEL_COUNT] [$];
+  filter_t    opened      [             $];
+  int         injected    [         gen_t];
+
+  function automatic logic in_scope(filter_t filter, slot_attr_t attr, instr_t instrument);
+    unique case (filter.scope)
+      MC_PARTICIPANT: return attr.participant == filter.value;
+      MC_FIRM: return attr.firm == filter.value;
+      MC_STP_KEY: return attr.stp_key == filter.value;
+      default: return instrument == filter.instrument;
+    endcase
+  endfunction
+
+  // A random book of LEVELS_USED levels with holes and empty buckets
+  task automatic build_book();
+    int next_bucket;
+    int next_id;
+    int indices[$];
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      level_mem[l] = '0;
+      start_orders[l].delete();
+    end
+    for (int b = 0; b < TB_BUCKET_COUNT; b++) begin
+      bucket_mem[b]  = '0;
+      bucket_free[b] = 1;
+    end
+    oid_table.delete();
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) indices.push_back(l);
+    indices.shuffle();
+    next_bucket = 0;
+    next_id = 100;
+    for (int n = 0; n < LEVELS_USED; n++) begin
+      int         index;
+      int         chain;
+      level_rec_t record;
+      bucket_t    buckets[$];
+      index = indices[n];
+      chain = $urandom_range(1, 4);
+      record = '0;
+      record.valid = 1'b1;
+      record.instrument = instr_t'(n % TB_INSTR_COUNT);
+      record.side = side_e'(n / TB_INSTR_COUNT % 2);
+      record.price = price_t'(1000 + 10 * n);
+      for (int c = 0; c < chain; c++) begin
+        buckets.push_back(bucket_t'(next_bucket));
+        next_bucket++;
+      end
+      for (int c = 0; c < chain; c++) begin
+        bucket_word_t word;
+        int           order [$];
+        bit           empty;
+        word = '0;
+        for (int s = 0; s < SLOT_COUNT; s++) order.push_back(s);
+        order.shuffle();
+        for (int p = 0; p < SLOT_COUNT; p++) word.link.order[p] = slot_t'(order[p]);
+        word.link.level = level_t'(index);
+        word.link.has_next = c < chain - 1;
+        word.link.next = (c < chain - 1) ? buckets[c+1] : '0;
+        empty = c > 0 && c < chain - 1 && $urandom_range(0, 99) < 15;
+        for (int s = 0; s < SLOT_COUNT; s++) begin
+          word.status[s].valid = !empty && ((c == 0 && s == int'(word.link.order[SLOT_COUNT-1]))
+              || $urandom_range(0, 99) < 55);
+          word.status[s].quantity = qty_t'($urandom_range(1, 999));
+          word.attr[s].order_id = order_id_t'(next_id);
+          word.attr[s].participant = part_t'($urandom_range(1, 3));
+          word.attr[s].firm = firm_t'($urandom_range(10, 11));
+          word.attr[s].stp_key = stp_key_t'($urandom_range(0, 2) * 5);
+          word.attr[s].stamp = gen_t'($urandom_range(0, 14));
+          next_id++;
+        end
+        bucket_mem[buckets[c]]  = word;
+        bucket_free[buckets[c]] = 0;
+        for (int p = 0; p < SLOT_COUNT; p++) begin
+          slot_t s;
+          s = word.link.order[p];
+          if (word.status[s].valid) begin
+            start_orders[index].push_back('{id: word.attr[s].order_id, attr: word.attr[s],
+                                          quantity: word.status[s].quantity, bucket: buckets[c]});
+            oid_table[oid_key(record.instrument, word.attr[s].order_id)] = '{
+                valid: 1'b1, bucket: buckets[c], slot: s};
+            record.order_count++;
+            record.total_quantity += LEVEL_TOTAL_W'(word.status[s].quantity);
+          end
+        end
+        if (c == chain - 1) begin
+          for (int s = 0; s < SLOT_COUNT; s++) record.tail_free[s] = !word.status[s].valid;
+        end
+      end
+      if (n == 0) first_head = buckets[0];
+      record.head = buckets[0];
+      record.tail = buckets[chain-1];
+      record.bucket_count = CHAIN_COUNT_W'(chain);
+      level_mem[index] = record;
+    end
+  endtask
+
+  // Expected removals: every covered order once, named by its oldest filter
+  task automatic expect_removals();
+    want_records.delete();
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      start_level[l] = level_mem[l];
+      left_orders[l].delete();
+      want_order[l].delete();
+      foreach (start_orders[l][i]) begin
+        order_t o;
+        int     pick;
+        o = start_orders[l][i];
+        pick = -1;
+        foreach (opened[f]) begin
+          if (in_scope(
+                  opened[f], o.attr, level_mem[l].instrument
+              ) && gen_older(
+                  o.attr.stamp, opened[f].generation
+              )) begin
+            if (pick < 0 || gen_older(opened[f].generation, opened[pick].generation)) pick = f;
+          end
+        end
+        if (pick < 0 || (bad_valid && o.bucket == bad_bucket)) begin
+          left_orders[l].push_back(o);
+        end else begin
+          record_t r;
+          r = '0;
+          r.rec_type = REC_MASS_CANCEL;
+          r.flags[FLAG_TERMINAL] = 1'b1;
+          r.flags[FLAG_SIDE] = level_mem[l].side;
+          r.epoch = opened[pick].epoch;
+          r.instrument = level_mem[l].instrument;
+          r.order_id = o.id;
+          r.other = 64'(opened[pick].generation);
+          r.price = level_mem[l].price;
+          r.quantity = o.quantity;
+          want_records[o.id] = r;
+          want_order[l].push_back(o.id);
+        end
+      end
+    end
+  endtask
+
+  task automatic open_filter(mc_scope_e scope, logic [15:0] value, instr_t instrument,
+                             gen_t generation);
+    filter_t f;
+    f = '0;
+    f.valid = 1'b1;
+    f.scope = scope;
+    f.value = value;
+    f.instrument = instrument;
+    f.generation = generation;
+    f.seq_num = seq_t'(generation) + 64'd5000;
+    f.epoch = epoch_t'($urandom_range(0, 255));
+    @(negedge clk);
+    hazard.open_valid  = 1'b1;
+    hazard.open_filter = f;
+    do @(posedge clk); while (!hazard.open_ready);
+    @(negedge clk);
+    hazard.open_valid = 1'b0;
+    opened.push_back(f);
+  endtask
+
+  task automatic wait_done(int filters_expected, int limit);
+    int done;
+    for (int c = 0; c < limit; c++) begin
+      @(posedge clk);
+      done = 0;
+      foreach (got_records[i]) if (got_records[i].rec_type == REC_MASS_DONE) done++;
+      if (done >= filters_expected) break;
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Compaction may still hold a level after the last MASS_DONE
+  task automatic settle();
+    int quiet;
+    @(negedge clk);
+    force_low = 0;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      quiet = held ? 0 : quiet + 1;
+    end
+  endtask
+
+  // Records against the reference
+  task automatic check_records();
+    int done_seen;
+    int cancel_count[         gen_t];
+    bit got         [    order_id_t];
+    int position    [TB_LEVEL_COUNT];
+    done_seen = 0;
+    foreach (got_records[i]) begin
+      record_t r;
+      r = got_records[i];
+      if (r.rec_type == REC_MASS_CANCEL) begin
+        if (!want_records.exists(r.order_id)) begin
+          fail($sformatf("unexpected MASS_CANCEL for order %0d", r.order_id));
+        end else if (got.exists(r.order_id)) begin
+          fail($sformatf("second MASS_CANCEL for order %0d", r.order_id));
+        end else begin
+          if (r != want_records[r.order_id]) begin
+            fail(
+                $sformatf(
+                "MASS_CANCEL for order %0d: got %h want %h", r.order_id, r, want_records[r.order_id]
+                ));
+          end
+          got[r.order_id] = 1;
+          cancel_count[gen_t'(r.other)]++;
+          for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+            foreach (want_order[l][k]) begin
+              if (want_order[l][k] == r.order_id) begin
+                if (k != position[l]) fail($sformatf("order %0d out of time order", r.order_id));
+                position[l] = k + 1;
+              end
+            end
+          end
+        end
+      end else if (r.rec_type == REC_MASS_DONE) begin
+        filter_t f;
+        bit      found;
+        int      want_count;
+        found = 0;
+        foreach (opened[k]) begin
+          if (gen_t'(r.other) == opened[k].generation) begin
+            f = opened[k];
+            found = 1;
+          end
+        end
+        done_seen++;
+        if (!found) begin
+          fail("MASS_DONE for an unknown generation");
+        end else begin
+          want_count = 0;
+          foreach (want_records[id]) begin
+            if (gen_t'(want_records[id].other) == f.generation) begin
+              want_count++;
+              if (!got.exists(id))
+                fail($sformatf("MASS_DONE %0d ahead of order %0d", f.generation, id));
+            end
+          end
+          if (injected.exists(f.generation)) want_count += injected[f.generation];
+          if (r.quantity != 32'(want_count)) begin
+            fail($sformatf("MASS_DONE %0d count %0d, want %0d", f.generation, r.quantity, want_count
+                 ));
+          end
+          if (r.code != code_t'(f.scope) || r.aux != f.value || r.instrument != f.instrument
+              || r.epoch != f.epoch || r.flags != '0 || r.order_id != '0 || r.price != '0) begin
+            fail($sformatf("MASS_DONE %0d fields", f.generation));
+          end
+        end
+      end else begin
+        fail($sformatf("unexpected record type %0d", r.rec_type));
+      end
+    end
+    foreach (want_records[id]) if (!got.exists(id)) fail($sformatf("order %0d not removed", id));
+    if (done_seen != opened.size()) begin
+      fail($sformatf("%0d MASS_DONE records for %0d filters", done_seen, opened.size()));
+    end
+  endtask
+
+  task automatic dump_level(int l);
+    bucket_t b;
+    b = level_mem[l].head;
+    $display("level %0d valid %0d head %0d tail %0d free %b buckets %0d orders %0d", l,
+             level_mem[l].valid, level_mem[l].head, level_mem[l].tail, level_mem[l].tail_free,
+             level_mem[l].bucket_count, level_mem[l].order_count);
+    for (int c = 0; c < 8; c++) begin
+      bucket_word_t w;
+      w = bucket_mem[b];
+      $display("  bucket %0d next %0d/%0d order %0d %0d %0d %0d valid %b ids %0d %0d %0d %0d", b,
+               w.link.has_next, w.link.next, w.link.order[0], w.link.order[1], w.link.order[2],
+               w.link.order[3], {w.status[3].valid, w.status[2].valid, w.status[1].valid,
+                                 w.status[0].valid}, w.attr[0].order_id, w.attr[1].order_id,
+               w.attr[2].order_id, w.attr[3].order_id);
+      if (b == level_mem[l].tail || !w.link.has_next) break;
+      b = w.link.next;
+    end
+  endtask
+
+  // Book, free list, order-ID table and deltas after the purge
+  task automatic check_book();
+    bit linked[TB_BUCKET_COUNT];
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      int                         index;
+      bit                         touched;
+      delta_t                     last;
+      logic   [LEVEL_TOTAL_W-1:0] total;
+      index   = 0;
+      touched = 0;
+      total   = '0;
+      foreach (left_orders[l][i]) total += LEVEL_TOTAL_W'(left_orders[l][i].quantity);
+      foreach (got_deltas[d]) begin
+        if (start_orders[l].size() != 0 && got_deltas[d].price == start_level[l].price
+            && got_deltas[d].instrument == start_level[l].instrument) begin
+          touched = 1;
+          last = got_deltas[d];
+        end
+      end
+      if (start_orders[l].size() == 0) continue;
+      if (want_order[l].size() != 0 && !touched) fail($sformatf("no delta for level %0d", l));
+      if (want_order[l].size() == 0 && touched) fail($sformatf("delta for untouched level %0d", l));
+      if (touched && (last.order_count != 16'(left_orders[l].size()) || last.total_quantity != total
+          || last.side != 8'(start_level[l].side))) begin
+        fail($sformatf(
+             "level %0d delta %0d/%0d, want %0d/%0d",
+             l,
+             last.order_count,
+             last.total_quantity,
+             left_orders[l].size(),
+             total
+             ));
+      end
+      if (left_orders[l].size() == 0) begin
+        if (level_mem[l].valid) fail($sformatf("emptied level %0d still valid", l));
+      end else begin
+        level_rec_t record;
+        bucket_t    b;
+        int         chain;
+        bit         visited;
+        record = level_mem[l];
+        if (!record.valid) fail($sformatf("level %0d deleted with orders left", l));
+        // Only a level the purge visits has its empty buckets unlinked
+        visited = 0;
+        foreach (opened[f]) begin
+          visited |= opened[f].scope != MC_INSTRUMENT
+              || opened[f].instrument == start_level[l].instrument;
+        end
+        b = record.head;
+        chain = 0;
+        while (1) begin
+          bucket_word_t word;
+          word = bucket_mem[b];
+          chain++;
+          if (bucket_free[b]) fail($sformatf("level %0d links free bucket %0d", l, b));
+          if (linked[b]) fail($sformatf("bucket %0d linked twice", b));
+          linked[b] = 1;
+          if (visited && b != record.tail && word.status[0].valid + word.status[1].valid
+              + word.status[2].valid + word.status[3].valid == 0) begin
+            fail($sformatf("all-hole bucket %0d left ahead of the tail", b));
+          end
+          for (int p = 0; p < SLOT_COUNT; p++) begin
+            slot_t s;
+            s = word.link.order[p];
+            if (word.status[s].valid) begin
+              handle_t h;
+              if (index >= left_orders[l].size() || left_orders[l][index].id != word.attr[s].order_id
+                  || left_orders[l][index].quantity != word.status[s].quantity
+                  || left_orders[l][index].attr != word.attr[s]) begin
+                fail($sformatf("level %0d order %0d out of place", l, word.attr[s].order_id));
+              end
+              h = '{valid: 1'b1, bucket: b, slot: s};
+              if (!oid_table.exists(
+                      oid_key(record.instrument, word.attr[s].order_id)
+                  ) || oid_table[oid_key(
+                      record.instrument, word.attr[s].order_id
+                  )] != h) begin
+                fail($sformatf("handle of order %0d", word.attr[s].order_id));
+              end
+              index++;
+            end
+          end
+          if (b == record.tail) begin
+            if (word.link.has_next) fail($sformatf("tail of level %0d has a next", l));
+            for (int s = 0; s < SLOT_COUNT; s++) begin
+              if (record.tail_free[s] != !word.status[s].valid) begin
+                fail($sformatf("tail_free of level %0d", l));
+              end
+            end
+            break;
+          end
+          if (!word.link.has_next || chain > TB_BUCKET_COUNT) begin
+            fail($sformatf("chain of level %0d ends before its tail", l));
+            break;
+          end
+          b = word.link.next;
+        end
+        if (index != left_orders[l].size()) fail($sformatf("level %0d lost orders", l));
+        if (int'(record.bucket_count) != chain) fail($sformatf("bucket count of level %0d", l));
+        if (int'(record.order_count) != left_orders[l].size() || record.total_quantity != total) begin
+          fail($sformatf("totals of level %0d", l));
+        end
+      end
+    end
+    for (int b = 0; b < TB_BUCKET_COUNT; b++) begin
+      if (!linked[b] && !bucket_free[b]) fail($sformatf("bucket %0d leaked", b));
+    end
+    foreach (want_records[id]) begin
+      if (oid_table.exists(oid_key(want_records[id].instrument, id))) begin
+        fail($sformatf("order-ID entry of order %0d left", id));
+      end
+    end
+  endtask
+
+  initial begin
+    int buckets_before;
+    int buckets_after;
+    if (!$value$plusargs("test=%s", scenario)) scenario = "basic";
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = {"purge_", scenario};
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    trace = $test$plusargs("TRACE");
+    errors = 0;
+    force_low = 0;
+    bad_valid = 0;
+    inject_valid = 1'b0;
+    inject_generation = '0;
+    hazard.open_valid = 1'b0;
+    hazard.open_filter = '0;
+    hazard.oldest_valid = 1'b1;
+    hazard.oldest_generation = '0;
+    rst_n = 1'b0;
+    build_book();
+    buckets_before = 0;
+    for (int b = 0; b < TB_BUCKET_COUNT; b++) buckets_before += int'(!bucket_free[b]);
+    if ($test$plusargs("DUMP")) for (int l = 0; l < TB_LEVEL_COUNT; l++) dump_level(l);
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Filters open while an older message is still in flight, so they join
+    // together when the watermark moves past them
+    unique case (scenario)
+      "basic": begin
+        open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd10);
+      end
+      "scopes": begin
+        open_filter(MC_INSTRUMENT, 16'd2, 8'd2, 32'd6);
+        open_filter(MC_FIRM, 16'd11, '0, 32'd8);
+        open_filter(MC_PARTICIPANT, 16'd1, '0, 32'd10);
+        open_filter(MC_STP_KEY, 16'd5, '0, 32'd12);
+      end
+      "compact": begin
+        force_low = 1;
+        open_filter(MC_FIRM, 16'd10, '0, 32'd9);
+      end
+      "compact_only": begin
+        force_low = 1;
+      end
+      "ecc": begin
+        bad_valid  = 1;
+        bad_bucket = first_head;
+        open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
+      end
+      "reuse": begin
+        open_filter(MC_PARTICIPANT, 16'd1, '0, 32'd4);
+        open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd5);
+        open_filter(MC_FIRM, 16'd11, '0, 32'd6);
+        open_filter(MC_INSTRUMENT, 16'd3, 8'd3, 32'd7);
+      end
+      "watermark": begin
+        open_filter(MC_STP_KEY, 16'd10, '0, 32'd11);
+        open_filter(MC_INSTRUMENT, 16'd1, 8'd1, 32'd13);
+        @(negedge clk);
+        inject_valid = 1'b1;
+        inject_generation = 32'd11;
+        @(negedge clk);
+        inject_valid = 1'b0;
+        injected[32'd11] = 1;
+        hazard.oldest_generation = 32'd10;
+        repeat (400) @(posedge clk);
+        if (got_records.size() != 0 || grants != 0) fail("purge ran ahead of an older message");
+      end
+      default: begin
+        $display("FAIL %s: unknown test %s", test_name, scenario);
+        $finish;
+      end
+    endcase
+    expect_removals();
+    repeat (20) @(posedge clk);
+    if (got_records.size() != 0) fail("purge ran ahead of an older message");
+    if (!force_low && grants != 0) fail("hazard taken with no filter joined");
+    @(negedge clk);
+    hazard.oldest_valid = 1'b0;
+
+    if (opened.size() == 0) repeat (20000) @(posedge clk);
+    else wait_done(opened.size(), 100000);
+    settle();
+    if ($test$plusargs("DUMP")) for (int l = 0; l < TB_LEVEL_COUNT; l++) dump_level(l);
+    check_records();
+    check_book();
+
+    // Second round on the slots the first one freed
+    if (scenario == "reuse") begin
+      for (int l = 0; l < TB_LEVEL_COUNT; l++) start_orders[l] = left_orders[l];
+      got_records.delete();
+      got_deltas.delete();
+      opened.delete();
+      hazard.oldest_valid = 1'b1;
+      hazard.oldest_generation = 32'd15;
+      open_filter(MC_FIRM, 16'd10, '0, 32'd20);
+      open_filter(MC_PARTICIPANT, 16'd3, '0, 32'd21);
+      open_filter(MC_STP_KEY, 16'd0, '0, 32'd22);
+      open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd23);
+      expect_removals();
+      @(negedge clk);
+      hazard.oldest_valid = 1'b0;
+      wait_done(opened.size(), 100000);
+      settle();
+      check_records();
+      check_book();
+    end
+
+    buckets_after = 0;
+    for (int b = 0; b < TB_BUCKET_COUNT; b++) buckets_after += int'(!bucket_free[b]);
+    if ((scenario == "compact" || scenario == "compact_only") && (merges == 0 || handle_moves == 0))
+      fail("no bucket was merged");
+    if (!(scenario == "compact" || scenario == "compact_only") && merges != 0)
+      fail("merge above the low-water mark");
+    $display("%s: %0d records, %0d deltas, %0d grants, buckets %0d -> %0d, %0d merges", test_name,
+             got_records.size(), got_deltas.size(), grants, buckets_before, buckets_after, merges);
+
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+endmodule

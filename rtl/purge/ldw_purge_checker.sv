@@ -1,0 +1,179 @@
+// Purge assertions
+module ldw_purge_checker
+  import ldw_pkg::*;
+  import ldw_purge_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic   grant_req,
+    input instr_t grant_instrument,
+    input logic   grant,
+    input logic   release_valid,
+
+    input logic    open_valid,
+    input logic    open_ready,
+    input filter_t open_filter,
+    input filter_t filters[FILTER_COUNT],
+
+    input logic        bkt_valid,
+    input logic        bkt_ready,
+    input bucket_req_t bkt_req,
+    input logic        lvl_valid,
+    input logic        lvl_ready,
+    input level_req_t  lvl_req,
+    input logic        oid_valid,
+    input logic        oid_ready,
+    input oid_req_t    oid_req,
+
+    input logic            del_valid,
+    input logic            del_ready,
+    input oid_delete_row_t del_row,
+    input logic            dlt_valid,
+    input logic            dlt_ready,
+    input delta_t          dlt_delta,
+    input logic            rec_valid,
+    input logic            rec_ready,
+    input rec_beat_t       rec_beat,
+
+    input filter_mask_t                finished,
+    input filter_mask_t                joined,
+    input logic                        done_valid,
+    input logic         [FILTER_W-1:0] done_slot
+);
+
+  logic                                held;
+  instr_t                              held_instrument;
+  logic   [$clog2(FILTER_COUNT+1)-1:0] open_count;
+  logic                                rec_has_done;
+  logic                                rec_has_cancel;
+
+  // Hazard shadow
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+      held_instrument <= '0;
+    end else if (grant) begin
+      held <= 1'b1;
+      held_instrument <= grant_instrument;
+    end else if (release_valid) begin
+      held <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    open_count = '0;
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      open_count = open_count + filters[f].valid;
+    end
+    rec_has_done   = 1'b0;
+    rec_has_cancel = 1'b0;
+    for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
+      if (r < int'(rec_beat.count)) begin
+        rec_has_done   = rec_has_done || rec_beat.records[r].rec_type == REC_MASS_DONE;
+        rec_has_cancel = rec_has_cancel || rec_beat.records[r].rec_type == REC_MASS_CANCEL;
+      end
+    end
+  end
+
+  // Grant handshake
+  assert property (@(posedge clk) disable iff (!rst_n) grant_req && !grant |=> grant_req && $stable(
+      grant_instrument
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> grant_req && !held);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_req |-> !held);
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> held);
+
+  // Nothing touches a level before its instrument is held
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid |-> held && bkt_req.instrument == held_instrument);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && lvl_req.op != LVL_READ |-> held && lvl_req.instrument == held_instrument);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oid_valid |-> held && oid_req.op == OID_SET_HANDLE && oid_req.instrument == held_instrument);
+  assert property (@(posedge clk) disable iff (!rst_n) del_valid |-> held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dlt_valid |-> held && dlt_delta.instrument == held_instrument);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_has_cancel |-> held);
+
+  // Filter slots
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid && !open_ready |=> open_valid && $stable(
+      open_filter
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(open_count) <= FILTER_COUNT);
+  assert property (@(posedge clk) disable iff (!rst_n) open_ready == (int'(open_count) < FILTER_COUNT));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid && open_ready |=> open_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (finished & joined) == '0);
+
+  // MASS_DONE only for a retired filter, alone in its beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec_has_done |-> done_valid && finished[done_slot]
+      && filters[done_slot].valid && rec_beat.count == 2'd1
+      && rec_beat.records[0].other == 64'(filters[done_slot].generation));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finished[done_slot] && done_valid |-> filters[done_slot].valid);
+
+  // Handshakes hold
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && !bkt_ready |=> bkt_valid && $stable(
+      bkt_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && !lvl_ready |=> lvl_valid && $stable(
+      lvl_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oid_valid && !oid_ready |=> oid_valid && $stable(
+      oid_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      del_valid && !del_ready |=> del_valid && $stable(
+      del_row
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dlt_valid && !dlt_ready |=> dlt_valid && $stable(
+      dlt_delta
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_beat
+  ));
+
+endmodule
+
+bind ldw_purge ldw_purge_checker u_purge_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .grant_req       (hazard.grant_req),
+    .grant_instrument(hazard.grant_instrument),
+    .grant           (hazard.grant),
+    .release_valid   (hazard.release_valid),
+    .open_valid      (hazard.open_valid),
+    .open_ready      (hazard.open_ready),
+    .open_filter     (hazard.open_filter),
+    .filters         (filters),
+    .bkt_valid       (bkt.req_valid),
+    .bkt_ready       (bkt.req_ready),
+    .bkt_req         (bkt.req),
+    .lvl_valid       (lvl.req_valid),
+    .lvl_ready       (lvl.req_ready),
+    .lvl_req         (lvl.req),
+    .oid_valid       (oid.req_valid),
+    .oid_ready       (oid.req_ready),
+    .oid_req         (oid.req),
+    .del_valid       (del.valid),
+    .del_ready       (del.ready),
+    .del_row         (del.row),
+    .dlt_valid       (dlt.valid),
+    .dlt_ready       (dlt.ready),
+    .dlt_delta       (dlt.delta),
+    .rec_valid       (rec.valid),
+    .rec_ready       (rec.ready),
+    .rec_beat        (rec.beat),
+    .finished        (finished),
+    .joined          (joined),
+    .done_valid      (done_valid),
+    .done_slot       (done_slot)
+);

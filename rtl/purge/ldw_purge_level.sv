@@ -1,0 +1,654 @@
+// Purge worker. A level that may hold covered orders, or may be compacted, is
+// taken under its instrument's hazard, re-read and walked bucket by bucket to
+// remove covered orders, unlink all-hole buckets and merge neighbours. The
+// level is then rewritten or deleted and the instrument released.
+module ldw_purge_level
+  import ldw_pkg::*;
+  import ldw_purge_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        head_valid,
+    input  scan_entry_t head,
+    output logic        head_pop,
+
+    input filter_t      filters[FILTER_COUNT],
+    input filter_mask_t joined,
+    input filter_age_t  older,
+    input logic         compact,
+
+    output logic         idle,
+    output logic         level_done,
+    output level_t       level_done_index,
+    output filter_mask_t level_done_mask,
+
+    output logic   grant_req,
+    output instr_t grant_instrument,
+    input  logic   grant,
+    output logic   release_valid,
+
+    output logic       lvl_req_valid,
+    input  logic       lvl_req_ready,
+    output level_req_t lvl_req,
+    input  logic       lvl_rsp_valid,
+    input  level_rsp_t lvl_rsp,
+
+    ldw_bucket_if.client  bkt,
+    ldw_oid_if.client     oid,
+    ldw_oid_del_if.client del,
+    ldw_dlt_if.producer   dlt,
+
+    output logic      rec_valid,
+    input  logic      rec_ready,
+    output rec_beat_t rec_beat
+);
+
+  localparam int OUT_W = 3;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_GRANT,
+    S_READ_LEVEL,
+    S_WAIT_LEVEL,
+    S_READ_BUCKET,
+    S_WAIT_BUCKET,
+    S_CLASSIFY,
+    S_PLAN,
+    S_APPLY,
+    S_TOTALS,
+    S_LEVEL,
+    S_DRAIN
+  } state_e;
+
+  state_e                                         state;
+
+  // Level under work
+  level_t                                         level_index;
+  filter_mask_t                                   level_mask;
+  instr_t                                         level_instrument;
+  logic                                           level_compact;
+  level_rec_t                                     record;
+
+  // Bucket under work
+  bucket_t                                        current;
+  bucket_word_t                                   word;
+  logic                                           pinned;
+  logic                                           link_bad;
+  slot_mask_t                                     covered;
+  slot_mask_t                                     slot_hit;
+  logic         [   SLOT_COUNT-1:0][FILTER_W-1:0] slot_filter;
+  logic         [   SLOT_COUNT-1:0][FILTER_W-1:0] cover_filter;
+  bucket_plan_t                                   plan_d;
+  bucket_plan_t                                   plan;
+
+  // Chain so far
+  logic                                           prev_valid;
+  bucket_t                                        prev;
+  bucket_link_t                                   prev_link;
+  slot_mask_t                                     prev_live;
+  logic                                           prev_pinned;
+  logic                                           more;
+  bucket_t                                        next;
+  bucket_t                                        head_new;
+  bucket_t                                        tail_new;
+  slot_mask_t                                     tail_free_new;
+  logic         [CHAIN_COUNT_W-1:0]               bucket_count;
+  logic         [LEVEL_COUNT_W-1:0]               removed_count;
+  logic         [LEVEL_TOTAL_W-1:0]               removed_total;
+  logic                                           changed;
+  logic                                           chain_fault;
+  epoch_t                                         delta_epoch;
+
+  // Hand-off progress
+  logic         [              1:0]               rec_sent;
+  logic                                           del_sent;
+  logic         [              1:0]               bkt_sent;
+  slot_count_t                                    oid_sent;
+  logic                                           level_sent;
+  logic                                           free_sent;
+  logic                                           dlt_sent;
+  logic         [        OUT_W-1:0]               bkt_outstanding;
+  logic         [        OUT_W-1:0]               lvl_outstanding;
+  logic         [        OUT_W-1:0]               oid_outstanding;
+
+  logic                                           purge_need;
+  logic                                           compact_need;
+  filter_mask_t                                   head_mask;
+  logic         [              1:0]               rec_beats;
+  logic         [              1:0]               bkt_ops;
+  logic                                           apply_done;
+  logic         [LEVEL_COUNT_W-1:0]               count_new;
+  logic         [LEVEL_TOTAL_W-1:0]               total_new;
+  logic                                           level_delete;
+  logic                                           level_write;
+  logic                                           level_finish;
+  logic                                           bkt_fire;
+  logic                                           lvl_fire;
+  logic                                           oid_fire;
+
+  // Scan head decision
+  always_comb begin
+    head_mask  = head.mask & joined;
+    purge_need = 1'b0;
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      if (head_mask[f] && (filters[f].scope != MC_INSTRUMENT
+          || filters[f].instrument == head.record.instrument)) begin
+        purge_need = 1'b1;
+      end
+    end
+    purge_need = purge_need && head.record.valid;
+    compact_need = compact && head.record.valid && head.record.bucket_count > 1
+        && head.record.order_count <= {head.record.bucket_count - 1'b1, 2'b00};
+  end
+
+  assign idle = state == S_IDLE;
+  assign head_pop = idle && head_valid;
+
+  always_comb begin
+    level_done = 1'b0;
+    level_done_index = level_index;
+    level_done_mask = level_mask;
+    if (idle && head_valid && !purge_need && !compact_need) begin
+      level_done = 1'b1;
+      level_done_index = head.index;
+      level_done_mask = head_mask;
+    end else if (state == S_DRAIN && bkt_outstanding == '0 && lvl_outstanding == '0
+        && oid_outstanding == '0) begin
+      level_done = 1'b1;
+    end
+  end
+
+  assign release_valid = state == S_DRAIN && level_done;
+  assign grant_req = state == S_GRANT;
+  assign grant_instrument = level_instrument;
+
+  // Slot coverage by the level's joined filters. The oldest covering filter
+  // names the mass cancel, as in the walk.
+  always_comb begin
+    logic [SLOT_COUNT-1:0][FILTER_COUNT-1:0] hit;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        hit[s][f] = level_mask[f] && filter_in_scope(filters[f], word.attr[s], level_instrument) &&
+            gen_older(word.attr[s].stamp, filters[f].generation);
+      end
+    end
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      slot_hit[s] = !pinned && word.status[s].valid && hit[s] != '0;
+      slot_filter[s] = '0;
+      for (int f = FILTER_COUNT - 1; f >= 0; f--) begin
+        if (hit[s][f] && (hit[s] & older[f]) == '0) slot_filter[s] = FILTER_W'(f);
+      end
+    end
+  end
+
+  // Bucket plan
+  always_comb begin
+    slot_mask_t  valid_mask;
+    slot_mask_t  live;
+    slot_mask_t  free;
+    slot_count_t live_count;
+    slot_count_t prev_count;
+    slot_list_t  prev_order;
+    slot_list_t  order;
+    slot_count_t placed;
+    logic        unlink;
+    logic        merge;
+
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      valid_mask[s] = word.status[s].valid;
+    end
+    live = valid_mask & ~covered;
+    live_count = slot_popcount(live);
+    prev_count = slot_popcount(prev_live);
+
+    plan_d = '0;
+    plan_d.bucket = current;
+    plan_d.is_tail = current == record.tail;
+    plan_d.prev_valid = prev_valid;
+    plan_d.prev = prev;
+    plan_d.covered = covered;
+    plan_d.live = live;
+    plan_d.record_slot = time_ordered(word.link.order, covered);
+    plan_d.record_count = slot_popcount(covered);
+    plan_d.move_from = time_ordered(word.link.order, live);
+    plan_d.move_count = live_count;
+
+    unlink = !pinned && live == '0 && !plan_d.is_tail;
+    merge = !unlink && level_compact && prev_valid && !prev_pinned && !pinned
+        && {1'b0, prev_count} + {1'b0, live_count} <= ($bits(slot_count_t) + 1)'(SLOT_COUNT);
+    if (unlink) begin
+      plan_d.action = ACT_UNLINK;
+    end else if (merge) begin
+      plan_d.action = ACT_MERGE;
+    end else if (covered != '0) begin
+      plan_d.action = ACT_WRITE;
+    end else begin
+      plan_d.action = ACT_KEEP;
+    end
+
+    // Moved orders take the predecessor's free slots, lowest first
+    free   = ~prev_live;
+    placed = '0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (free[s] && placed < live_count) begin
+        plan_d.move_to[placed[SLOT_W-1:0]] = SLOT_W'(s);
+        plan_d.move_mask[s] = 1'b1;
+        placed = placed + 1'b1;
+      end
+    end
+
+    // Merged time order: unused free slots, the predecessor's orders, then
+    // the moved orders
+    prev_order = time_ordered(prev_link.order, prev_live);
+    order = '0;
+    placed = '0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (free[s] && !plan_d.move_mask[s]) begin
+        order[placed[SLOT_W-1:0]] = SLOT_W'(s);
+        placed = placed + 1'b1;
+      end
+    end
+    for (int p = 0; p < SLOT_COUNT; p++) begin
+      if (slot_count_t'(p) < prev_count) begin
+        order[placed[SLOT_W-1:0]] = prev_order[p];
+        placed = placed + 1'b1;
+      end
+    end
+    for (int p = 0; p < SLOT_COUNT; p++) begin
+      if (slot_count_t'(p) < live_count) begin
+        order[placed[SLOT_W-1:0]] = plan_d.move_to[p];
+        placed = placed + 1'b1;
+      end
+    end
+
+    plan_d.prev_link = prev_link;
+    plan_d.prev_link.has_next = word.link.has_next;
+    plan_d.prev_link.next = word.link.next;
+    if (merge) plan_d.prev_link.order = order;
+
+    plan_d.removed_quantity = ((QTY_W + 2)'(covered[0] ? word.status[0].quantity : '0)
+        + (QTY_W + 2)'(covered[1] ? word.status[1].quantity : '0))
+        + ((QTY_W + 2)'(covered[2] ? word.status[2].quantity : '0)
+        + (QTY_W + 2)'(covered[3] ? word.status[3].quantity : '0));
+    plan_d.last_filter = '0;
+    for (int k = 0; k < SLOT_COUNT; k++) begin
+      if (slot_count_t'(k) < plan_d.record_count) begin
+        plan_d.last_filter = cover_filter[plan_d.record_slot[k]];
+      end
+    end
+  end
+
+  // Worker state
+  assign bkt_fire = bkt.req_valid && bkt.req_ready;
+  assign lvl_fire = lvl_req_valid && lvl_req_ready;
+  assign oid_fire = oid.req_valid && oid.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      bkt_outstanding <= '0;
+      lvl_outstanding <= '0;
+      oid_outstanding <= '0;
+    end else begin
+      bkt_outstanding <= bkt_outstanding + OUT_W'(bkt_fire) - OUT_W'(bkt.rsp_valid);
+      lvl_outstanding <= lvl_outstanding + OUT_W'(lvl_fire) - OUT_W'(lvl_rsp_valid);
+      oid_outstanding <= oid_outstanding + OUT_W'(oid_fire) - OUT_W'(oid.rsp_valid);
+
+      unique case (state)
+        S_IDLE: begin
+          if (head_valid && (purge_need || compact_need)) state <= S_GRANT;
+        end
+        S_GRANT: begin
+          if (grant) state <= S_READ_LEVEL;
+        end
+        S_READ_LEVEL: begin
+          if (lvl_fire) state <= S_WAIT_LEVEL;
+        end
+        S_WAIT_LEVEL: begin
+          if (lvl_rsp_valid) begin
+            if (lvl_rsp.status == LVL_OK && lvl_rsp.record.valid
+                && lvl_rsp.record.instrument == level_instrument) begin
+              state <= S_READ_BUCKET;
+            end else begin
+              state <= S_DRAIN;
+            end
+          end
+        end
+        S_READ_BUCKET: begin
+          if (bkt_fire) state <= S_WAIT_BUCKET;
+        end
+        S_WAIT_BUCKET: begin
+          if (bkt.rsp_valid) state <= S_CLASSIFY;
+        end
+        S_CLASSIFY: state <= S_PLAN;
+        S_PLAN: state <= S_APPLY;
+        S_APPLY: begin
+          if (apply_done) state <= more ? S_READ_BUCKET : S_TOTALS;
+        end
+        S_TOTALS: begin
+          state <= S_LEVEL;
+        end
+        S_LEVEL: begin
+          if (level_finish) state <= S_DRAIN;
+        end
+        S_DRAIN: begin
+          if (level_done) state <= S_IDLE;
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Level capture
+  always_ff @(posedge clk) begin
+    if (idle && head_valid) begin
+      level_index <= head.index;
+      level_mask <= head_mask;
+      level_instrument <= head.record.instrument;
+      level_compact <= compact_need;
+    end
+    if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
+      record  <= lvl_rsp.record;
+      current <= lvl_rsp.record.head;
+    end else if (state == S_APPLY && apply_done) begin
+      current <= next;
+    end
+    // A bucket with an uncorrectable word is left as it is, and a bad link
+    // also ends the walk, since background work sends no record for it
+    if (state == S_WAIT_BUCKET && bkt.rsp_valid) begin
+      word <= bkt.rsp.word;
+      pinned <= bkt.rsp.uncorrectable != '0;
+      link_bad <= bkt.rsp.uncorrectable.link;
+    end
+    if (state == S_CLASSIFY) begin
+      covered <= slot_hit;
+      cover_filter <= slot_filter;
+    end
+    if (state == S_PLAN) begin
+      plan <= plan_d;
+    end
+  end
+
+  // Chain bookkeeping
+  always_ff @(posedge clk) begin
+    if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
+      prev_valid <= 1'b0;
+      prev_pinned <= 1'b0;
+      prev_live <= '0;
+      head_new <= lvl_rsp.record.head;
+      tail_new <= lvl_rsp.record.tail;
+      tail_free_new <= lvl_rsp.record.tail_free;
+      bucket_count <= lvl_rsp.record.bucket_count;
+      changed <= 1'b0;
+      chain_fault <= 1'b0;
+      delta_epoch <= '0;
+    end else if (state == S_PLAN) begin
+      more <= !link_bad && word.link.has_next && !plan_d.is_tail;
+      next <= word.link.next;
+      chain_fault <= chain_fault || pinned;
+      if (plan_d.record_count != '0) delta_epoch <= filters[plan_d.last_filter].epoch;
+      if (plan_d.action != ACT_KEEP) changed <= 1'b1;
+      unique case (plan_d.action)
+        ACT_UNLINK: begin
+          if (prev_valid) begin
+            prev_link <= plan_d.prev_link;
+          end else begin
+            head_new <= word.link.next;
+          end
+          bucket_count <= bucket_count - 1'b1;
+        end
+        ACT_MERGE: begin
+          prev_link <= plan_d.prev_link;
+          prev_live <= prev_live | plan_d.move_mask;
+          bucket_count <= bucket_count - 1'b1;
+          if (plan_d.is_tail) begin
+            tail_new <= prev;
+            tail_free_new <= ~(prev_live | plan_d.move_mask);
+            changed <= 1'b1;
+          end
+        end
+        default: begin
+          prev_valid <= 1'b1;
+          prev <= current;
+          prev_link <= word.link;
+          prev_live <= plan_d.live;
+          prev_pinned <= pinned;
+          if (plan_d.is_tail && !pinned) tail_free_new <= ~plan_d.live;
+        end
+      endcase
+    end
+  end
+
+  // Removed totals, added once the bucket is handed off so that the adder
+  // tree of the plan and the running sum sit in different stages
+  always_ff @(posedge clk) begin
+    if (state == S_WAIT_LEVEL) begin
+      removed_count <= '0;
+      removed_total <= '0;
+    end else if (apply_done) begin
+      removed_count <= removed_count + LEVEL_COUNT_W'(plan.record_count);
+      removed_total <= removed_total + LEVEL_TOTAL_W'(plan.removed_quantity);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_new <= record.order_count - removed_count;
+    total_new <= record.total_quantity - removed_total;
+  end
+
+  // Hand-off counters
+  always_ff @(posedge clk) begin
+    if (state == S_PLAN) begin
+      rec_sent <= '0;
+      del_sent <= 1'b0;
+      bkt_sent <= '0;
+      oid_sent <= '0;
+    end else if (state == S_APPLY) begin
+      if (rec_valid && rec_ready) rec_sent <= rec_sent + 1'b1;
+      if (del.valid && del.ready) del_sent <= 1'b1;
+      if (bkt_fire) bkt_sent <= bkt_sent + 1'b1;
+      if (oid_fire) oid_sent <= oid_sent + 1'b1;
+    end
+    if (state == S_APPLY) begin
+      level_sent <= 1'b0;
+      free_sent  <= 1'b0;
+      dlt_sent   <= 1'b0;
+    end else if (state == S_LEVEL) begin
+      if (lvl_fire) level_sent <= 1'b1;
+      if (bkt_fire) free_sent <= 1'b1;
+      if (dlt.valid && dlt.ready) dlt_sent <= 1'b1;
+    end
+  end
+
+  // Records, two per beat in time order
+  assign rec_beats = 2'((plan.record_count + 1'b1) >> 1);
+  assign rec_valid = state == S_APPLY && rec_sent < rec_beats;
+
+  function automatic record_t cancel_record(epoch_t epoch, gen_t generation, side_e side,
+                                            price_t price, instr_t instrument, order_id_t order_id,
+                                            qty_t quantity);
+    record_t result;
+    result = '0;
+    result.rec_type = REC_MASS_CANCEL;
+    result.flags[FLAG_TERMINAL] = 1'b1;
+    result.flags[FLAG_SIDE] = side;
+    result.epoch = epoch;
+    result.instrument = instrument;
+    result.order_id = order_id;
+    result.other = 64'(generation);
+    result.price = price;
+    result.quantity = quantity;
+    return result;
+  endfunction
+
+  always_comb begin
+    slot_count_t first;
+    first = slot_count_t'({rec_sent, 1'b0});
+    rec_beat = '0;
+    for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
+      slot_t slot;
+      slot = plan.record_slot[first[SLOT_W-1:0]+SLOT_W'(r)];
+      rec_beat.records[r] = cancel_record(
+        filters[cover_filter[slot]].epoch,
+        filters[cover_filter[slot]].generation,
+        record.side,
+        record.price,
+        level_instrument,
+        word.attr[slot].order_id,
+        word.status[slot].quantity
+      );
+    end
+    if (first + 1'b1 < plan.record_count) begin
+      rec_beat.count = 2'd2;
+    end else begin
+      rec_beat.count = 2'd1;
+    end
+  end
+
+  // Order-ID deletes, one row per bucket
+  assign del.valid = state == S_APPLY && plan.covered != '0 && !del_sent;
+  always_comb begin
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      del.row[s].valid = plan.covered[s];
+      del.row[s].instrument = level_instrument;
+      del.row[s].order_id = word.attr[s].order_id;
+      del.row[s].handle = '{valid: 1'b1, bucket: plan.bucket, slot: SLOT_W'(s)};
+    end
+  end
+
+  // Bucket operations of the plan, then the chain free of a deleted level
+  always_comb begin
+    unique case (plan.action)
+      ACT_WRITE: bkt_ops = 2'd1;
+      ACT_UNLINK: bkt_ops = plan.prev_valid ? 2'd2 : 2'd1;
+      ACT_MERGE: bkt_ops = 2'd2;
+      default: bkt_ops = 2'd0;
+    endcase
+  end
+
+  always_comb begin
+    bkt.req_valid = 1'b0;
+    bkt.req = '0;
+    bkt.req.instrument = level_instrument;
+    bkt.req.level = level_index;
+    unique case (state)
+      S_READ_BUCKET: begin
+        bkt.req_valid = bkt_outstanding == '0;
+        bkt.req.op = BKT_READ;
+        bkt.req.bucket = current;
+      end
+      S_APPLY: begin
+        bkt.req_valid = bkt_sent < bkt_ops;
+        if (plan.action == ACT_WRITE) begin
+          bkt.req.op = BKT_WRITE;
+          bkt.req.bucket = plan.bucket;
+          bkt.req.enable.status = plan.covered;
+        end else if (bkt_sent == '0 && plan.prev_valid) begin
+          bkt.req.op = BKT_WRITE;
+          bkt.req.bucket = plan.prev;
+          bkt.req.enable.link = 1'b1;
+          bkt.req.word.link = plan.prev_link;
+          if (plan.action == ACT_MERGE) begin
+            bkt.req.enable.attr   = plan.move_mask;
+            bkt.req.enable.status = plan.move_mask;
+            for (int k = 0; k < SLOT_COUNT; k++) begin
+              if (slot_count_t'(k) < plan.move_count) begin
+                bkt.req.word.attr[plan.move_to[k]]   = word.attr[plan.move_from[k]];
+                bkt.req.word.status[plan.move_to[k]] = word.status[plan.move_from[k]];
+              end
+            end
+          end
+        end else begin
+          bkt.req.op = BKT_FREE_CHAIN;
+          bkt.req.bucket = plan.bucket;
+          bkt.req.tail = plan.bucket;
+          bkt.req.count = CHAIN_COUNT_W'(1);
+        end
+      end
+      S_LEVEL: begin
+        bkt.req_valid = level_delete && level_sent && !free_sent;
+        bkt.req.op = BKT_FREE_CHAIN;
+        bkt.req.bucket = head_new;
+        bkt.req.tail = tail_new;
+        bkt.req.count = bucket_count;
+      end
+      default: ;
+    endcase
+  end
+
+  assign bkt.rsp_ready = 1'b1;
+
+  // Handles of moved orders
+  always_comb begin
+    oid.req_valid = state == S_APPLY && plan.action == ACT_MERGE && oid_sent < plan.move_count;
+    oid.req = '0;
+    oid.req.op = OID_SET_HANDLE;
+    oid.req.instrument = level_instrument;
+    oid.req.order_id = word.attr[plan.move_from[oid_sent[SLOT_W-1:0]]].order_id;
+    oid.req.handle = '{valid: 1'b1, bucket: plan.prev, slot: plan.move_to[oid_sent[SLOT_W-1:0]]};
+  end
+
+  assign oid.rsp_ready = 1'b1;
+
+  assign apply_done = state == S_APPLY && rec_sent == rec_beats
+      && (del_sent || plan.covered == '0) && bkt_sent == bkt_ops
+      && (plan.action != ACT_MERGE || oid_sent == plan.move_count);
+
+  // Level record and delta
+  assign level_delete = removed_count != '0 && count_new == '0 && !chain_fault;
+  assign level_write = !level_delete && changed;
+
+  always_comb begin
+    lvl_req_valid = 1'b0;
+    lvl_req = '0;
+    lvl_req.instrument = level_instrument;
+    lvl_req.side = record.side;
+    lvl_req.price = record.price;
+    lvl_req.level = level_index;
+    lvl_req.record = record;
+    unique case (state)
+      S_READ_LEVEL: begin
+        lvl_req_valid = 1'b1;
+        lvl_req.op = LVL_READ;
+      end
+      S_LEVEL: begin
+        lvl_req_valid = (level_delete || level_write) && !level_sent;
+        lvl_req.op = level_delete ? LVL_DELETE : LVL_WRITE;
+        if (!level_delete) begin
+          lvl_req.record.head = head_new;
+          lvl_req.record.tail = tail_new;
+          lvl_req.record.tail_free = tail_free_new;
+          lvl_req.record.bucket_count = bucket_count;
+          lvl_req.record.order_count = count_new;
+          lvl_req.record.total_quantity = total_new;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign dlt.valid = state == S_LEVEL && removed_count != '0 && !dlt_sent;
+  always_comb begin
+    dlt.delta = '0;
+    dlt.delta.side = 8'(record.side);
+    dlt.delta.instrument = level_instrument;
+    dlt.delta.epoch = delta_epoch;
+    dlt.delta.price = record.price;
+    if (!level_delete) begin
+      dlt.delta.total_quantity = total_new;
+      dlt.delta.order_count = (count_new > LEVEL_COUNT_W'(16'hffff)) ? 16'hffff : count_new[15:0];
+    end
+  end
+
+  assign level_finish = state == S_LEVEL && (level_sent || !(level_delete || level_write))
+      && (free_sent || !level_delete) && (dlt_sent || removed_count == '0);
+
+  // Only the payload of a level re-read and of a bucket read is used
+  logic unused_rsp;
+  assign unused_rsp = ^{lvl_rsp.tag, lvl_rsp.level, lvl_rsp.price, lvl_rsp.anchor, lvl_rsp.low,
+      lvl_rsp.high, bkt.rsp.tag, bkt.rsp.status, bkt.rsp.bucket, bkt.rsp.slot,
+      bkt.rsp.corrected, oid.rsp, plan.live, plan.last_filter,
+      plan.is_tail};
+
+endmodule
