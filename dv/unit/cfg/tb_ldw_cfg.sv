@@ -1,0 +1,864 @@
+// Configuration unit testbench with an AXI4-Lite BFM
+module tb_ldw_cfg #(
+    parameter int INSTRUMENTS  = 16,
+    parameter int PARTICIPANTS = 32
+);
+  import ldw_pkg::*;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int WATCHDOG_CYCLES = 2000000;
+
+  logic                          clk;
+  logic                          rst_n;
+  logic      [  AXIL_ADDR_W-1:0] awaddr;
+  logic                          awvalid;
+  logic                          awready;
+  logic      [  AXIL_DATA_W-1:0] wdata;
+  logic      [AXIL_DATA_W/8-1:0] wstrb;
+  logic                          wvalid;
+  logic                          wready;
+  logic      [              1:0] bresp;
+  logic                          bvalid;
+  logic                          bready;
+  logic      [  AXIL_ADDR_W-1:0] araddr;
+  logic                          arvalid;
+  logic                          arready;
+  logic      [  AXIL_DATA_W-1:0] rdata;
+  logic      [              1:0] rresp;
+  logic                          rvalid;
+  logic                          rready;
+  logic                          irq_error;
+  logic                          clear_done;
+  logic                          oid_lost;
+  gen_t                          generation;
+  logic                          framing_error;
+  logic                          sequence_gap;
+  seq_t                          gap_sequence;
+  logic      [              3:0] msg_count;
+  seq_t                          last_sequence;
+  logic                          rpt_snoop_valid;
+  rec_beat_t                     rpt_snoop_beat;
+
+  ldw_table_if table_bus ();
+  ldw_reanchor_if reanchor_bus ();
+  ldw_ecc_if oid_ecc ();
+  ldw_ecc_if level_ecc ();
+  ldw_ecc_if bucket_ecc ();
+
+  ldw_cfg #(
+      .INSTR_COUNT(INSTRUMENTS),
+      .PART_COUNT (PARTICIPANTS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_awprot  (3'b000),
+      .s_axil_awvalid (awvalid),
+      .s_axil_awready (awready),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (wstrb),
+      .s_axil_wvalid  (wvalid),
+      .s_axil_wready  (wready),
+      .s_axil_bresp   (bresp),
+      .s_axil_bvalid  (bvalid),
+      .s_axil_bready  (bready),
+      .s_axil_araddr  (araddr),
+      .s_axil_arprot  (3'b000),
+      .s_axil_arvalid (arvalid),
+      .s_axil_arready (arready),
+      .s_axil_rdata   (rdata),
+      .s_axil_rresp   (rresp),
+      .s_axil_rvalid  (rvalid),
+      .s_axil_rready  (rready),
+      .irq_error      (irq_error),
+      .tables         (table_bus.owner),
+      .reanchor       (reanchor_bus.cfg),
+      .oid_ecc        (oid_ecc.sink),
+      .level_ecc      (level_ecc.sink),
+      .bucket_ecc     (bucket_ecc.sink),
+      .clear_done     (clear_done),
+      .oid_lost       (oid_lost),
+      .generation     (generation),
+      .framing_error  (framing_error),
+      .sequence_gap   (sequence_gap),
+      .gap_sequence   (gap_sequence),
+      .msg_count      (msg_count),
+      .last_sequence  (last_sequence),
+      .rpt_snoop_valid(rpt_snoop_valid),
+      .rpt_snoop_beat (rpt_snoop_beat)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int   errors;
+  int   cycle;
+  int   aw_delay;
+  int   w_delay;
+  int   b_delay;
+  int   ar_delay;
+  int   r_delay;
+  logic random_timing;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog");
+      $display("FAIL watchdog");
+      $finish;
+    end
+  end
+
+  task automatic pick_timing();
+    if (random_timing) begin
+      aw_delay = $urandom_range(0, 3);
+      w_delay  = $urandom_range(0, 3);
+      b_delay  = $urandom_range(0, 3);
+      ar_delay = $urandom_range(0, 2);
+      r_delay  = $urandom_range(0, 3);
+    end
+  endtask
+
+  // BFM, driven on the falling edge and sampled on the rising edge
+  task automatic axi_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                           input logic [3:0] strobe, output logic [1:0] resp);
+    pick_timing();
+    fork
+      begin
+        repeat (aw_delay) @(negedge clk);
+        awvalid = 1'b1;
+        awaddr  = address;
+        do @(posedge clk); while (!awready);
+        @(negedge clk);
+        awvalid = 1'b0;
+        awaddr  = 16'($urandom());
+      end
+      begin
+        repeat (w_delay) @(negedge clk);
+        wvalid = 1'b1;
+        wdata  = data;
+        wstrb  = strobe;
+        do @(posedge clk); while (!wready);
+        @(negedge clk);
+        wvalid = 1'b0;
+        wdata  = $urandom();
+      end
+      begin
+        do @(posedge clk); while (!bvalid);
+        repeat (b_delay) @(posedge clk);
+        @(negedge clk);
+        bready = 1'b1;
+        @(posedge clk);
+        if (!bvalid) begin
+          $display("ERROR bvalid dropped before bready");
+          errors++;
+        end
+        resp = bresp;
+        @(negedge clk);
+        bready = 1'b0;
+      end
+    join
+  endtask
+
+  task automatic axi_read(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data,
+                          output logic [1:0] resp);
+    pick_timing();
+    repeat (ar_delay) @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = address;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+    araddr  = 16'($urandom());
+    while (!rvalid) @(negedge clk);
+    repeat (r_delay) @(negedge clk);
+    rready = 1'b1;
+    @(posedge clk);
+    if (!rvalid) begin
+      $display("ERROR rvalid dropped before rready");
+      errors++;
+    end
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  task automatic expect_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, input logic [1:0] want);
+    logic [1:0] resp;
+    axi_write(address, data, strobe, resp);
+    if (resp !== want) begin
+      $display("ERROR write %h: resp %0d expected %0d", address, resp, want);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] want,
+                             input logic [1:0] want_resp = OKAY);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(address, data, resp);
+    if (resp !== want_resp || data !== want) begin
+      $display("ERROR read %h: %h resp %0d, expected %h resp %0d", address, data, resp, want,
+               want_resp);
+      errors++;
+    end
+  endtask
+
+  task automatic read_value(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(address, data, resp);
+  endtask
+
+  // Dispatch side: applies a pending commit after a few cycles
+  int commit_delay;
+  int commits_applied;
+
+  always @(negedge clk) begin
+    table_bus.commit_apply = 1'b0;
+    if (rst_n && table_bus.commit_pending) begin
+      if (commit_delay == 0) begin
+        table_bus.commit_apply = 1'b1;
+        commits_applied++;
+        commit_delay = $urandom_range(0, 5);
+      end else begin
+        commit_delay--;
+      end
+    end
+  end
+
+  // Update side for the re-anchor command
+  logic             reanchor_taken;
+  reanchor_cmd_t    reanchor_seen;
+  instr_t           reanchor_seen_instrument;
+  reanchor_result_e reanchor_answer;
+  int               reanchor_answer_delay;
+
+  always @(negedge clk) begin
+    reanchor_bus.result_valid = 1'b0;
+    if (!rst_n) begin
+      reanchor_taken = 1'b0;
+      reanchor_bus.cmd_ready = 1'b0;
+    end else begin
+      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready) begin
+        // handshake happened at the last rising edge
+      end
+      if (reanchor_taken) begin
+        if (reanchor_answer_delay == 0) begin
+          reanchor_bus.result_valid = 1'b1;
+          reanchor_bus.result = reanchor_answer;
+          reanchor_taken = 1'b0;
+        end else begin
+          reanchor_answer_delay--;
+        end
+      end
+      if (reanchor_bus.cmd_ready && reanchor_bus.cmd_valid) begin
+        reanchor_seen = reanchor_bus.cmd;
+        reanchor_seen_instrument = reanchor_bus.cmd_instrument;
+        reanchor_taken = 1'b1;
+        reanchor_answer_delay = 6;
+        reanchor_bus.cmd_ready = 1'b0;
+      end else begin
+        reanchor_bus.cmd_ready = $urandom_range(0, 1);
+      end
+    end
+  end
+
+  // One-cycle event pulses
+  task automatic pulse_ecc(input int port, input logic uncorrectable, input int ram_id,
+                           input int address, input logic instrument_valid, input int instrument);
+    ecc_event_t e;
+    e.uncorrectable = uncorrectable;
+    e.ram_id = 8'(ram_id);
+    e.address = 16'(address);
+    e.instrument_valid = instrument_valid;
+    e.instrument = 8'(instrument);
+    case (port)
+      0: begin
+        oid_ecc.valid = 1'b1;
+        oid_ecc.ecc   = e;
+      end
+      1: begin
+        level_ecc.valid = 1'b1;
+        level_ecc.ecc   = e;
+      end
+      default: begin
+        bucket_ecc.valid = 1'b1;
+        bucket_ecc.ecc   = e;
+      end
+    endcase
+  endtask
+
+  task automatic end_pulses();
+    @(negedge clk);
+    oid_ecc.valid = 1'b0;
+    level_ecc.valid = 1'b0;
+    bucket_ecc.valid = 1'b0;
+    framing_error = 1'b0;
+    sequence_gap = 1'b0;
+    msg_count = '0;
+    rpt_snoop_valid = 1'b0;
+  endtask
+
+  function automatic record_t make_record(input rec_type_e rec_type, input int code);
+    record_t r;
+    r = record_t'({8{$urandom()}});
+    r.rec_type = rec_type;
+    r.code = 8'(code);
+    return r;
+  endfunction
+
+  task automatic snoop(input record_t first, input record_t second, input int count);
+    rpt_snoop_valid = 1'b1;
+    rpt_snoop_beat.count = 2'(count);
+    rpt_snoop_beat.records[0] = first;
+    rpt_snoop_beat.records[1] = second;
+    end_pulses();
+  endtask
+
+  task automatic do_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Reset values, access types and unmapped addresses
+  task automatic test_reset_values();
+    expect_read(16'h0000, 32'h4C44_5701);
+    expect_read(16'h0004, 0);
+    expect_read(16'h0008, 32'h1);
+    expect_read(16'h000C, 0);
+    expect_read(16'h0010, 0);
+    expect_read(16'h0014, 0);
+    expect_read(16'h0018, generation);
+    expect_read(16'h001C, last_sequence[31:0]);
+    expect_read(16'h0020, last_sequence[63:32]);
+    expect_read(16'h0030, 0);
+    expect_read(16'h0034, 0);
+    expect_read(16'h0038, 0);
+    expect_read(16'h0040, 0);
+    expect_read(16'h0044, 0);
+    expect_read(16'h0048, 0);
+    expect_read(16'h004C, 0);
+    for (int k = 0; k < 8; k++) expect_read(16'(16'h0100 + 4 * k), 0);
+    for (int a = 16'h0200; a <= 16'h0220; a += 4) expect_read(16'(a), 0);
+    for (int a = 16'h0280; a < 16'h0400; a += 4) begin
+      if (a < 16'h0320 || a >= 16'h0380) expect_read(16'(a), 0);
+    end
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      expect_read(16'(16'h1000 + 4 * i), 0);
+      expect_read(16'(16'h1400 + 4 * i), 0);
+    end
+    for (int p = 0; p < PARTICIPANTS; p++) begin
+      expect_read(16'(16'h2000 + 4 * p), 32'h3);
+      expect_read(16'(16'h3000 + 4 * p), 32'h3);
+    end
+    // unmapped
+    foreach (unmapped[u]) begin
+      expect_read(unmapped[u], 0, SLVERR);
+      expect_write(unmapped[u], 32'hFFFF_FFFF, 4'hF, SLVERR);
+    end
+    // read-only registers refuse writes and keep their value
+    foreach (read_only[u]) expect_write(read_only[u], 32'hFFFF_FFFF, 4'hF, SLVERR);
+    expect_read(16'h0000, 32'h4C44_5701);
+    expect_read(16'h0008, 32'h1);
+    expect_read(16'h000C, 0);
+    expect_read(16'h0204, 0);
+    expect_read(16'h1400, 0);
+    expect_read(16'h3000, 32'h3);
+  endtask
+
+  logic [AXIL_ADDR_W-1:0] unmapped [$];
+  logic [AXIL_ADDR_W-1:0] read_only[$];
+
+  function automatic void build_lists();
+    unmapped = '{
+        16'h0024,
+        16'h0028,
+        16'h002C,
+        16'h003C,
+        16'h0050,
+        16'h00FC,
+        16'h0120,
+        16'h01FC,
+        16'h0224,
+        16'h027C,
+        16'h0320,
+        16'h037C,
+        16'h0400,
+        16'h0FFC,
+        16'(16'h1000 + 4 * INSTRUMENTS),
+        16'(16'h1400 + 4 * INSTRUMENTS),
+        16'(16'h2000 + 4 * PARTICIPANTS),
+        16'(16'h3000 + 4 * PARTICIPANTS),
+        16'h4000,
+        16'h8000,
+        16'hFFFC
+    };
+    if (INSTRUMENTS == 256) begin
+      unmapped.delete(14);
+      unmapped.delete(14);
+      unmapped.insert(14, 16'h1800);
+    end
+    if (PARTICIPANTS == 1024) begin
+      unmapped = unmapped.find(a) with (a != 16'h3000 && a != 16'h4000);
+    end
+    read_only = '{
+        16'h0000,
+        16'h0008,
+        16'h000C,
+        16'h0018,
+        16'h001C,
+        16'h0020,
+        16'h0040,
+        16'h0044,
+        16'h0048,
+        16'h0200,
+        16'h0220,
+        16'h0280,
+        16'h02FC,
+        16'h0300,
+        16'h03FC,
+        16'h1400,
+        16'h3000
+    };
+  endfunction
+
+  // Register behaviour
+  task automatic test_access();
+    logic [31:0] value;
+    // read-write with strobes
+    expect_write(16'h0014, 32'hFFFF_FFFF, 4'hF, OKAY);
+    expect_read(16'h0014, 32'h3F);
+    expect_write(16'h0014, 32'h0000_0000, 4'h0, OKAY);
+    expect_read(16'h0014, 32'h3F);
+    expect_write(16'h0014, 32'h0000_0005, 4'h1, OKAY);
+    expect_read(16'h0014, 32'h05);
+    expect_write(16'h0034, 32'h1122_3344, 4'hF, OKAY);
+    expect_write(16'h0034, 32'hAABB_CCDD, 4'b0101, OKAY);
+    expect_read(16'h0034, 32'h11BB_33DD);
+    expect_write(16'h0030, 32'h0000_0103, 4'h3, OKAY);
+    expect_read(16'h0030, 32'h103);
+    expect_write(16'h0030, 32'h0000_00FF, 4'h1, (INSTRUMENTS < 256) ? SLVERR : OKAY);
+    expect_read(16'h0030, (INSTRUMENTS < 256) ? 32'h103 : 32'h1FF);
+    expect_write(16'h0030, 32'h0000_0002, 4'hF, OKAY);
+
+    // shadow tables, invalid values refused
+    expect_write(16'h1004, 32'h0000_0006, 4'h1, OKAY);
+    expect_read(16'h1004, 32'h6);
+    expect_write(16'h1004, 32'h0000_0003, 4'h1, SLVERR);
+    expect_write(16'h1004, 32'h0000_000C, 4'h1, SLVERR);
+    expect_write(16'h1004, 32'h0000_0000, 4'h2, OKAY);
+    expect_read(16'h1004, 32'h6);
+    expect_write(16'h1008, 32'hFFFF_FFF9, 4'hF, OKAY);
+    expect_read(16'h1008, 32'h9);
+    expect_write(16'h2008, 32'h0000_000A, 4'h1, OKAY);
+    expect_read(16'h2008, 32'hA);
+    expect_write(16'h2008, 32'h0000_0001, 4'h1, SLVERR);
+    expect_write(16'h2008, 32'h0000_000C, 4'h1, SLVERR);
+    expect_write(16'h2008, 32'h0000_000E, 4'h1, SLVERR);
+    expect_read(16'h2008, 32'hA);
+    expect_read(16'h1404, 0);
+    expect_read(16'h3008, 32'h3);
+
+    // commit waits for the clear
+    clear_done = 1'b0;
+    expect_write(16'h0004, 32'h1, 4'h1, OKAY);
+    repeat (20) @(negedge clk);
+    expect_read(16'h0004, 32'h1);
+    expect_read(16'h0008, 32'h2);
+    expect_read(16'h000C, 0);
+    expect_read(16'h1404, 0);
+    clear_done = 1'b1;
+    repeat (10) @(negedge clk);
+    expect_read(16'h0004, 0);
+    expect_read(16'h0008, 32'h1);
+    expect_read(16'h000C, 1);
+    expect_read(16'h1404, 32'h6);
+    expect_read(16'h1408, 32'h9);
+    expect_read(16'h3008, 32'hA);
+    expect_write(16'h0004, 32'h1, 4'h1, OKAY);
+    repeat (10) @(negedge clk);
+    expect_read(16'h000C, 2);
+
+    // table lookups at the snapshot port
+    table_bus.inst_index = 8'd2;
+    table_bus.part_index = 10'd2;
+    #1;
+    if (table_bus.inst_entry.state != INST_HALTED || table_bus.inst_entry.scope != SCOPE_STP_GROUP
+        || table_bus.part_entry.valid || table_bus.part_entry.policy != POL_SKIP
+        || table_bus.epoch != 8'd2) begin
+      $display("ERROR table lookup %p %p", table_bus.inst_entry, table_bus.part_entry);
+      errors++;
+    end
+
+    // fault halts from uncorrectable errors, cleared by write one
+    @(negedge clk);
+    pulse_ecc(0, 1'b1, 3, 16'h1234, 1'b1, 5);
+    pulse_ecc(1, 1'b0, 4, 16'h0042, 1'b1, 6);
+    pulse_ecc(2, 1'b1, 9, 16'h0077, 1'b0, 7);
+    end_pulses();
+    pulse_ecc(2, 1'b1, 8, 16'h0078, 1'b1, INSTRUMENTS - 1);
+    end_pulses();
+    expect_read(16'h0100, (32'h1 << 5) | (32'h1 << ((INSTRUMENTS - 1) % 32)));
+    table_bus.inst_index = 8'd5;
+    #1;
+    if (!table_bus.fault_halt) begin
+      $display("ERROR fault halt not seen at the snapshot");
+      errors++;
+    end
+    expect_write(16'h0100, 32'h0000_0020, 4'h2, OKAY);
+    expect_read(16'h0100, (32'h1 << 5) | (32'h1 << ((INSTRUMENTS - 1) % 32)));
+    expect_write(16'h0100, 32'h0000_0020, 4'h1, OKAY);
+    expect_read(16'h0100, (32'h1 << ((INSTRUMENTS - 1) % 32)));
+    expect_write(16'h0100, 32'hFFFF_FFFF, 4'hF, OKAY);
+    expect_read(16'h0100, 0);
+
+    // error log in arrival order, ECC counters and interrupts
+    expect_read(16'h0040, 4);
+    expect_read(16'h0044, {7'd0, 1'b1, 8'd5, 8'd3, 8'd2});
+    expect_read(16'h0048, 32'h1234);
+    expect_write(16'h004C, 0, 4'h0, OKAY);
+    expect_read(16'h0044, {7'd0, 1'b1, 8'd6, 8'd4, 8'd1});
+    expect_read(16'h0048, 32'h42);
+    expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0044, {7'd0, 1'b0, 8'd7, 8'd9, 8'd2});
+    expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0044, {7'd0, 1'b1, 8'(INSTRUMENTS - 1), 8'd8, 8'd2});
+    expect_read(16'h0048, 32'h78);
+    expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0040, 0);
+    expect_read(16'h0044, 0);
+    expect_read(16'h0048, 0);
+    expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0040, 0);
+    expect_read(16'h03CC, 1);
+    expect_read(16'h0390, 1);
+    expect_read(16'h03E4, 1);
+    expect_read(16'h03E0, 1);
+    expect_read(16'h0010, 32'h3);
+    expect_write(16'h0014, 32'h0, 4'h1, OKAY);
+    repeat (2) @(negedge clk);
+    if (irq_error) begin
+      $display("ERROR interrupt with ECC bits masked");
+      errors++;
+    end
+    expect_write(16'h0014, 32'h1, 4'h1, OKAY);
+    repeat (2) @(negedge clk);
+    if (!irq_error) begin
+      $display("ERROR no interrupt");
+      errors++;
+    end
+    expect_write(16'h0010, 32'h1, 4'h1, OKAY);
+    repeat (2) @(negedge clk);
+    if (irq_error) begin
+      $display("ERROR interrupt not cleared");
+      errors++;
+    end
+    expect_read(16'h0010, 32'h2);
+    expect_write(16'h0010, 32'h3F, 4'h1, OKAY);
+
+    // sequence gap, framing and background loss
+    sequence_gap  = 1'b1;
+    gap_sequence  = 64'h0000_0007_89AB_CDEF;
+    framing_error = 1'b0;
+    end_pulses();
+    framing_error = 1'b1;
+    end_pulses();
+    oid_lost = 1'b1;
+    repeat (3) @(negedge clk);
+    expect_read(16'h0010, 32'h2C);
+    expect_read(16'h0008, 32'h5);
+    expect_read(16'h0040, 3);
+    expect_read(16'h0044, 32'h3);
+    expect_read(16'h0048, 32'h89AB_CDEF);
+    expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0044, 32'h4);
+    expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0044, {8'd0, 8'd0, 8'd1, 8'd5});
+    expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0214, 1);
+    expect_read(16'h0218, 1);
+    expect_write(16'h0010, 32'h20, 4'h1, OKAY);
+    expect_read(16'h0010, 32'h0C);
+    expect_read(16'h0008, 32'h5);
+
+    // overflow of the error log, sticky until INT_STATUS bit 4 is written
+    for (int n = 0; n < 6; n++) begin
+      pulse_ecc(0, 1'b0, 1, n, 1'b0, 0);
+      pulse_ecc(1, 1'b0, 2, n, 1'b0, 0);
+      pulse_ecc(2, 1'b0, 3, n, 1'b0, 0);
+      end_pulses();
+    end
+    expect_read(16'h0040, 16);
+    expect_read(16'h0008, 32'hD);
+    expect_read(16'h0010, 32'h1E);
+    expect_read(16'h0380 + 4 * 1, 6);
+    expect_read(16'h0380 + 4 * 2, 6);
+    expect_read(16'h0380 + 4 * 3, 6);
+    expect_write(16'h0010, 32'h10, 4'h1, OKAY);
+    expect_read(16'h0008, 32'h5);
+    for (int n = 0; n < 16; n++) begin
+      expect_read(16'h0048, n / 3);
+      expect_write(16'h004C, 0, 4'hF, OKAY);
+    end
+    expect_read(16'h0040, 0);
+
+    // counters from ingress pulses and the report snoop
+    msg_count = 4'b0101;
+    end_pulses();
+    msg_count = 4'b1111;
+    end_pulses();
+    snoop(make_record(REC_TRADE, 0), make_record(REC_TRADE, 0), 2);
+    snoop(make_record(REC_TRADE, 0), make_record(REC_ACK_ADD, 0), 1);
+    snoop(make_record(REC_ACK_ADD, 0), make_record(REC_MASS_CANCEL, 0), 2);
+    snoop(make_record(REC_REJECT, 31), make_record(REC_REJECT, 6), 2);
+    snoop(make_record(REC_REJECT, 32), make_record(REC_STP, 5), 2);
+    snoop(make_record(REC_STP, 7), make_record(REC_STP, 9), 2);
+    snoop(make_record(REC_STP, 0), make_record(REC_CANCEL, 6), 2);
+    rpt_snoop_valid = 1'b0;
+    snoop(make_record(REC_TRADE, 0), make_record(REC_TRADE, 0), 0);
+    repeat (3) @(negedge clk);
+    expect_read(16'h0200, 2);
+    expect_read(16'h0204, 1);
+    expect_read(16'h0208, 2);
+    expect_read(16'h020C, 1);
+    expect_read(16'h0210, 3);
+    expect_read(16'h021C, 1);
+    expect_read(16'h0220, 1);
+    expect_read(16'h0280 + 4 * 31, 1);
+    expect_read(16'h0280 + 4 * 6, 1);
+    expect_read(16'h0300 + 4 * 5, 1);
+    expect_read(16'h0300 + 4 * 7, 1);
+    expect_read(16'h0300, 1);
+    // a clear empties every counter
+    expect_write(16'h0004, 32'h2, 4'h1, OKAY);
+    expect_read(16'h0004, 0);
+    for (int a = 16'h0200; a <= 16'h0220; a += 4) expect_read(16'(a), 0);
+    expect_read(16'h02FC, 0);
+    expect_read(16'h0314, 0);
+    expect_read(16'h0384, 0);
+    expect_read(16'h03CC, 0);
+  endtask
+
+  // Re-anchor command and status
+  task automatic test_reanchor();
+    expect_write(16'h0030, {23'd0, 1'b1, 8'(INSTRUMENTS - 2)}, 4'hF, OKAY);
+    expect_write(16'h0034, 32'd12345, 4'hF, OKAY);
+    clear_done = 1'b0;
+    reanchor_answer = REANCHOR_OUT_OF_BAND;
+    expect_write(16'h0038, 32'h1, 4'h1, OKAY);
+    expect_read(16'h0038, 32'h1);
+    expect_write(16'h0038, 32'h1, 4'h1, SLVERR);
+    expect_write(16'h0034, 32'd99, 4'hF, OKAY);
+    repeat (10) @(negedge clk);
+    if (reanchor_bus.cmd_valid) begin
+      $display("ERROR re-anchor sent before the clear");
+      errors++;
+    end
+    clear_done = 1'b1;
+    repeat (30) @(negedge clk);
+    expect_read(16'h0038, {26'd0, 2'(REANCHOR_OUT_OF_BAND), 2'b00, 1'b1, 1'b0});
+    if (reanchor_seen.anchor != 32'd12345 || reanchor_seen.side != SIDE_SELL
+        || reanchor_seen_instrument != 8'(INSTRUMENTS - 2)) begin
+      $display("ERROR re-anchor command %p", reanchor_seen);
+      errors++;
+    end
+    expect_write(16'h0038, 32'h0, 4'h1, OKAY);
+    expect_read(16'h0038, {26'd0, 2'(REANCHOR_OUT_OF_BAND), 2'b00, 1'b1, 1'b0});
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0038, 32'h1, 4'h1, OKAY);
+    expect_read(16'h0038, {26'd0, 2'(REANCHOR_OUT_OF_BAND), 2'b00, 1'b0, 1'b1});
+    repeat (30) @(negedge clk);
+    expect_read(16'h0038, {26'd0, 2'(REANCHOR_APPLIED), 2'b00, 1'b1, 1'b0});
+    if (reanchor_seen.anchor != 32'd99) begin
+      $display("ERROR second re-anchor command %p", reanchor_seen);
+      errors++;
+    end
+  endtask
+
+  // Random register traffic against a model of the read-write registers
+  logic [31:0] model_value[logic [AXIL_ADDR_W-1:0]];
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
+                                        input logic [3:0] strobe);
+    for (int b = 0; b < 4; b++) if (strobe[b]) old_value[8*b+:8] = data[8*b+:8];
+    return old_value;
+  endfunction
+
+  task automatic test_random(input int count);
+    logic [AXIL_ADDR_W-1:0] address;
+    logic [31:0] data;
+    logic [31:0] merged;
+    logic [3:0] strobe;
+    logic [1:0] want;
+    int pick;
+    model_value.delete();
+    model_value[16'h0014] = 0;
+    model_value[16'h0034] = 0;
+    for (int i = 0; i < INSTRUMENTS; i++) model_value[16'(16'h1000+4*i)] = 0;
+    for (int p = 0; p < PARTICIPANTS; p++) model_value[16'(16'h2000+4*p)] = 3;
+    for (int n = 0; n < count; n++) begin
+      pick = $urandom_range(0, 3);
+      if (pick == 0) address = 16'h0014;
+      else if (pick == 1) address = 16'h0034;
+      else if (pick == 2) address = 16'(16'h1000 + 4 * $urandom_range(0, INSTRUMENTS - 1));
+      else address = 16'(16'h2000 + 4 * $urandom_range(0, PARTICIPANTS - 1));
+      if ($urandom_range(0, 1) == 0) begin
+        expect_read(address, model_value[address]);
+      end else begin
+        data = $urandom();
+        if ($urandom_range(0, 1) == 0) data[31:4] = '0;
+        strobe = 4'($urandom());
+        merged = merge(model_value[address], data, strobe);
+        want   = OKAY;
+        if (address == 16'h0014) begin
+          merged = merged & 32'h3F;
+        end else if (address >= 16'h2000) begin
+          merged = merged & 32'hF;
+          if (merged[3:1] == 0 || merged[3:1] > 5) want = SLVERR;
+        end else if (address >= 16'h1000) begin
+          merged = merged & 32'hF;
+          if (merged[1:0] == 3 || merged[3:2] == 3) want = SLVERR;
+        end
+        expect_write(address, data, strobe, want);
+        if (want == OKAY) model_value[address] = merged;
+      end
+    end
+    // commit and compare every active entry
+    expect_write(16'h0004, 32'h1, 4'h1, OKAY);
+    repeat (10) @(negedge clk);
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      expect_read(16'(16'h1400 + 4 * i), model_value[16'(16'h1000+4*i)]);
+    end
+    for (int p = 0; p < PARTICIPANTS; p++) begin
+      expect_read(16'(16'h3000 + 4 * p), model_value[16'(16'h2000+4*p)]);
+    end
+  endtask
+
+  // Channel timing: back to back, AW before W and W before AW, backpressure
+  task automatic test_timing();
+    logic [31:0] value;
+    random_timing = 1'b0;
+    foreach (timing_cases[c]) begin
+      aw_delay = timing_cases[c][0];
+      w_delay  = timing_cases[c][1];
+      b_delay  = timing_cases[c][2];
+      ar_delay = timing_cases[c][3];
+      r_delay  = timing_cases[c][4];
+      expect_write(16'h0034, 32'(c * 7 + 1), 4'hF, OKAY);
+      expect_read(16'h0034, 32'(c * 7 + 1));
+      expect_write(16'h0050, 0, 4'hF, SLVERR);
+      expect_read(16'h0050, 0, SLVERR);
+    end
+    // reads and writes in flight together
+    aw_delay = 0;
+    w_delay  = 0;
+    b_delay  = 2;
+    ar_delay = 0;
+    r_delay  = 2;
+    fork
+      for (int n = 0; n < 40; n++)
+      expect_write(16'(16'h2000 + 4 * (n % PARTICIPANTS)), 32'h5, 4'h1, OKAY);
+      for (int n = 0; n < 40; n++) expect_read(16'h0000, 32'h4C44_5701);
+    join
+    // an access in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    aw_delay = 0;
+    w_delay = 0;
+    ar_delay = 0;
+    fork
+      expect_write(16'h0014, 32'h3, 4'hF, OKAY);
+      expect_read(16'h0000, 32'h4C44_5701);
+    join
+    expect_read(16'h0014, 32'h3);
+    expect_read(16'h2000, 32'h3);
+    random_timing = 1'b1;
+  endtask
+
+  int timing_cases[$][5];
+
+  string test_name;
+  string scenario;
+
+  initial begin
+    rst_n = 1'b0;
+    errors = 0;
+    cycle = 0;
+    random_timing = 1'b0;
+    aw_delay = 0;
+    w_delay = 0;
+    b_delay = 0;
+    ar_delay = 0;
+    r_delay = 0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    awaddr = '0;
+    wdata = '0;
+    wstrb = '0;
+    araddr = '0;
+    clear_done = 1'b1;
+    oid_lost = 1'b0;
+    generation = 32'h0000_1234;
+    last_sequence = 64'hDEAD_BEEF_0000_0042;
+    framing_error = 1'b0;
+    sequence_gap = 1'b0;
+    gap_sequence = '0;
+    msg_count = '0;
+    rpt_snoop_valid = 1'b0;
+    rpt_snoop_beat = '0;
+    oid_ecc.valid = 1'b0;
+    level_ecc.valid = 1'b0;
+    bucket_ecc.valid = 1'b0;
+    table_bus.inst_index = '0;
+    table_bus.part_index = '0;
+    table_bus.commit_apply = 1'b0;
+    commit_delay = 0;
+    commits_applied = 0;
+    timing_cases = '{
+        '{0, 0, 0, 0, 0},
+        '{3, 0, 0, 0, 0},
+        '{0, 3, 0, 0, 0},
+        '{0, 0, 4, 0, 3},
+        '{5, 1, 2, 2, 5},
+        '{1, 6, 0, 1, 0}
+    };
+    build_lists();
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "cfg_reset_values";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
+    do_reset(3);
+    case (scenario)
+      "cfg_reset_values": begin
+        test_reset_values();
+        random_timing = 1'b1;
+        test_reset_values();
+      end
+      "cfg_access":   test_access();
+      "cfg_reanchor": test_reanchor();
+      "cfg_timing":   test_timing();
+      "cfg_random": begin
+        random_timing = 1'b1;
+        test_random(3000);
+      end
+      default: begin
+        $display("ERROR unknown scenario %s", scenario);
+        errors++;
+      end
+    endcase
+    repeat (5) @(negedge clk);
+    $display("%0d cycles, %0d commits", cycle, commits_applied);
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,541 @@
+// Dispatch unit testbench
+module tb_ldw_dispatch;
+  import ldw_pkg::*;
+
+  localparam int INSTRUMENTS = 6;
+  localparam int PARTICIPANTS = 8;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  logic clk;
+  logic rst_n;
+  gen_t generation;
+
+  ldw_msg_if msg_bus ();
+  ldw_table_if table_bus ();
+  ldw_reanchor_if reanchor_bus ();
+  ldw_hazard_if hazard_bus ();
+  ldw_token_if token_bus ();
+  ldw_rec_if rec_bus ();
+
+  ldw_dispatch dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .msg_in    (msg_bus.sink),
+      .tables    (table_bus.reader),
+      .reanchor  (reanchor_bus.dispatch),
+      .hazard    (hazard_bus.dispatch),
+      .token     (token_bus.source),
+      .reject_rec(rec_bus.producer),
+      .generation(generation)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Table model with one saved copy per epoch
+  inst_entry_t active_inst     [ INSTRUMENTS];
+  part_entry_t active_part     [PARTICIPANTS];
+  inst_entry_t shadow_inst     [ INSTRUMENTS];
+  part_entry_t shadow_part     [PARTICIPANTS];
+  inst_entry_t saved_inst      [int]          [ INSTRUMENTS];
+  part_entry_t saved_part      [int]          [PARTICIPANTS];
+  logic        fault           [ INSTRUMENTS];
+  epoch_t      epoch;
+  logic        commit_pending;
+  int          commit_wait;
+  int          commit_wait_max;
+
+  always_comb begin
+    table_bus.inst_entry = active_inst[int'(table_bus.inst_index)%INSTRUMENTS];
+    table_bus.fault_halt = fault[int'(table_bus.inst_index)%INSTRUMENTS];
+    table_bus.part_entry = active_part[int'(table_bus.part_index)%PARTICIPANTS];
+    table_bus.epoch = epoch;
+    table_bus.commit_pending = commit_pending;
+  end
+
+  // Stimulus and bookkeeping
+  typedef struct {
+    parsed_msg_t   msg;
+    logic          is_reanchor;
+    reanchor_cmd_t cmd;
+    gen_t          generation;
+    reject_e       reject;
+  } sent_t;
+
+  parsed_msg_t   msg_queue           [          $];
+  sent_t         expected_by_id      [longint];
+  longint        order_by_instrument [INSTRUMENTS] [$];
+  longint        unordered_expected  [          $];
+  gen_t          model_generation;
+  int            held_tags           [          $];
+  int            hold_left           [  TAG_COUNT];
+  int            tag_serial          [  TAG_COUNT];
+  logic          tag_out             [  TAG_COUNT];
+  int            tag_instrument      [  TAG_COUNT];
+  int            errors;
+  int            cycle;
+  int            tokens_seen;
+  int            records_seen;
+  int            token_ready_percent;
+  int            hold_max;
+  int            msg_valid_percent;
+  logic          open_ready_force;
+  int            last_epoch_seen     [INSTRUMENTS];
+  longint        reanchor_id;
+  logic          reanchor_pending;
+  reanchor_cmd_t reanchor_cmd;
+  int            reanchor_instrument;
+  int            msg_accept_cycle;
+  int            token_cycle;
+  logic          purge_busy;
+  int            purge_instrument;
+  int            purge_hold_left;
+
+  // Reference for the snapshot of one message, taken in sequence order
+  function automatic void model_accept(input parsed_msg_t m, input logic is_reanchor,
+                                       input reanchor_cmd_t cmd, input longint id);
+    sent_t s;
+    s.msg = m;
+    s.is_reanchor = is_reanchor;
+    s.cmd = cmd;
+    s.reject = m.reject;
+    if (!is_reanchor && m.msg_type == MSG_MASS_CANCEL && m.reject == RJ_NONE) begin
+      model_generation++;
+    end
+    s.generation = model_generation;
+    expected_by_id[id] = s;
+    if (!is_reanchor && m.unordered) unordered_expected.push_back(id);
+    else order_by_instrument[int'(m.instrument)].push_back(id);
+  endfunction
+
+  // Message driver
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msg_bus.valid <= 1'b0;
+    end else begin
+      if (msg_bus.valid && msg_bus.ready) begin
+        parsed_msg_t m;
+        m = msg_queue.pop_front();
+        model_accept(m, 1'b0, '0, longint'(m.order_id));
+        msg_accept_cycle <= cycle;
+      end
+      if (msg_bus.valid && !msg_bus.ready) begin
+        msg_bus.valid <= 1'b1;
+      end else if (msg_queue.size() != 0 && $urandom_range(99) < msg_valid_percent) begin
+        msg_bus.valid <= 1'b1;
+        msg_bus.msg   <= msg_queue[0];
+      end else begin
+        msg_bus.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Re-anchor command port
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reanchor_bus.cmd_valid <= 1'b0;
+    end else begin
+      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready) begin
+        parsed_msg_t m;
+        m = '0;
+        m.instrument = instr_t'(reanchor_instrument);
+        model_accept(m, 1'b1, reanchor_cmd, reanchor_id);
+        reanchor_bus.cmd_valid <= 1'b0;
+        reanchor_pending = 1'b0;
+      end else if (reanchor_pending) begin
+        reanchor_bus.cmd_valid <= 1'b1;
+        reanchor_bus.cmd_instrument <= instr_t'(reanchor_instrument);
+        reanchor_bus.cmd <= reanchor_cmd;
+      end
+    end
+  end
+
+  // Commit model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pending <= 1'b0;
+      epoch <= '0;
+    end else begin
+      if (commit_pending) commit_wait++;
+      if (table_bus.commit_apply) begin
+        if (!commit_pending) begin
+          $display("ERROR commit applied without a request");
+          errors++;
+        end
+        if (commit_wait > commit_wait_max) commit_wait_max = commit_wait;
+        active_inst <= shadow_inst;
+        active_part <= shadow_part;
+        epoch <= epoch + 1'b1;
+        saved_inst[epoch+1'b1] = shadow_inst;
+        saved_part[epoch+1'b1] = shadow_part;
+        commit_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Update model: takes tokens, holds the tag, releases it later
+  always @(posedge clk) begin
+    token_bus.ready <= $urandom_range(99) < token_ready_percent;
+    token_bus.release_valid <= 1'b0;
+    if (!rst_n) begin
+      foreach (tag_out[t]) tag_out[t] = 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      if (token_bus.valid && token_bus.ready) begin
+        token_t k;
+        longint id;
+        int instrument;
+        k = token_bus.token;
+        instrument = int'(k.msg.instrument);
+        id = (k.kind == TOKEN_REANCHOR) ? longint'(k.reanchor.anchor) : longint'(k.msg.order_id);
+        tokens_seen++;
+        token_cycle = cycle;
+        if (tag_out[k.tag]) begin
+          $display("ERROR tag %0d issued twice", k.tag);
+          errors++;
+        end
+        foreach (tag_out[t]) begin
+          if (tag_out[t] && tag_instrument[t] == instrument) begin
+            $display("ERROR instrument %0d issued while tag %0d holds it", instrument, t);
+            errors++;
+          end
+        end
+        if (purge_busy && purge_instrument == instrument) begin
+          $display("ERROR instrument %0d issued while the purge holds it", instrument);
+          errors++;
+        end
+        tag_out[k.tag] = 1'b1;
+        tag_instrument[k.tag] = instrument;
+        hold_left[k.tag] = $urandom_range(0, hold_max);
+        if (order_by_instrument[instrument].size() == 0
+            || order_by_instrument[instrument][0] != id) begin
+          $display("ERROR instrument %0d issued %0d out of order", instrument, id);
+          errors++;
+        end else begin
+          sent_t s;
+          inst_entry_t ie;
+          part_entry_t pe;
+          reject_e want_reject;
+          void'(order_by_instrument[instrument].pop_front());
+          s = expected_by_id[id];
+          ie = saved_inst[k.snapshot.epoch][instrument];
+          pe = saved_part[k.snapshot.epoch][int'(k.msg.participant)%PARTICIPANTS];
+          want_reject = s.reject;
+          if (!s.is_reanchor && s.msg.msg_type == MSG_ADD && !pe.valid
+              && !(s.reject inside {RJ_SEQUENCE, RJ_MSG_TYPE, RJ_INSTRUMENT})) begin
+            want_reject = RJ_PARTICIPANT;
+          end
+          if ((k.kind == TOKEN_REANCHOR) != s.is_reanchor
+              || k.snapshot.generation != s.generation
+              || k.snapshot.state != effective_state(
+                  ie.state, fault[instrument]
+              ) || k.snapshot.scope != ie.scope ||
+                  (!s.is_reanchor && k.snapshot.part_policy != pe.policy) ||
+                  k.msg.reject != want_reject || (s.is_reanchor && k.reanchor != s.cmd)) begin
+            $display(
+                "ERROR snapshot of %0d epoch %0d: gen %0d/%0d state %0d/%0d scope %0d/%0d policy %0d/%0d reject %0d/%0d",
+                id, k.snapshot.epoch, k.snapshot.generation, s.generation, k.snapshot.state,
+                effective_state(ie.state, fault[instrument]), k.snapshot.scope, ie.scope,
+                k.snapshot.part_policy, pe.policy, k.msg.reject, want_reject);
+            errors++;
+          end
+          if (int'(k.snapshot.epoch) < last_epoch_seen[instrument]) begin
+            $display("ERROR epoch went back on instrument %0d", instrument);
+            errors++;
+          end
+          last_epoch_seen[instrument] = int'(k.snapshot.epoch);
+        end
+      end
+      // one release per cycle
+      begin
+        logic released;
+        released = 1'b0;
+        foreach (tag_out[t]) begin
+          if (tag_out[t] && !released) begin
+            if (hold_left[t] == 0) begin
+              token_bus.release_valid <= 1'b1;
+              token_bus.release_tag   <= tag_t'(t);
+              tag_out[t] = 1'b0;
+              released   = 1'b1;
+            end else begin
+              hold_left[t]--;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Purge side model
+  always @(posedge clk) begin
+    hazard_bus.release_valid <= 1'b0;
+    hazard_bus.open_ready <= open_ready_force;
+    if (!rst_n) begin
+      hazard_bus.grant_req <= 1'b0;
+      purge_busy = 1'b0;
+    end else begin
+      if (hazard_bus.grant) begin
+        if (!hazard_bus.grant_req) begin
+          $display("ERROR grant without request");
+          errors++;
+        end
+        foreach (tag_out[t]) begin
+          if (tag_out[t] && tag_instrument[t] == int'(hazard_bus.grant_instrument)) begin
+            $display("ERROR purge granted instrument %0d held by tag %0d",
+                     hazard_bus.grant_instrument, t);
+            errors++;
+          end
+        end
+        hazard_bus.grant_req <= 1'b0;
+        purge_busy = 1'b1;
+        purge_hold_left = $urandom_range(1, 30);
+      end else if (purge_busy) begin
+        if (purge_hold_left == 0) begin
+          hazard_bus.release_valid <= 1'b1;
+          purge_busy = 1'b0;
+        end else begin
+          purge_hold_left--;
+        end
+      end
+    end
+  end
+
+  // Watermark never younger than a message still queued or in flight
+  always @(posedge clk) begin
+    if (rst_n && cycle > 4) begin
+      foreach (order_by_instrument[i]) begin
+        if (order_by_instrument[i].size() != 0) begin
+          gen_t g;
+          g = expected_by_id[order_by_instrument[i][0]].generation;
+          if (!hazard_bus.oldest_valid || gen_older(g, hazard_bus.oldest_generation)) begin
+            $display("ERROR watermark %0d younger than queued generation %0d",
+                     hazard_bus.oldest_generation, g);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Unordered reject records
+  always @(posedge clk) begin
+    rec_bus.ready <= $urandom_range(99) < 70;
+    if (rst_n && rec_bus.valid && rec_bus.ready) begin
+      record_t r;
+      r = rec_bus.beat.records[0];
+      records_seen++;
+      if (unordered_expected.size() == 0) begin
+        $display("ERROR unexpected reject record");
+        errors++;
+      end else begin
+        sent_t s;
+        s = expected_by_id[unordered_expected.pop_front()];
+        if (rec_bus.beat.count != 2'd1 || r.rec_type != REC_REJECT || r.code != s.msg.reject
+            || r.order_id != s.msg.order_id || r.other != s.msg.seq_num
+            || r.instrument != s.msg.instrument || r.detail != s.msg.msg_type
+            || r.flags != ((s.msg.msg_type == MSG_ADD) ? 8'h01 : 8'h00)
+            || r.price != '0 || r.quantity != '0 || r.aux != '0) begin
+          $display("ERROR reject record for %0d", s.msg.order_id);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Message helpers
+  longint serial;
+
+  function automatic parsed_msg_t make_msg(input int instrument, input msg_type_e msg_type);
+    parsed_msg_t m;
+    m = '0;
+    m.msg_type = msg_type;
+    m.instrument = instr_t'(instrument);
+    m.order_id = order_id_t'(serial);
+    m.seq_num = seq_t'(serial);
+    m.participant = part_t'($urandom_range(0, PARTICIPANTS - 1));
+    m.mc_scope = mc_scope_e'($urandom_range(0, 3));
+    m.mc_value = 16'($urandom());
+    m.price = $urandom();
+    m.quantity = $urandom_range(1, 100);
+    m.side = side_e'($urandom_range(0, 1));
+    serial++;
+    return m;
+  endfunction
+
+  function automatic parsed_msg_t random_msg();
+    parsed_msg_t m;
+    int kind;
+    kind = $urandom_range(99);
+    m = make_msg($urandom_range(0, INSTRUMENTS - 1), msg_type_e'($urandom_range(1, 4)));
+    if (kind < 5) begin
+      m.reject = RJ_FRAMING;
+      m.unordered = 1'b1;
+      m.instrument = '0;
+      m.order_id = order_id_t'(serial - 1);
+    end else if (kind < 10) begin
+      m.reject = RJ_INSTRUMENT;
+      m.unordered = 1'b1;
+      m.instrument = instr_t'(200);
+    end else if (kind < 15) begin
+      m.reject = reject_e'($urandom_range(2, 9));
+    end
+    return m;
+  endfunction
+
+  function automatic int outstanding();
+    int total;
+    total = msg_queue.size() + unordered_expected.size() + int'(reanchor_pending);
+    foreach (order_by_instrument[i]) total += order_by_instrument[i].size();
+    return total;
+  endfunction
+
+  task automatic wait_drain();
+    int guard;
+    guard = 0;
+    while (outstanding() != 0 && guard < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog with %0d messages outstanding", outstanding());
+      errors++;
+    end
+    repeat (40) @(posedge clk);
+  endtask
+
+  function automatic void random_shadow();
+    for (int i = 0; i < INSTRUMENTS; i++) begin
+      shadow_inst[i].state = inst_state_e'($urandom_range(0, 2));
+      shadow_inst[i].scope = scope_e'($urandom_range(0, 2));
+    end
+    for (int p = 0; p < PARTICIPANTS; p++) begin
+      shadow_part[p].valid  = $urandom_range(0, 3) != 0;
+      shadow_part[p].policy = policy_e'($urandom_range(1, 5));
+    end
+  endfunction
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int i = 0; i < INSTRUMENTS; i++)
+      active_inst[i] = '{state: INST_OPEN, scope: SCOPE_PARTICIPANT};
+    for (int p = 0; p < PARTICIPANTS; p++)
+      active_part[p] = '{valid: 1'b1, policy: POL_CANCEL_NEWEST};
+    foreach (fault[i]) fault[i] = 1'b0;
+    shadow_inst = active_inst;
+    shadow_part = active_part;
+    saved_inst[0] = active_inst;
+    saved_part[0] = active_part;
+    model_generation = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  string test_name;
+  string scenario;
+
+  initial begin
+    rst_n = 1'b0;
+    errors = 0;
+    cycle = 0;
+    serial = 1;
+    tokens_seen = 0;
+    records_seen = 0;
+    token_ready_percent = 80;
+    hold_max = 10;
+    msg_valid_percent = 100;
+    open_ready_force = 1'b1;
+    reanchor_pending = 1'b0;
+    commit_wait = 0;
+    commit_wait_max = 0;
+    foreach (last_epoch_seen[i]) last_epoch_seen[i] = 0;
+    hazard_bus.grant_instrument = '0;
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "dispatch_random";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
+    do_reset();
+    case (scenario)
+      "dispatch_latency": begin
+        token_ready_percent = 100;
+        repeat (5) @(posedge clk);
+        msg_queue.push_back(make_msg(1, MSG_ADD));
+        wait_drain();
+        if (token_cycle - msg_accept_cycle != 3) begin
+          $display("ERROR %0d cycles from message to token, budget 3",
+                   token_cycle - msg_accept_cycle);
+          errors++;
+        end
+      end
+      "dispatch_hazard": begin
+        // two messages on one instrument never both out, the second waits
+        hold_max = 0;
+        token_ready_percent = 100;
+        for (int n = 0; n < 40; n++) msg_queue.push_back(make_msg(n % 2, MSG_ADD));
+        wait_drain();
+        // a re-anchor stays behind an earlier message on its instrument
+        hold_max = 60;
+        msg_queue.push_back(make_msg(3, MSG_ADD));
+        msg_queue.push_back(make_msg(4, MSG_CANCEL));
+        repeat (6) @(posedge clk);
+        reanchor_id = serial++;
+        reanchor_instrument = 3;
+        reanchor_cmd = '{side: SIDE_SELL, anchor: 32'(reanchor_id)};
+        reanchor_pending = 1'b1;
+        msg_queue.push_back(make_msg(3, MSG_CANCEL));
+        wait_drain();
+        // purge grant only on a free instrument, messages wait behind it
+        hold_max = 20;
+        for (int n = 0; n < 60; n++) msg_queue.push_back(make_msg(n % 3, MSG_ADD));
+        repeat (10) @(posedge clk);
+        hazard_bus.grant_instrument = instr_t'(1);
+        purge_instrument = 1;
+        hazard_bus.grant_req = 1'b1;
+        wait_drain();
+      end
+      "dispatch_random": begin
+        token_ready_percent = 60;
+        hold_max = 25;
+        for (int round = 0; round < 6; round++) begin
+          for (int n = 0; n < 400; n++) msg_queue.push_back(random_msg());
+          for (int n = 0; n < 40; n++) begin
+            repeat ($urandom_range(5, 40)) @(posedge clk);
+            if (!reanchor_pending && n % 5 == 0) begin
+              reanchor_id = serial++;
+              reanchor_instrument = $urandom_range(0, INSTRUMENTS - 1);
+              reanchor_cmd = '{side: side_e'($urandom_range(0, 1)), anchor: 32'(reanchor_id)};
+              reanchor_pending = 1'b1;
+            end
+            if (!hazard_bus.grant_req && !purge_busy && n % 3 == 0) begin
+              purge_instrument = $urandom_range(0, INSTRUMENTS - 1);
+              hazard_bus.grant_instrument = instr_t'(purge_instrument);
+              hazard_bus.grant_req = 1'b1;
+            end
+            if (!commit_pending && n % 4 == 0) begin
+              random_shadow();
+              commit_wait = 0;
+              commit_pending = 1'b1;
+            end
+            open_ready_force = $urandom_range(0, 3) != 0;
+          end
+          open_ready_force = 1'b1;
+          wait_drain();
+          fault[round%INSTRUMENTS] = !fault[round%INSTRUMENTS];
+        end
+        if (commit_wait_max > 8) begin
+          $display("ERROR commit waited %0d cycles", commit_wait_max);
+          errors++;
+        end
+      end
+      default: begin
+        $display("ERROR unknown scenario %s", scenario);
+        errors++;
+      end
+    endcase
+    wait_drain();
+    $display("%0d tokens, %0d reject records, %0d cycles, longest commit wait %0d", tokens_seen,
+             records_seen, cycle, commit_wait_max);
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,87 @@
+// Configuration assertions
+module ldw_cfg_checker
+  import ldw_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            awready,
+    input logic                            wready,
+    input logic                            arready,
+    input logic                            bvalid,
+    input logic                            bready,
+    input logic          [            1:0] bresp,
+    input logic                            rvalid,
+    input logic                            rready,
+    input logic          [AXIL_DATA_W-1:0] rdata,
+    input logic          [            1:0] rresp,
+    input logic                            irq_error,
+    input logic                            clear_done,
+    input logic                            commit_pending,
+    input logic                            commit_apply,
+    input logic                            cmd_valid,
+    input logic                            cmd_ready,
+    input instr_t                          cmd_instrument,
+    input reanchor_cmd_t                   cmd,
+    input logic                            result_valid,
+    input logic                            reanchor_busy,
+    input logic          [            4:0] errlog_count
+);
+
+  // Ports quiet in reset
+  assert property (@(posedge clk)
+      !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid && !irq_error);
+
+  // Responses hold under backpressure
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ));
+
+  // Commit only after the clear and only when asked
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pending |-> clear_done);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_apply |-> commit_pending);
+
+  // Re-anchor command
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ) && $stable(
+      cmd_instrument
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> clear_done);
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> reanchor_busy);
+
+  // Error log bound
+  assert property (@(posedge clk) disable iff (!rst_n) errlog_count <= 5'd16);
+
+endmodule
+
+bind ldw_cfg ldw_cfg_checker u_cfg_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .awready       (s_axil_awready),
+    .wready        (s_axil_wready),
+    .arready       (s_axil_arready),
+    .bvalid        (s_axil_bvalid),
+    .bready        (s_axil_bready),
+    .bresp         (s_axil_bresp),
+    .rvalid        (s_axil_rvalid),
+    .rready        (s_axil_rready),
+    .rdata         (s_axil_rdata),
+    .rresp         (s_axil_rresp),
+    .irq_error     (irq_error),
+    .clear_done    (clear_done),
+    .commit_pending(tables.commit_pending),
+    .commit_apply  (tables.commit_apply),
+    .cmd_valid     (reanchor.cmd_valid),
+    .cmd_ready     (reanchor.cmd_ready),
+    .cmd_instrument(reanchor.cmd_instrument),
+    .cmd           (reanchor.cmd),
+    .result_valid  (reanchor.result_valid),
+    .reanchor_busy (reanchor_busy),
+    .errlog_count  (u_errlog.count)
+);

@@ -1,0 +1,118 @@
+// Dispatch assertions
+module ldw_dispatch_checker
+  import ldw_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = DISPATCH_DEPTH
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  token_valid,
+    input logic                                  token_ready,
+    input token_t                                token,
+    input logic                                  release_valid,
+    input tag_t                                  release_tag,
+    input logic                                  reject_valid,
+    input logic                                  reject_ready,
+    input rec_beat_t                             reject_beat,
+    input logic                                  open_valid,
+    input logic                                  open_ready,
+    input filter_t                               open_filter,
+    input logic                                  grant,
+    input logic                                  grant_req,
+    input instr_t                                grant_instrument,
+    input logic                                  issue,
+    input logic      [  $clog2(QUEUE_DEPTH)-1:0] issue_index,
+    input logic      [          QUEUE_DEPTH-1:0] queue_valid,
+    input instr_t    [          QUEUE_DEPTH-1:0] queue_instrument,
+    input logic      [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic      [            TAG_COUNT-1:0] tag_busy,
+    input instr_t    [            TAG_COUNT-1:0] tag_instrument,
+    input logic                                  purge_hold,
+    input instr_t                                purge_instrument
+);
+
+  // Handshakes hold
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid && !token_ready |=> token_valid && $stable(
+      token
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reject_valid && !reject_ready |=> reject_valid && $stable(
+      reject_beat
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid && !open_ready |=> open_valid && $stable(
+      open_filter
+  ));
+
+  // Tag accounting
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> tag_busy[release_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> tag_busy[token.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid |-> tag_instrument[token.tag] == token.msg.instrument);
+
+  // One holder per instrument
+  always_comb begin
+    if (rst_n) begin
+      for (int a = 0; a < TAG_COUNT; a++) begin
+        for (int b = a + 1; b < TAG_COUNT; b++) begin
+          assert (!(tag_busy[a] && tag_busy[b] && tag_instrument[a] == tag_instrument[b]));
+        end
+        assert (!(purge_hold && tag_busy[a] && tag_instrument[a] == purge_instrument));
+      end
+    end
+  end
+
+  // Grant only to a free instrument
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> purge_hold && grant_req);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant |-> purge_instrument == grant_instrument);
+
+  // Queue is packed from entry 0 and never reorders one instrument
+  always_comb begin
+    if (rst_n) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        assert (queue_valid[j] == (j < int'(queue_count)));
+      end
+      if (issue) begin
+        assert (queue_valid[issue_index]);
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if (j < int'(issue_index)) begin
+            assert (!(queue_valid[j] && queue_instrument[j] == queue_instrument[issue_index]));
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind ldw_dispatch ldw_dispatch_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_dispatch_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .token_valid     (token.valid),
+    .token_ready     (token.ready),
+    .token           (token.token),
+    .release_valid   (token.release_valid),
+    .release_tag     (token.release_tag),
+    .reject_valid    (reject_rec.valid),
+    .reject_ready    (reject_rec.ready),
+    .reject_beat     (reject_rec.beat),
+    .open_valid      (hazard.open_valid),
+    .open_ready      (hazard.open_ready),
+    .open_filter     (hazard.open_filter),
+    .grant           (hazard.grant),
+    .grant_req       (hazard.grant_req),
+    .grant_instrument(hazard.grant_instrument),
+    .issue           (issue),
+    .issue_index     (issue_index),
+    .queue_valid     (queue_valid),
+    .queue_instrument(queue_instrument),
+    .queue_count     (queue_count),
+    .tag_busy        (tag_busy),
+    .tag_instrument  (tag_instrument),
+    .purge_hold      (purge_hold),
+    .purge_instrument(purge_instrument)
+);

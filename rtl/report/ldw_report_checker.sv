@@ -1,0 +1,77 @@
+// Report assertions
+module ldw_report_checker
+  import ldw_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic      [             3:0] rec_valid,
+    input logic      [             3:0] rec_ready,
+    input rec_beat_t [             3:0] rec_beat,
+    input logic      [             2:0] dlt_valid,
+    input logic      [             2:0] dlt_ready,
+    input delta_t    [             2:0] dlt_delta,
+    input logic      [  RPT_BEAT_W-1:0] rpt_tdata,
+    input logic      [RPT_BEAT_W/8-1:0] rpt_tkeep,
+    input logic                         rpt_tvalid,
+    input logic                         rpt_tready,
+    input logic      [     DELTA_W-1:0] dlt_tdata,
+    input logic                         dlt_tvalid,
+    input logic                         dlt_tready
+);
+
+  // Outputs quiet in reset
+  assert property (@(posedge clk) !rst_n |-> !rpt_tvalid && !dlt_tvalid);
+
+  // Egress holds under backpressure
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_tvalid && !rpt_tready |=> rpt_tvalid && $stable(
+      rpt_tdata
+  ) && $stable(
+      rpt_tkeep
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dlt_tvalid && !dlt_tready |=> dlt_tvalid && $stable(
+      dlt_tdata
+  ));
+
+  // One or two records per beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_tvalid |-> rpt_tkeep == '1 || rpt_tkeep == {{(RPT_BEAT_W / 16) {1'b0}},
+                                                     {(RPT_BEAT_W / 16) {1'b1}}});
+
+  // Producers hold their beats
+  for (genvar p = 0; p < 4; p++) begin : g_rec
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[p] && !rec_ready[p] |=> rec_valid[p] && $stable(
+        rec_beat[p]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[p] |-> rec_beat[p].count inside {2'd1, 2'd2});
+  end
+
+  for (genvar p = 0; p < 3; p++) begin : g_dlt
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dlt_valid[p] && !dlt_ready[p] |=> dlt_valid[p] && $stable(
+        dlt_delta[p]
+    ));
+  end
+
+endmodule
+
+bind ldw_report ldw_report_checker u_report_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rec_valid (rec_valid),
+    .rec_ready (rec_ready),
+    .rec_beat  (rec_data),
+    .dlt_valid (dlt_valid),
+    .dlt_ready (dlt_ready),
+    .dlt_delta (dlt_data),
+    .rpt_tdata (m_axis_rpt_tdata),
+    .rpt_tkeep (m_axis_rpt_tkeep),
+    .rpt_tvalid(m_axis_rpt_tvalid),
+    .rpt_tready(m_axis_rpt_tready),
+    .dlt_tdata (m_axis_dlt_tdata),
+    .dlt_tvalid(m_axis_dlt_tvalid),
+    .dlt_tready(m_axis_dlt_tready)
+);
