@@ -4,6 +4,10 @@
 // the sums with the remaining quantity R, gives every slot its outcome and
 // produces the next R, so only stage B carries state from one bucket to the
 // next. Buckets that arrive after the sweep has stopped are dropped.
+//
+// A dry pass counts trades only. Decrement and cancel stops it like cancel
+// newest, because R reduced without a trade can no longer be filled by trades
+// alone, and a stopped dry pass is never fillable.
 module ldw_walk_fill
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
@@ -55,7 +59,8 @@ module ldw_walk_fill
       a_d.consume[p] = (action == ACT_TRADE) || (!dry && action == ACT_DECREMENT);
       take[p] = a_d.consume[p] ? SUM_W'(in_bucket.slots[p].quantity) : '0;
       a_d.blocked[p] = seen;
-      a_d.stopper[p] = !dry && !seen && (action == ACT_CANCEL_NEWEST || action == ACT_CANCEL_BOTH);
+      a_d.stopper[p] = !seen && (action == ACT_CANCEL_NEWEST || action == ACT_CANCEL_BOTH
+          || (dry && action == ACT_DECREMENT));
       seen = seen || a_d.stopper[p];
     end
     a_d.prefix[0] = take[0];

@@ -691,6 +691,135 @@ module tb_ldw_walk;
     end
   endtask
 
+  // FOK dry pass under every policy, with one own order of 40 lots before,
+  // between or after two other orders of 30. The FOK asks for 50, or exactly
+  // 60 so the last trade ends the fill just ahead of an own order behind it. A
+  // covered own order is passed whatever the policy. A fillable order is then
+  // swept and must fill in full.
+  task automatic test_fok_policies();
+    localparam int BEFORE = 0;
+    localparam int BETWEEN = 1;
+    localparam int AFTER = 2;
+    for (int policy = 1; policy <= 5; policy++) begin
+      for (int position = BEFORE; position <= AFTER; position++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          tb_order_t orders[$][$];
+          tb_order_t own_order;
+          int layout[$][$];
+          walk_cmd_t cmds[2];
+          int context_index;
+          int writes_before;
+          bit covered;
+          bit expect_fillable;
+          side_e side;
+          store.reset();
+          context_index = (policy + position) % 2;
+          side = side_e'(variant % 2);
+          covered = variant == 3;
+
+          // Book, in time order. Only the covered variant has an order
+          // entered before the filter opened.
+          if (covered) begin
+            own_order = new_order(context_index, 1, 40);
+            own_order.stamp = gen_t'(60);
+            filters[0] = '{
+                valid: 1'b1,
+                scope: MC_INSTRUMENT,
+                value: 16'd0,
+                instrument: 8'd12,
+                generation: gen_t'(80),
+                seq_num: '0,
+                epoch: '0
+            };
+          end else begin
+            own_order = scoped_order(context_index, scope_e'(policy % 3), 40);
+          end
+          empty_levels(2, orders);
+          for (int k = 0; k < 2; k++) begin
+            if (k == position) orders[0].push_back(own_order);
+            orders[0].push_back(new_order(context_index, 0, 30));
+          end
+          if (position == AFTER) orders[0].push_back(own_order);
+          orders[1].push_back(new_order(context_index, 0, 30));
+          foreach (orders[level, k]) begin
+            if (orders[level][k].quantity == 30) orders[level][k].stamp = gen_t'(90);
+          end
+          layout.delete();
+          if (variant == 2) add_shape(layout, '{1, 2});
+          else add_shape(layout, '{3});
+          add_shape(layout, '{1});
+
+          // Dry pass, then the sweep itself when it is fillable
+          cmds[context_index] = new_cmd(
+              context_index,
+              12,
+              side,
+              variant == 1 ? 60 : 50,
+              policy_e'(policy),
+              scope_e'(policy % 3)
+          );
+          cmds[context_index].order_type = ORD_FOK;
+          cmds[context_index].dry = 1'b1;
+          cmds[context_index] =
+              aim(cmds[context_index], build_side(12, other_side(side), 1000, orders, layout));
+          writes_before = write_count[context_index];
+          run_and_check(context_index == 0 ? 2'b01 : 2'b10, cmds);
+          if (write_count[context_index] != writes_before) begin
+            $display("ERROR dry pass wrote the bucket store");
+            errors++;
+          end
+          expect_fillable = position == AFTER || covered
+              || policy_e'(policy) inside {POL_CANCEL_OLDEST, POL_SKIP};
+          if (got_rsp[context_index].fillable != expect_fillable) begin
+            $display("ERROR FOK of %0d lots, policy %0d, own order %0d, variant %0d: fillable=%0d",
+                     cmds[context_index].quantity, policy, position, variant,
+                     got_rsp[context_index].fillable);
+            errors++;
+          end
+          if (expect_fillable) begin
+            cmds[context_index].dry = 1'b0;
+            run_and_check(context_index == 0 ? 2'b01 : 2'b10, cmds);
+            if (got_rsp[context_index].remaining != '0
+                || !got_rsp[context_index].aggressor_ended) begin
+              $display("ERROR fillable FOK left %0d lots after its sweep",
+                       got_rsp[context_index].remaining);
+              errors++;
+            end
+          end
+          filters[0] = '0;
+        end
+      end
+    end
+  endtask
+
+  // STP key 0 is nobody's group, so orders with key 0 trade with an aggressor
+  // of key 0 under every policy
+  task automatic test_key_zero();
+    for (int policy = 1; policy <= 5; policy++) begin
+      tb_order_t orders[$][$];
+      int layout[$][$];
+      walk_cmd_t cmds[2];
+      int context_index;
+      store.reset();
+      context_index = policy % 2;
+      empty_levels(1, orders);
+      for (int k = 0; k < 6; k++) begin
+        tb_order_t o;
+        o = new_order(context_index, 0, draw_quantity(5, 20));
+        if (k % 2 == 0) o.stp_key = '0;
+        orders[0].push_back(o);
+      end
+      layout.delete();
+      add_shape(layout, '{2, 4});
+      cmds[context_index] =
+          new_cmd(context_index, 13, SIDE_SELL, 200, policy_e'(policy), SCOPE_STP_GROUP);
+      cmds[context_index].stp_key = '0;
+      cmds[context_index] =
+          aim(cmds[context_index], build_side(13, SIDE_BUY, 1000, orders, layout));
+      run_and_check(context_index == 0 ? 2'b01 : 2'b10, cmds);
+    end
+  endtask
+
   // Covered slots are removed with MASS_CANCEL records, uncovered ones trade
   task automatic test_filters();
     tb_order_t orders[$][$];
@@ -1063,6 +1192,8 @@ module tb_ldw_walk;
       "decrement_equal": test_decrement_equal();
       "cancel_oldest_chain": test_cancel_oldest_chain();
       "fok_own": test_fok_own();
+      "fok_policies": test_fok_policies();
+      "key_zero": test_key_zero();
       "filters": test_filters();
       "unlink": test_unlink();
       "ecc_fault": test_ecc_fault();

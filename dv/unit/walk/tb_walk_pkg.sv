@@ -500,6 +500,7 @@ package tb_walk_pkg;
       bit stopped;
       bit traded;
       bit fault;
+      bit unfillable;
       int level;
       price_t price;
       side_e resting;
@@ -512,6 +513,7 @@ package tb_walk_pkg;
       stopped = 0;
       traded = 0;
       fault = 0;
+      unfillable = 0;
       resting = other_side(cmd.side);
       level = cmd.level;
       price = cmd.level_price;
@@ -553,12 +555,22 @@ package tb_walk_pkg;
               orders.push_back(o);
               continue;
             end
+            // Dry pass: only trades count toward the fill. An own order that
+            // would stop the sweep or take quantity without a trade ends it
+            // unfillable, and like a stopped sweep it reports 0 remaining.
             if (cmd.dry) begin
-              if (!covered(cmd, filters, o, generation) && !own(cmd, o)) begin
-                m = (remaining < o.quantity) ? remaining : o.quantity;
-                remaining -= m;
-                if (remaining == 0) stopped = 1;
+              if (covered(cmd, filters, o, generation)) continue;
+              if (own(cmd, o)) begin
+                if (!(cmd.policy inside {POL_CANCEL_OLDEST, POL_SKIP})) begin
+                  unfillable = 1;
+                  remaining = 0;
+                  stopped = 1;
+                end
+                continue;
               end
+              m = (remaining < o.quantity) ? remaining : o.quantity;
+              remaining -= m;
+              if (remaining == 0) stopped = 1;
               continue;
             end
             if (covered(cmd, filters, o, generation)) begin
@@ -684,7 +696,7 @@ package tb_walk_pkg;
       rsp.remaining = remaining;
       rsp.traded = traded;
       rsp.aggressor_ended = !cmd.dry && !fault && remaining == 0;
-      rsp.fillable = cmd.dry && remaining == 0;
+      rsp.fillable = cmd.dry && !unfillable && remaining == 0;
       rsp.fault = fault;
       if (cmd.dry) begin
         rest.delete();

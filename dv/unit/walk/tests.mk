@@ -23,7 +23,8 @@ WALK_RTL_FILES := \
   rtl/walk/ldw_walk_arbiter.sv \
   rtl/walk/ldw_walk_context.sv \
   rtl/walk/ldw_walk.sv \
-  rtl/walk/ldw_walk_checker.sv
+  rtl/walk/ldw_walk_checker.sv \
+  rtl/stp/ldw_stp_checker.sv
 
 TBS += tb_walk
 tb_walk_TOP := tb_ldw_walk
@@ -33,8 +34,8 @@ tb_walk_FILES := $(WALK_RTL_FILES) \
 # Lint style is held on the RTL by make lint, not on testbench classes
 tb_walk_FLAGS := -Wno-lint -Wno-style
 
-WALK_TESTS := policies skip_bucket decrement_equal cancel_oldest_chain fok_own filters unlink \
-  ecc_fault random reset skip_rate sweep_1000
+WALK_TESTS := policies skip_bucket decrement_equal cancel_oldest_chain fok_own fok_policies filters \
+  key_zero unlink ecc_fault random reset skip_rate sweep_1000
 
 TESTS += $(WALK_TESTS:%=walk_%) walk_random_seed2 walk_random_seed3
 $(foreach t,$(WALK_TESTS),$(eval walk_$(t)_TB := tb_walk))
