@@ -285,7 +285,7 @@ Each record is 32 bytes. Two records fill a 512-bit beat, with the first in
      - ``flags``
      - Bit 0 ``TERMINAL``: the order in ``order_id`` has ended. Bit 1
        ``TERMINAL_OTHER``: the order in ``other`` has ended. Bit 2 ``SIDE``:
-       side of the order in ``order_id`` (1 sell)
+       side of the order in ``order_id`` (1 sell), in the types that list it
    * - 2
      - ``code``
      - Reject code, STP policy, scope or modify kind, per type
