@@ -218,8 +218,9 @@ Which fields a message uses:
 * An add uses every field except ``mc_scope`` and ``mc_value``.
 * A cancel uses ``instrument``, ``sequence`` and ``order_id``.
 * A modify uses ``order_type``, ``policy``, ``instrument``, ``sequence``,
-  ``order_id``, ``price`` and ``quantity``. The side, participant, firm and STP
-  key of the resting order are kept.
+  ``order_id``, ``price``, ``quantity`` and ``participant``. The participant
+  names whose default STP policy applies when the modify requeues the order.
+  The side, participant, firm and STP key of the resting order are kept.
 * A mass cancel uses ``instrument``, ``sequence``, ``mc_scope`` and, unless the
   scope is instrument, ``mc_value``.
 
@@ -251,8 +252,9 @@ code. The codes are listed under Reject codes.
    message is processed as usual.
 #. ``MSG_TYPE``: ``msg_type`` is not 1 to 4.
 #. ``INSTRUMENT``: ``instrument`` is at or above ``INSTR_COUNT``.
-#. ``PARTICIPANT`` (add only): ``participant`` is at or above ``PART_COUNT``, or
-   the participant is not valid in the active participant table.
+#. ``PARTICIPANT`` (add and modify): ``participant`` is at or above
+   ``PART_COUNT``, or the participant is not valid in the active participant
+   table.
 #. ``SIDE`` (add only): ``side`` is above 1.
 #. ``ORDER_TYPE``: for an add, ``order_type`` is above 4. For a modify it must
    be limit or post-only.
@@ -616,8 +618,9 @@ quantity. An unknown order gives ``UNKNOWN_ID``.
   not carry ``TERMINAL``. An accepted modify gets ``ACK_MODIFY`` with code 1.
   The order leaves its level and enters again as a limit order (post-only
   when ``order_type`` is 4) with the same order ID, side, participant, firm
-  and STP key, the modify's STP override and the modify's mass-cancel
-  generation. It can cross and trade like an add, and its records follow the
+  and STP key and the modify's mass-cancel generation. Its STP policy is the
+  modify's override, or else the default policy of the participant named in
+  the modify. It can cross and trade like an add, and its records follow the
   ``ACK_MODIFY``.
 
 For quantity conservation a decrease counts as cancelled quantity and an

@@ -53,3 +53,22 @@ rtl/purge/ldw_purge_filters.sv
 rtl/purge/ldw_purge_scan.sv
 rtl/purge/ldw_purge_level.sv
 rtl/purge/ldw_purge.sv
+rtl/bucket/ldw_bucket_arbiter.sv
+rtl/bucket/ldw_bucket_freelist.sv
+rtl/bucket/ldw_bucket_pending.sv
+rtl/bucket/ldw_bucket_ecc.sv
+rtl/bucket/ldw_bucket.sv
+rtl/ingress/ldw_ingress.sv
+rtl/dispatch/ldw_dispatch.sv
+rtl/cfg/ldw_cfg_counters.sv
+rtl/cfg/ldw_cfg_errlog.sv
+rtl/cfg/ldw_cfg_tables.sv
+rtl/cfg/ldw_cfg.sv
+rtl/report/ldw_report_merge.sv
+rtl/report/ldw_report.sv
+rtl/update/ldw_update_pkg.sv
+rtl/update/ldw_update_arbiter.sv
+rtl/update/ldw_update_phase.sv
+rtl/update/ldw_update_context.sv
+rtl/update/ldw_update.sv
+rtl/top/ldw_top.sv

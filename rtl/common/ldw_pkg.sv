@@ -50,7 +50,6 @@ package ldw_pkg;
   localparam int BIT_INDEX_W = 6;
   localparam int OID_ROW_W = 14;
   localparam int FILTER_W = 2;
-  localparam int WALK_W = 1;
   localparam int CODE_W = 8;
   localparam int RAM_ID_W = 8;
   localparam int RAM_ADDR_W = 16;

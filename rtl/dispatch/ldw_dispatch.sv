@@ -101,10 +101,10 @@ module ldw_dispatch
   assign tables.part_index = in_msg.participant[PART_INDEX_W-1:0];
 
   // A participant that is invalid in the active table outranks the later
-  // field checks of an add, which ingress has already applied.
+  // field checks of an add or modify, which ingress has already applied.
   always_comb begin
     snap_reject = in_msg.reject;
-    if (in_msg.msg_type == MSG_ADD && !tables.part_entry.valid
+    if (in_msg.msg_type inside {MSG_ADD, MSG_MODIFY} && !tables.part_entry.valid
         && !(in_msg.reject inside {RJ_FRAMING, RJ_SEQUENCE, RJ_MSG_TYPE, RJ_INSTRUMENT})) begin
       snap_reject = RJ_PARTICIPANT;
     end

@@ -130,7 +130,7 @@ module ldw_ingress
       field_reject = RJ_MSG_TYPE;
     end else if (!instrument_known) begin
       field_reject = RJ_INSTRUMENT;
-    end else if (is_add && 32'(raw.participant) >= PART_COUNT) begin
+    end else if ((is_add || is_modify) && 32'(raw.participant) >= PART_COUNT) begin
       field_reject = RJ_PARTICIPANT;
     end else if (is_add && raw.side > 8'd1) begin
       field_reject = RJ_SIDE;

@@ -221,7 +221,7 @@ module tb_ldw_dispatch;
           ie = saved_inst[k.snapshot.epoch][instrument];
           pe = saved_part[k.snapshot.epoch][int'(k.msg.participant)%PARTICIPANTS];
           want_reject = s.reject;
-          if (!s.is_reanchor && s.msg.msg_type == MSG_ADD && !pe.valid
+          if (!s.is_reanchor && s.msg.msg_type inside {MSG_ADD, MSG_MODIFY} && !pe.valid
               && !(s.reject inside {RJ_SEQUENCE, RJ_MSG_TYPE, RJ_INSTRUMENT})) begin
             want_reject = RJ_PARTICIPANT;
           end

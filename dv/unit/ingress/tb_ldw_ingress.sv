@@ -173,7 +173,7 @@ module tb_ldw_ingress;
     if (stale) p.reject = RJ_SEQUENCE;
     else if (msg_type < 1 || msg_type > 4) p.reject = RJ_MSG_TYPE;
     else if (instrument >= TB_INSTR_COUNT) p.reject = RJ_INSTRUMENT;
-    else if (is_add && participant >= TB_PART_COUNT) p.reject = RJ_PARTICIPANT;
+    else if ((is_add || is_modify) && participant >= TB_PART_COUNT) p.reject = RJ_PARTICIPANT;
     else if (is_add && side > 1) p.reject = RJ_SIDE;
     else if (is_add && order_type > 4) p.reject = RJ_ORDER_TYPE;
     else if (is_modify && order_type != 0 && order_type != 4) p.reject = RJ_ORDER_TYPE;

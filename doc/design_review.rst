@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed twice by engineers who had no part in it. They worked
+concrete cases through it and reported only faults they could show. Each row
+below gives the failing case, how bad it was, what changed in the design, and
+the test or run that covers it. Test names are ``make test-<name>`` targets,
+and formal runs are the proofs of ``make formal``. The status of every test
+is in the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A bucket freed after a sweep keeps valid status words. Another
+       instrument's add takes it, writes one slot, and the next cross trades
+       against three dead orders. A never-written bucket after reset holds
+       garbage that decodes as uncorrectable.
+     - High
+     - Allocation writes the link word and all four status words in one
+       access with only the new slot valid. The attribute word of an invalid
+       slot is ignored, ECC included.
+     - ``bucket_reuse``, ``top_bucket_reuse``
+   * - 2
+     - A walk or purge unlinks an all-hole tail bucket that the level record
+       still names. The next add links a new bucket behind a free one, so a
+       bucket is both free and linked.
+     - High
+     - The tail is never unlinked lazily. It is freed with its level.
+     - ``walk_unlink``, ``purge_basic``, formal ``ldw_bucket``
+   * - 3
+     - A mass cancel does not take effect at its sequence point. The purge
+       overtakes an older message on a busy instrument, and a younger
+       aggressor elsewhere trades with covered orders before the filter opens.
+     - High
+     - The filter opens at the snapshot point with the generation increment.
+       An order's stamp is its message's generation. A filter joins the scan
+       only when no older message is queued or in flight.
+     - ``top_mass_cancel_race``, ``top_random_mass``, ``purge_watermark``
+   * - 4
+     - The purge releases an instrument before its order-ID deletes run and
+       the bucket is reused. A cancel of the purged order finds the stale
+       entry and cancels another participant's order.
+     - High
+     - A per-instrument count of pending order-ID operations holds back the
+       next lookup or insert. Cancel and modify check the slot's order ID and
+       the level's instrument.
+     - ``top_stale_oid``
+   * - 5
+     - Order-ID rows and hash sets are shared across instruments. A kick
+       victim in flight is invisible to a cancel, two adds reserve one free
+       entry, and two level creates pick one hash way.
+     - High
+     - Every read-decide-write runs inside its server with a pending-row
+       table. The kick victim is searched like the stash, and an add uses an
+       atomic insert-if-absent.
+     - ``oid_collide``, ``level_collision``
+   * - 6
+     - An uncorrectable error found by background work after the terminal
+       record either sends a second terminal record or never completes, and
+       dispatch deadlocks.
+     - High
+     - Background work sends no record. It rewrites the row invalid, sets
+       ``OID_LOST`` and counts as complete.
+     - ``oid_ecc``, ``oid_queue_ecc``
+   * - 7
+     - The level server needs about ten accesses per add or cancel, which is
+       all of a one-request-per-cycle server at one message every 8 cycles.
+     - High
+     - Each level RAM has its own port and hazard check.
+     - ``top_sustained_rate``, ``level_stream``
+   * - 8
+     - A report FIFO or delete queue in one single-port RAM passes half a beat
+       per cycle, so the sweep takes over 1,000 cycles.
+     - High
+     - FIFOs that move a word each way per cycle use two banks or flops.
+       Delete-queue rows hold four deletes.
+     - ``top_sweep_target``, ``walk_sweep_1000``, ``fifo_stream``
+   * - 9
+     - Releasing a sweep's tag only after its 750 order-ID deletes complete
+       holds the instrument for about 1,100 cycles and nearly overflows a
+       512-entry queue.
+     - Medium
+     - Deletes count once queued, with the pending count of row 4. The queue
+       holds 1,024 entries.
+     - ``top_sweep_target``
+   * - 10
+     - Two ways of single-entry rows reach only 50% load, so adds are
+       rejected from about 54,000 orders.
+     - High
+     - Two ways of 16,384 rows of four entries, each entry position in its
+       own RAM.
+     - ``oid_fill``
+   * - 11
+     - Cancels leave holes that are freed only when a whole bucket empties,
+       so the store fills at about 31,000 orders.
+     - High
+     - Each bucket keeps the time order of its slots, so the tail reuses a
+       hole at once. The purge scan merges neighbouring buckets when free
+       buckets run low.
+     - ``top_capacity``, ``purge_compact``
+   * - 12
+     - A cancel or modify has a bucket and slot but nothing that names its
+       level, so it cannot update the level or send its delta.
+     - High
+     - The link word holds the level record index.
+     - ``top_cancel_modify``, ``top_main_path``
+   * - 13
+     - A FOK order in the sweep scenario runs a dry pass first and takes
+       about twice the 700-cycle figure.
+     - Note
+     - The 700-cycle target is for the skip aggressor. The FOK figure is
+       reported beside it.
+     - ``walk_sweep_1000``, ``top_sweep_target``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - The ask anchor is 1,000 and asks rest at 1,001, 1,100 and 3,010.
+       Prices 1,001 and 3,010 share bitmap word 15. After 1,001 is cancelled
+       the search from the anchor finds word 15 non-empty, reads only that
+       word and caches 3,010 as the best ask instead of 1,100.
+     - High
+     - The anchor's word is searched in two parts, its near part first and
+       its wrapped part last.
+     - ``level_basic``, ``level_band``
+   * - 15
+     - A halted instrument gets a price-changing modify that would cross. The
+       plan removes the order and enters it again, the add is rejected, and
+       the order's quantity disappears.
+     - High
+     - Every check that can reject a modify runs before the order leaves its
+       level. A rejected modify leaves the order as it was.
+     - ``top_cancel_modify``
+   * - 16
+     - A post-only buy meets a best ask that an earlier mass cancel covers
+       but the purge has not reached. It is rejected, although it would have
+       rested had the purge been faster. Halted crosses and reused order IDs
+       fail the same way.
+     - High
+     - A message removes the covered orders it meets before it decides.
+     - ``top_mass_cancel_race``
+   * - 17
+     - A re-anchor runs as soon as its instrument is free and overtakes a
+       queued message that was valid in its own epoch, which is then rejected
+       as out of band.
+     - High
+     - The re-anchor enters the dispatch queue at the snapshot point, in
+       order with the instrument's messages.
+     - ``dispatch_hazard``, ``top_reanchor``
+   * - 18
+     - With one hash bank of 8,192 sets, a full pool of random levels
+       overflows some set in about four fills out of five, so adds are
+       rejected with level records still free.
+     - High
+     - Two banks of 4,096 eight-way sets with independent hashes. A create
+       goes to the emptier set.
+     - ``level_collision``
+   * - 19
+     - A purge that holds an instrument gets no bucket-port share while long
+       FOK dry passes keep both walk contexts reading, so a cancel on that
+       instrument waits as long as the traffic lasts.
+     - Medium
+     - An update or purge request that has waited 16 cycles wins one access
+       over walk reads. The purge limit of one access in four cycles holds.
+     - ``bucket_arbitration``

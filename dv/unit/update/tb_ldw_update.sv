@@ -1,0 +1,1341 @@
+// Update unit smoke testbench with behavioural storage servers and walk
+module tb_ldw_update;
+  import ldw_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam bit TRACE = 0;
+  localparam int TB_BUCKETS = 256;
+  localparam int TB_LEVELS = 128;
+  localparam int TB_OIDS = 1024;
+  localparam int OID_LATENCY = 5;
+  localparam int LEVEL_LATENCY = 3;
+  localparam int BUCKET_LATENCY = 3;
+  localparam int WALK_LATENCY = 8;
+  localparam int RANDOM_MESSAGES = 3000;
+  localparam int RANDOM_INSTRUMENTS = 12;
+
+  logic clk;
+  logic rst_n;
+  int cycle;
+  int errors;
+  int ready_percent;
+  string test_name = "update_smoke";
+
+  initial void'($value$plusargs("test_name=%s", test_name));
+
+  ldw_token_if token_bus ();
+  ldw_oid_if oid_bus ();
+  ldw_level_if level_bus ();
+  ldw_bucket_if bucket_bus ();
+  ldw_walk_if walk0_bus ();
+  ldw_walk_if walk1_bus ();
+  ldw_rec_if rec_bus ();
+  ldw_dlt_if dlt_bus ();
+  ldw_reanchor_if reanchor_bus ();
+  filter_t filters[FILTER_COUNT];
+
+  ldw_update dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .token   (token_bus.sink),
+      .oid     (oid_bus.client),
+      .level   (level_bus.client),
+      .bucket  (bucket_bus.client),
+      .walk0   (walk0_bus.update),
+      .walk1   (walk1_bus.update),
+      .rec     (rec_bus.producer),
+      .dlt     (dlt_bus.producer),
+      .reanchor(reanchor_bus.update),
+      .filters (filters)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL %s (watchdog at cycle %0d, tags held %b, idle %b, token %b tag %0d)",
+               test_name, cycle, tag_busy, dut.ctx_idle, token_bus.valid, token_bus.token.tag);
+      $display("context 0 state %0d phase done %b", dut.g_context[0].u_context.state_q,
+               dut.g_context[0].u_context.phase_done);
+      $display("context 1 state %0d phase done %b", dut.g_context[1].u_context.state_q,
+               dut.g_context[1].u_context.phase_done);
+      $display("context 2 state %0d phase done %b", dut.g_context[2].u_context.state_q,
+               dut.g_context[2].u_context.phase_done);
+      $display("context 3 state %0d phase done %b", dut.g_context[3].u_context.state_q,
+               dut.g_context[3].u_context.phase_done);
+      $display("context 4 state %0d phase done %b", dut.g_context[4].u_context.state_q,
+               dut.g_context[4].u_context.phase_done);
+      $display("context 5 state %0d phase done %b", dut.g_context[5].u_context.state_q,
+               dut.g_context[5].u_context.phase_done);
+      $display("context 6 state %0d phase done %b", dut.g_context[6].u_context.state_q,
+               dut.g_context[6].u_context.phase_done);
+      $display("context 7 state %0d phase done %b", dut.g_context[7].u_context.state_q,
+               dut.g_context[7].u_context.phase_done);
+      $display("walk busy %b pending %b owner %0d %0d", dut.walk_busy, dut.walk_pending,
+               dut.walk_owner[0], dut.walk_owner[1]);
+      $finish;
+    end
+  end
+
+  function automatic logic ready_draw();
+    return ($urandom_range(0, 99) < ready_percent);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Storage models
+  //--------------------------------------------------------------------------
+  typedef logic [INSTR_W+ORDER_ID_W-1:0] oid_key_t;
+  typedef logic [INSTR_W+PRICE_W:0] level_key_t;
+
+  handle_t oid_map[oid_key_t];
+  int level_of[level_key_t];
+  level_rec_t pool[TB_LEVELS];
+  int level_free[$];
+  price_t anchor[INSTR_COUNT][2];
+  bucket_word_t store[TB_BUCKETS];
+  int bucket_free[$];
+  // Capacity tests stop freed records and buckets from coming back
+  bit recycle = 1'b1;
+
+  function automatic level_key_t level_key(instr_t instrument, side_e side, price_t price);
+    return {instrument, side, price};
+  endfunction
+
+  function automatic logic best_level(instr_t instrument, side_e side, output price_t price,
+                                      output int level);
+    logic found;
+    found = 1'b0;
+    price = '0;
+    level = 0;
+    foreach (level_of[key]) begin
+      if (key[INSTR_W+PRICE_W:PRICE_W+1] == instrument && key[PRICE_W] == side) begin
+        if (!found || (side == SIDE_BUY ? key[PRICE_W-1:0] > price : key[PRICE_W-1:0] < price))
+        begin
+          price = key[PRICE_W-1:0];
+          level = level_of[key];
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic void free_chain(bucket_t head, bucket_t tail);
+    bucket_t b;
+    b = head;
+    forever begin
+      if (recycle) bucket_free.push_back(int'(b));
+      if (b == tail) break;
+      if (!store[b].link.has_next) begin
+        $display("ERROR chain from %0d ends before tail %0d", head, tail);
+        errors++;
+        break;
+      end
+      b = store[b].link.next;
+    end
+  endfunction
+
+  // Order-ID server
+  typedef struct {
+    oid_rsp_t rsp;
+    int due;
+  } oid_pending_t;
+  oid_pending_t oid_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oid_bus.req_ready <= 1'b0;
+      oid_bus.rsp_valid <= 1'b0;
+      oid_queue.delete();
+    end else begin
+      if (oid_bus.rsp_valid) void'(oid_queue.pop_front());
+      if (oid_bus.req_valid && oid_bus.req_ready) begin
+        oid_req_t req;
+        oid_rsp_t rsp;
+        oid_key_t key;
+        req = oid_bus.req;
+        key = {req.instrument, req.order_id};
+        rsp = '0;
+        rsp.tag = req.tag;
+        unique case (req.op)
+          OID_INSERT: begin
+            if (oid_map.exists(key)) begin
+              rsp.status = OID_DUPLICATE;
+              rsp.handle = oid_map[key];
+            end else if (oid_map.num() >= TB_OIDS) begin
+              rsp.status = OID_FULL;
+            end else begin
+              oid_map[key] = req.handle;
+              oid_map[key].valid = 1'b0;
+              rsp.status = OID_OK;
+            end
+          end
+          OID_LOOKUP: begin
+            rsp.status = oid_map.exists(key) ? OID_OK : OID_NOT_FOUND;
+            if (oid_map.exists(key)) rsp.handle = oid_map[key];
+          end
+          OID_SET_HANDLE: begin
+            rsp.status = oid_map.exists(key) ? OID_OK : OID_NOT_FOUND;
+            if (oid_map.exists(key)) oid_map[key] = req.handle;
+            else begin
+              $display("ERROR set handle of missing order %0d", req.order_id);
+              errors++;
+            end
+          end
+          default: begin
+            if (oid_map.exists(key) && oid_map[key] == req.handle) begin
+              oid_map.delete(key);
+              rsp.status = OID_OK;
+            end else begin
+              rsp.status = OID_NOT_FOUND;
+              $display("ERROR delete of order %0d missed", req.order_id);
+              errors++;
+            end
+          end
+        endcase
+        oid_queue.push_back('{rsp: rsp, due: cycle + OID_LATENCY});
+      end
+      oid_bus.req_ready <= ready_draw();
+      oid_bus.rsp_valid <= 1'b0;
+      if (oid_queue.size() != 0 && oid_queue[0].due <= cycle + 1) begin
+        oid_bus.rsp_valid <= 1'b1;
+        oid_bus.rsp <= oid_queue[0].rsp;
+      end
+    end
+  end
+
+  // Level server
+  typedef struct {
+    level_rsp_t rsp;
+    int due;
+  } level_pending_t;
+  level_pending_t level_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_bus.req_ready <= 1'b0;
+      level_bus.rsp_valid <= 1'b0;
+      level_queue.delete();
+    end else begin
+      if (level_bus.rsp_valid) void'(level_queue.pop_front());
+      if (level_bus.req_valid && level_bus.req_ready) begin
+        level_req_t req;
+        level_rsp_t rsp;
+        level_key_t key;
+        req = level_bus.req;
+        key = level_key(req.instrument, req.side, req.price);
+        rsp = '0;
+        rsp.tag = req.tag;
+        rsp.anchor = anchor[req.instrument][req.side];
+        unique case (req.op)
+          LVL_LOOKUP: begin
+            rsp.status = level_of.exists(key) ? LVL_OK : LVL_NOT_FOUND;
+            if (level_of.exists(key)) begin
+              rsp.level  = level_t'(level_of[key]);
+              rsp.record = pool[level_of[key]];
+            end
+          end
+          LVL_CREATE: begin
+            if (level_of.exists(key)) begin
+              $display("ERROR create of an existing level");
+              errors++;
+            end
+            if (level_free.size() == 0) begin
+              rsp.status = LVL_FULL;
+            end else begin
+              int l;
+              l = level_free.pop_front();
+              level_of[key] = l;
+              pool[l] = req.record;
+              pool[l].valid = 1'b1;
+              rsp.status = LVL_OK;
+              rsp.level = level_t'(l);
+            end
+          end
+          LVL_DELETE: begin
+            key = level_key(req.record.instrument, req.record.side, req.record.price);
+            if (!level_of.exists(key) || level_of[key] != int'(req.level)) begin
+              $display("ERROR delete of an unknown level %0d", req.level);
+              errors++;
+            end else begin
+              level_of.delete(key);
+              pool[req.level].valid = 1'b0;
+              if (recycle) level_free.push_back(int'(req.level));
+            end
+            rsp.status = LVL_OK;
+          end
+          LVL_READ: begin
+            rsp.status = LVL_OK;
+            rsp.record = pool[req.level];
+          end
+          LVL_WRITE: begin
+            rsp.status = LVL_OK;
+            pool[req.level] = req.record;
+          end
+          LVL_BEST: begin
+            price_t price;
+            int l;
+            rsp.status = best_level(req.instrument, req.side, price, l) ? LVL_OK : LVL_NOT_FOUND;
+            rsp.price  = price;
+            rsp.level  = level_t'(l);
+          end
+          LVL_RANGE: begin
+            logic found;
+            found = 1'b0;
+            foreach (level_of[k]) begin
+              if (k[INSTR_W+PRICE_W:PRICE_W+1] == req.instrument && k[PRICE_W] == req.side) begin
+                if (!found || k[PRICE_W-1:0] < rsp.low) rsp.low = k[PRICE_W-1:0];
+                if (!found || k[PRICE_W-1:0] > rsp.high) rsp.high = k[PRICE_W-1:0];
+                found = 1'b1;
+              end
+            end
+            rsp.status = found ? LVL_OK : LVL_NOT_FOUND;
+          end
+          LVL_SET_ANCHOR: begin
+            anchor[req.instrument][req.side] = req.price;
+            rsp.status = LVL_OK;
+          end
+          default: begin
+            $display("ERROR unexpected level op %0d", req.op);
+            errors++;
+          end
+        endcase
+        level_queue.push_back('{rsp: rsp, due: cycle + LEVEL_LATENCY});
+      end
+      level_bus.req_ready <= ready_draw();
+      level_bus.rsp_valid <= 1'b0;
+      if (level_queue.size() != 0 && level_queue[0].due <= cycle + 1) begin
+        level_bus.rsp_valid <= 1'b1;
+        level_bus.rsp <= level_queue[0].rsp;
+      end
+    end
+  end
+
+  // Bucket server
+  typedef struct {
+    bucket_rsp_t rsp;
+    int due;
+  } bucket_pending_t;
+  bucket_pending_t bucket_queue[$];
+
+  function automatic void move_last(bucket_t bucket, slot_t slot);
+    slot_t order[$];
+    for (int p = 0; p < SLOT_COUNT; p++) begin
+      if (store[bucket].link.order[p] != slot) order.push_back(store[bucket].link.order[p]);
+    end
+    order.push_back(slot);
+    for (int p = 0; p < SLOT_COUNT; p++) store[bucket].link.order[p] = order[p];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bucket_bus.req_ready <= 1'b0;
+      bucket_bus.rsp_valid <= 1'b0;
+      bucket_queue.delete();
+    end else begin
+      if (bucket_bus.rsp_valid) void'(bucket_queue.pop_front());
+      if (bucket_bus.req_valid && bucket_bus.req_ready) begin
+        bucket_req_t req;
+        bucket_rsp_t rsp;
+        req = bucket_bus.req;
+        rsp = '0;
+        rsp.tag = req.tag;
+        rsp.status = BKT_OK;
+        unique case (req.op)
+          BKT_READ: rsp.word = store[req.bucket];
+          BKT_WRITE: begin
+            if (req.enable.link) store[req.bucket].link = req.word.link;
+            for (int s = 0; s < SLOT_COUNT; s++) begin
+              if (req.enable.attr[s]) store[req.bucket].attr[s] = req.word.attr[s];
+              if (req.enable.status[s]) store[req.bucket].status[s] = req.word.status[s];
+            end
+          end
+          BKT_INSERT: begin
+            if (store[req.bucket].status[req.slot].valid) begin
+              $display("ERROR insert over a live slot %0d.%0d", req.bucket, req.slot);
+              errors++;
+            end
+            store[req.bucket].attr[req.slot]   = req.word.attr[req.slot];
+            store[req.bucket].status[req.slot] = req.word.status[req.slot];
+            move_last(req.bucket, req.slot);
+            rsp.bucket = req.bucket;
+            rsp.slot   = req.slot;
+          end
+          BKT_ALLOC: begin
+            if (bucket_free.size() == 0) begin
+              rsp.status = BKT_FULL;
+            end else begin
+              int n;
+              n = bucket_free.pop_front();
+              store[n] = '0;
+              store[n].link.level = req.level;
+              for (int p = 0; p < SLOT_COUNT - 1; p++) store[n].link.order[p] = slot_t'(p + 1);
+              store[n].link.order[SLOT_COUNT-1] = '0;
+              store[n].attr[0] = req.word.attr[0];
+              store[n].status[0] = req.word.status[0];
+              if (req.prev_valid) begin
+                store[req.prev].link.has_next = 1'b1;
+                store[req.prev].link.next = bucket_t'(n);
+              end
+              rsp.bucket = bucket_t'(n);
+              rsp.slot   = '0;
+            end
+          end
+          BKT_FREE_CHAIN: free_chain(req.bucket, req.tail);
+          default: begin
+            $display("ERROR unexpected bucket op %0d", req.op);
+            errors++;
+          end
+        endcase
+        bucket_queue.push_back('{rsp: rsp, due: cycle + BUCKET_LATENCY});
+      end
+      bucket_bus.req_ready <= ready_draw();
+      bucket_bus.rsp_valid <= 1'b0;
+      if (bucket_queue.size() != 0 && bucket_queue[0].due <= cycle + 1) begin
+        bucket_bus.rsp_valid <= 1'b1;
+        bucket_bus.rsp <= bucket_queue[0].rsp;
+      end
+    end
+  end
+
+  // Walk stand-in: plain price-time sweep with no STP and no filters
+  function automatic walk_rsp_t sweep(walk_cmd_t cmd);
+    walk_rsp_t rsp;
+    side_e other;
+    qty_t remaining;
+    longint available;
+    price_t price;
+    int l;
+    rsp = '0;
+    rsp.tag = cmd.tag;
+    other = (cmd.side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
+    remaining = cmd.quantity;
+    available = 0;
+    if (!best_level(
+            cmd.instrument, other, price, l
+        ) || l != int'(cmd.level) || price != cmd.level_price) begin
+      $display("ERROR walk command names level %0d at %0d, best is %0d", cmd.level,
+               cmd.level_price, l);
+      errors++;
+    end
+    if (cmd.dry) begin
+      foreach (level_of[key]) begin
+        price_t p;
+        p = key[PRICE_W-1:0];
+        if (key[INSTR_W+PRICE_W:PRICE_W+1] == cmd.instrument && key[PRICE_W] == other
+            && (cmd.order_type == ORD_MARKET
+                || (cmd.side == SIDE_BUY ? p <= cmd.limit_price : p >= cmd.limit_price))) begin
+          available += longint'(pool[level_of[key]].total_quantity);
+        end
+      end
+      rsp.fillable  = available >= longint'(cmd.quantity);
+      rsp.remaining = cmd.quantity;
+      return rsp;
+    end
+    while (remaining != 0 && best_level(
+        cmd.instrument, other, price, l
+    )) begin
+      bucket_t b;
+      if (cmd.order_type != ORD_MARKET
+          && (cmd.side == SIDE_BUY ? price > cmd.limit_price : price < cmd.limit_price))
+        break;
+      b = pool[l].head;
+      forever begin
+        for (int p = 0; p < SLOT_COUNT && remaining != 0; p++) begin
+          slot_t s;
+          s = store[b].link.order[p];
+          if (store[b].status[s].valid) begin
+            qty_t fill;
+            fill = (remaining < store[b].status[s].quantity) ? remaining
+                : store[b].status[s].quantity;
+            remaining -= fill;
+            rsp.traded = 1'b1;
+            store[b].status[s].quantity -= fill;
+            pool[l].total_quantity -= LEVEL_TOTAL_W'(fill);
+            if (store[b].status[s].quantity == 0) begin
+              store[b].status[s].valid = 1'b0;
+              pool[l].order_count -= 1'b1;
+              if (b == pool[l].tail) pool[l].tail_free[s] = 1'b1;
+              oid_map.delete({cmd.instrument, store[b].attr[s].order_id});
+            end
+          end
+        end
+        if (remaining == 0 || b == pool[l].tail) break;
+        b = store[b].link.next;
+      end
+      if (pool[l].order_count == 0) begin
+        free_chain(pool[l].head, pool[l].tail);
+        level_of.delete(level_key(cmd.instrument, other, price));
+        pool[l].valid = 1'b0;
+        if (recycle) level_free.push_back(l);
+      end
+    end
+    rsp.remaining = remaining;
+    rsp.aggressor_ended = remaining == 0;
+    return rsp;
+  endfunction
+
+  typedef struct {
+    walk_rsp_t rsp;
+    int due;
+  } walk_pending_t;
+  walk_pending_t walk_queue[2][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk0_bus.cmd_ready <= 1'b0;
+      walk0_bus.rsp_valid <= 1'b0;
+      walk1_bus.cmd_ready <= 1'b0;
+      walk1_bus.rsp_valid <= 1'b0;
+      walk_queue[0].delete();
+      walk_queue[1].delete();
+    end else begin
+      if (walk0_bus.rsp_valid) void'(walk_queue[0].pop_front());
+      if (walk1_bus.rsp_valid) void'(walk_queue[1].pop_front());
+      if (walk0_bus.cmd_valid && walk0_bus.cmd_ready) begin
+        walk_queue[0].push_back('{rsp: sweep(walk0_bus.cmd), due: cycle + WALK_LATENCY});
+      end
+      if (walk1_bus.cmd_valid && walk1_bus.cmd_ready) begin
+        walk_queue[1].push_back('{rsp: sweep(walk1_bus.cmd), due: cycle + WALK_LATENCY});
+      end
+      walk0_bus.cmd_ready <= ready_draw();
+      walk1_bus.cmd_ready <= ready_draw();
+      walk0_bus.rsp_valid <= 1'b0;
+      walk1_bus.rsp_valid <= 1'b0;
+      if (walk_queue[0].size() != 0 && walk_queue[0][0].due <= cycle + 1) begin
+        walk0_bus.rsp_valid <= 1'b1;
+        walk0_bus.rsp <= walk_queue[0][0].rsp;
+      end
+      if (walk_queue[1].size() != 0 && walk_queue[1][0].due <= cycle + 1) begin
+        walk1_bus.rsp_valid <= 1'b1;
+        walk1_bus.rsp <= walk_queue[1][0].rsp;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Reference book, written from the behaviour rules
+  //--------------------------------------------------------------------------
+  typedef struct {
+    order_id_t id;
+    side_e     side;
+    price_t    price;
+    qty_t      quantity;
+    part_t     participant;
+    gen_t      stamp;
+    longint    arrival;
+  } ref_order_t;
+
+  ref_order_t book[INSTR_COUNT][$];
+  price_t ref_anchor[INSTR_COUNT][2];
+  longint ref_time;
+  record_t expected_rec[INSTR_COUNT][$];
+  delta_t expected_dlt[INSTR_COUNT][$];
+  reanchor_result_e expected_reanchor[$];
+
+  function automatic int ref_find(instr_t instrument, order_id_t id);
+    foreach (book[instrument][i]) if (book[instrument][i].id == id) return i;
+    return -1;
+  endfunction
+
+  function automatic int ref_best(instr_t instrument, side_e side);
+    int best;
+    best = -1;
+    foreach (book[instrument][i]) begin
+      ref_order_t o;
+      o = book[instrument][i];
+      if (o.side == side) begin
+        if (best < 0) best = i;
+        else if (side == SIDE_BUY ? o.price > book[instrument][best].price
+                 : o.price < book[instrument][best].price)
+          best = i;
+        else if (o.price == book[instrument][best].price && o.arrival < book[instrument][best].arrival)
+          best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic delta_t ref_delta(instr_t instrument, epoch_t epoch, side_e side,
+                                       price_t price);
+    delta_t d;
+    longint total;
+    int count;
+    total = 0;
+    count = 0;
+    foreach (book[instrument][i]) begin
+      if (book[instrument][i].side == side && book[instrument][i].price == price) begin
+        total += longint'(book[instrument][i].quantity);
+        count++;
+      end
+    end
+    d = '0;
+    d.side = 8'(side);
+    d.instrument = instrument;
+    d.epoch = epoch;
+    d.price = price;
+    d.total_quantity = 48'(total);
+    d.order_count = 16'(count);
+    return d;
+  endfunction
+
+  function automatic record_t ref_record(rec_type_e t, token_t tok, side_e side, logic terminal);
+    record_t r;
+    r = '0;
+    r.rec_type = t;
+    r.flags[FLAG_TERMINAL] = terminal;
+    r.flags[FLAG_SIDE] = side;
+    r.epoch = tok.snapshot.epoch;
+    r.instrument = tok.msg.instrument;
+    r.order_id = tok.msg.order_id;
+    r.other = tok.msg.seq_num;
+    r.price = tok.msg.price;
+    r.quantity = tok.msg.quantity;
+    return r;
+  endfunction
+
+  function automatic void expect_reject(token_t tok, reject_e code);
+    record_t r;
+    r = ref_record(REC_REJECT, tok, SIDE_BUY, tok.msg.msg_type == MSG_ADD);
+    r.code = code;
+    r.detail = tok.msg.msg_type;
+    r.price = '0;
+    r.quantity = '0;
+    expected_rec[tok.msg.instrument].push_back(r);
+  endfunction
+
+  function automatic record_t ref_expire(token_t tok, side_e side, qty_t quantity, reject_e code);
+    record_t r;
+    r = ref_record(REC_EXPIRE, tok, side, 1'b1);
+    r.price = '0;
+    r.quantity = quantity;
+    r.code = code;
+    return r;
+  endfunction
+
+  function automatic void ref_rest(token_t tok, order_id_t id, side_e side, price_t price,
+                                   qty_t quantity, part_t participant);
+    book[tok.msg.instrument].push_back('{id: id, side: side, price: price, quantity: quantity,
+                                       participant: participant, stamp: tok.snapshot.generation,
+                                       arrival: ref_time++});
+    expected_dlt[tok.msg.instrument].push_back(
+        ref_delta(tok.msg.instrument, tok.snapshot.epoch, side, price));
+  endfunction
+
+  // Sweep in price-time order; returns the remainder
+  function automatic qty_t ref_sweep(token_t tok, side_e side, qty_t quantity, logic market);
+    side_e  other;
+    instr_t i;
+    other = (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
+    i = tok.msg.instrument;
+    while (quantity != 0) begin
+      int   b;
+      qty_t fill;
+      b = ref_best(i, other);
+      if (b < 0) break;
+      if (!market && (side == SIDE_BUY ? book[i][b].price > tok.msg.price
+                      : book[i][b].price < tok.msg.price))
+        break;
+      fill = (quantity < book[i][b].quantity) ? quantity : book[i][b].quantity;
+      quantity -= fill;
+      book[i][b].quantity -= fill;
+      if (book[i][b].quantity == 0) book[i].delete(b);
+    end
+    return quantity;
+  endfunction
+
+  function automatic logic ref_crosses(instr_t i, side_e side, price_t price, logic market);
+    int b;
+    b = ref_best(i, (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY);
+    if (b < 0) return 1'b0;
+    return market || (side == SIDE_BUY ? price >= book[i][b].price : price <= book[i][b].price);
+  endfunction
+
+  function automatic longint ref_available(instr_t i, side_e side, price_t price, logic market);
+    longint total;
+    total = 0;
+    foreach (book[i][k]) begin
+      if (book[i][k].side != side && (market || (side == SIDE_BUY ? book[i][k].price <= price
+                                                 : book[i][k].price >= price))) begin
+        total += longint'(book[i][k].quantity);
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic void ref_add(token_t tok);
+    parsed_msg_t m;
+    instr_t i;
+    logic market;
+    record_t ack;
+    qty_t left;
+    m = tok.msg;
+    i = m.instrument;
+    market = m.order_type == ORD_MARKET;
+    ack = ref_record(REC_ACK_ADD, tok, m.side, 1'b0);
+    ack.detail = m.order_type;
+    if (m.reject != RJ_NONE) expect_reject(tok, m.reject);
+    else if (tok.snapshot.state == INST_CLOSED) expect_reject(tok, RJ_CLOSED);
+    else if (!market && (m.price < ref_anchor[i][m.side]
+                         || longint'(m.price) > longint'(ref_anchor[i][m.side]) + 2047))
+      expect_reject(tok, RJ_PRICE_BAND);
+    else if (ref_find(i, m.order_id) >= 0) expect_reject(tok, RJ_DUPLICATE_ID);
+    else if (ref_crosses(i, m.side, m.price, market)) begin
+      if (tok.snapshot.state == INST_HALTED) expect_reject(tok, RJ_HALTED);
+      else if (m.order_type == ORD_POST_ONLY) expect_reject(tok, RJ_POST_ONLY);
+      else if (m.order_type == ORD_FOK && ref_available(
+              i, m.side, m.price, market
+          ) < longint'(m.quantity))
+        expect_reject(tok, RJ_FOK_UNFILLABLE);
+      else begin
+        expected_rec[i].push_back(ack);
+        left = ref_sweep(tok, m.side, m.quantity, market);
+        if (left != 0) begin
+          if (m.order_type == ORD_LIMIT) begin
+            ref_rest(tok, m.order_id, m.side, m.price, left, m.participant);
+          end else begin
+            expected_rec[i].push_back(ref_expire(tok, m.side, left, RJ_NONE));
+          end
+        end
+      end
+    end else if (m.order_type == ORD_FOK) expect_reject(tok, RJ_FOK_UNFILLABLE);
+    else if (m.order_type == ORD_MARKET || m.order_type == ORD_IOC) begin
+      expected_rec[i].push_back(ack);
+      expected_rec[i].push_back(ref_expire(tok, m.side, m.quantity, RJ_NONE));
+    end else begin
+      expected_rec[i].push_back(ack);
+      ref_rest(tok, m.order_id, m.side, m.price, m.quantity, m.participant);
+    end
+  endfunction
+
+  function automatic void ref_cancel(token_t tok);
+    int k;
+    instr_t i;
+    ref_order_t o;
+    record_t r;
+    i = tok.msg.instrument;
+    k = ref_find(i, tok.msg.order_id);
+    if (k < 0) begin
+      expect_reject(tok, RJ_UNKNOWN_ID);
+      return;
+    end
+    o = book[i][k];
+    book[i].delete(k);
+    r = ref_record(REC_CANCEL, tok, o.side, 1'b1);
+    r.price = o.price;
+    r.quantity = o.quantity;
+    expected_rec[i].push_back(r);
+    expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
+  endfunction
+
+  function automatic void ref_modify(token_t tok);
+    int k;
+    instr_t i;
+    ref_order_t o;
+    record_t r;
+    parsed_msg_t m;
+    m = tok.msg;
+    i = m.instrument;
+    if (tok.snapshot.state == INST_CLOSED) begin
+      expect_reject(tok, RJ_CLOSED);
+      return;
+    end
+    k = ref_find(i, m.order_id);
+    if (k < 0) begin
+      expect_reject(tok, RJ_UNKNOWN_ID);
+      return;
+    end
+    o = book[i][k];
+    r = ref_record(REC_ACK_MODIFY, tok, o.side, 1'b0);
+    if (m.price == o.price && m.quantity <= o.quantity) begin
+      r.code = MOD_IN_PLACE;
+      book[i][k].quantity = m.quantity;
+      expected_rec[i].push_back(r);
+      if (m.quantity != o.quantity) begin
+        expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
+      end
+      return;
+    end
+    if (m.price < ref_anchor[i][o.side]
+        || longint'(m.price) > longint'(ref_anchor[i][o.side]) + 2047) begin
+      expect_reject(tok, RJ_PRICE_BAND);
+      return;
+    end
+    book[i].delete(k);
+    if (ref_crosses(
+            i, o.side, m.price, 1'b0
+        ) && (tok.snapshot.state == INST_HALTED || m.order_type == ORD_POST_ONLY)) begin
+      book[i].insert(k, o);
+      expect_reject(tok, tok.snapshot.state == INST_HALTED ? RJ_HALTED : RJ_POST_ONLY);
+      return;
+    end
+    r.code = MOD_REQUEUED;
+    expected_rec[i].push_back(r);
+    if (ref_crosses(i, o.side, m.price, 1'b0)) begin
+      qty_t left;
+      expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
+      left = ref_sweep(tok, o.side, m.quantity, 1'b0);
+      if (left != 0) ref_rest(tok, o.id, o.side, m.price, left, o.participant);
+    end else begin
+      if (o.price != m.price) begin
+        expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
+      end
+      ref_rest(tok, o.id, o.side, m.price, m.quantity, o.participant);
+    end
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Egress sinks and comparison
+  //--------------------------------------------------------------------------
+  int rec_count;
+  int type_count  [16];
+  int code_count  [32];
+  int delta_count;
+  int ack_cycle;
+
+  task automatic compare_record(record_t got);
+    record_t want;
+    if (expected_rec[got.instrument].size() == 0) begin
+      $display("ERROR unexpected record type %0d code %0d order %0d on instrument %0d",
+               got.rec_type, got.code, got.order_id, got.instrument);
+      errors++;
+      return;
+    end
+    want = expected_rec[got.instrument].pop_front();
+    if (got !== want) begin
+      $display("ERROR record mismatch on instrument %0d", got.instrument);
+      $display("  got  type %0d code %0d flags %b order %0d other %0d price %0d qty %0d",
+               got.rec_type, got.code, got.flags, got.order_id, got.other, got.price, got.quantity);
+      $display("  want type %0d code %0d flags %b order %0d other %0d price %0d qty %0d",
+               want.rec_type, want.code, want.flags, want.order_id, want.other, want.price,
+               want.quantity);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_bus.ready <= 1'b0;
+      dlt_bus.ready <= 1'b0;
+    end else begin
+      if (rec_bus.valid && rec_bus.ready) begin
+        if (rec_bus.beat.records[0].rec_type == REC_ACK_ADD) ack_cycle = cycle;
+        type_count[rec_bus.beat.records[0].rec_type]++;
+        if (rec_bus.beat.count == 2'd2) type_count[rec_bus.beat.records[1].rec_type]++;
+        if (rec_bus.beat.records[0].rec_type == REC_REJECT)
+          code_count[rec_bus.beat.records[0].code]++;
+        compare_record(rec_bus.beat.records[0]);
+        if (rec_bus.beat.count == 2'd2) compare_record(rec_bus.beat.records[1]);
+        rec_count++;
+      end
+      if (dlt_bus.valid && dlt_bus.ready) begin
+        delta_t want;
+        delta_count++;
+        if (expected_dlt[dlt_bus.delta.instrument].size() == 0) begin
+          $display("ERROR unexpected delta on instrument %0d", dlt_bus.delta.instrument);
+          errors++;
+        end else begin
+          want = expected_dlt[dlt_bus.delta.instrument].pop_front();
+          if (dlt_bus.delta !== want) begin
+            $display("ERROR delta mismatch: got price %0d total %0d count %0d, want %0d %0d %0d",
+                     dlt_bus.delta.price, dlt_bus.delta.total_quantity, dlt_bus.delta.order_count,
+                     want.price, want.total_quantity, want.order_count);
+            errors++;
+          end
+        end
+      end
+      if (reanchor_bus.result_valid) begin
+        if (expected_reanchor.size() == 0 || expected_reanchor[0] != reanchor_bus.result) begin
+          $display("ERROR re-anchor result %0d", reanchor_bus.result);
+          errors++;
+        end
+        if (expected_reanchor.size() != 0) void'(expected_reanchor.pop_front());
+      end
+      rec_bus.ready <= ready_draw();
+      dlt_bus.ready <= ready_draw();
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Dispatch stand-in
+  //--------------------------------------------------------------------------
+  logic [TAG_COUNT-1:0] tag_busy;
+  instr_t tag_instrument[TAG_COUNT];
+  longint next_sequence;
+  epoch_t epoch;
+  gen_t generation;
+  inst_state_e state_of[INSTR_COUNT];
+  int issue_cycle;
+
+  int accept_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_busy <= '0;
+      accept_count <= 0;
+    end else begin
+      if (token_bus.release_valid) tag_busy[token_bus.release_tag] <= 1'b0;
+      if (token_bus.valid && token_bus.ready) begin
+        tag_busy[token_bus.token.tag] <= 1'b1;
+        tag_instrument[token_bus.token.tag] <= token_bus.token.msg.instrument;
+        accept_count <= accept_count + 1;
+      end
+    end
+  end
+
+  function automatic logic instrument_busy(instr_t instrument);
+    for (int t = 0; t < TAG_COUNT; t++) begin
+      if (tag_busy[t] && tag_instrument[t] == instrument) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Issue on a free tag once the instrument is free; the reference step runs at acceptance
+  task automatic issue(token_t tok, bit reference = 1'b1);
+    int tag;
+    int seen;
+    // Step off the clock edge so the DUT never races the token fields
+    #1;
+    tag = -1;
+    while (tag < 0) begin
+      for (int t = 0; t < TAG_COUNT; t++) begin
+        if (tag < 0 && !tag_busy[t]) tag = t;
+      end
+      if (instrument_busy(tok.msg.instrument)) tag = -1;
+      if (tag < 0) begin
+        @(posedge clk);
+        #1;
+      end
+    end
+    tok.tag = tag_t'(tag);
+    seen = accept_count;
+    token_bus.valid = 1'b1;
+    token_bus.token = tok;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (accept_count == seen);
+    issue_cycle = cycle;
+    token_bus.valid = 1'b0;
+    if (TRACE)
+      $display(
+          "%0d: tag %0d kind %0d type %0d instr %0d id %0d",
+          cycle,
+          tag,
+          tok.kind,
+          tok.msg.msg_type,
+          tok.msg.instrument,
+          tok.msg.order_id
+      );
+    if (reference && tok.kind == TOKEN_MESSAGE) begin
+      unique case (tok.msg.msg_type)
+        MSG_ADD: ref_add(tok);
+        MSG_CANCEL: begin
+          if (tok.msg.reject != RJ_NONE) expect_reject(tok, tok.msg.reject);
+          else ref_cancel(tok);
+        end
+        MSG_MODIFY: ref_modify(tok);
+        default: begin
+          record_t r;
+          r = ref_record(REC_MASS_ACK, tok, SIDE_BUY, 1'b0);
+          r.order_id = '0;
+          r.price = tok.snapshot.generation;
+          r.quantity = '0;
+          r.code = 8'(tok.msg.mc_scope);
+          r.aux = tok.msg.mc_value;
+          expected_rec[tok.msg.instrument].push_back(r);
+        end
+      endcase
+    end
+  endtask
+
+  task automatic drain();
+    while (tag_busy != '0) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic token_t message(msg_type_e t, instr_t instrument, order_id_t id, side_e side,
+                                     order_type_e order_type, price_t price, qty_t quantity);
+    token_t tok;
+    tok = '0;
+    tok.kind = TOKEN_MESSAGE;
+    tok.msg.msg_type = t;
+    tok.msg.order_type = order_type;
+    tok.msg.side = side;
+    tok.msg.instrument = instrument;
+    tok.msg.seq_num = seq_t'(next_sequence);
+    tok.msg.order_id = id;
+    tok.msg.price = price;
+    tok.msg.quantity = quantity;
+    tok.msg.participant = 16'(id % 5);
+    tok.msg.firm = 16'(id % 3);
+    tok.msg.stp_key = 16'(id % 7);
+    tok.msg.reject = RJ_NONE;
+    tok.snapshot.epoch = epoch;
+    tok.snapshot.generation = generation;
+    tok.snapshot.state = state_of[instrument];
+    tok.snapshot.scope = SCOPE_PARTICIPANT;
+    tok.snapshot.part_policy = POL_CANCEL_NEWEST;
+    next_sequence++;
+    return tok;
+  endfunction
+
+  task automatic send(msg_type_e t, instr_t instrument, order_id_t id, side_e side,
+                      order_type_e order_type, price_t price, qty_t quantity);
+    issue(message(t, instrument, id, side, order_type, price, quantity));
+  endtask
+
+  task automatic add_wait(instr_t instrument, order_id_t id, side_e side, order_type_e order_type,
+                          price_t price, qty_t quantity);
+    send(MSG_ADD, instrument, id, side, order_type, price, quantity);
+    drain();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Final book check: storage content against the reference book
+  //--------------------------------------------------------------------------
+  task automatic check_storage();
+    int live;
+    live = 0;
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      foreach (book[i][k]) begin
+        ref_order_t o;
+        oid_key_t key;
+        handle_t h;
+        o   = book[i][k];
+        key = {instr_t'(i), o.id};
+        if (!oid_map.exists(key) || !oid_map[key].valid) begin
+          $display("ERROR order %0d of instrument %0d has no entry", o.id, i);
+          errors++;
+          continue;
+        end
+        h = oid_map[key];
+        if (!store[h.bucket].status[h.slot].valid
+            || store[h.bucket].status[h.slot].quantity != o.quantity
+            || store[h.bucket].attr[h.slot].order_id != o.id
+            || pool[store[h.bucket].link.level].price != o.price) begin
+          $display("ERROR order %0d of instrument %0d stored wrongly", o.id, i);
+          errors++;
+        end
+        live++;
+      end
+    end
+    if (live != oid_map.num()) begin
+      $display("ERROR %0d order-ID entries for %0d live orders", oid_map.num(), live);
+      errors++;
+    end
+    foreach (level_of[key]) begin
+      delta_t d;
+      level_rec_t r;
+      r = pool[level_of[key]];
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        if (r.tail_free[slot] == store[r.tail].status[slot].valid) begin
+          $display("ERROR level %0d tail %0d free mask %b disagrees with slot %0d", level_of[key],
+                   r.tail, r.tail_free, slot);
+          errors++;
+        end
+      end
+      d = ref_delta(key[INSTR_W+PRICE_W:PRICE_W+1], '0, side_e'(key[PRICE_W]), key[PRICE_W-1:0]);
+      if (r.order_count != LEVEL_COUNT_W'(d.order_count) || r.total_quantity != d.total_quantity)
+      begin
+        $display("ERROR level %0d holds %0d orders, %0d lots; want %0d, %0d", level_of[key],
+                 r.order_count, r.total_quantity, d.order_count, d.total_quantity);
+        errors++;
+      end
+    end
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      if (expected_rec[i].size() != 0 || expected_dlt[i].size() != 0) begin
+        $display("ERROR instrument %0d still expects %0d records and %0d deltas", i,
+                 expected_rec[i].size(), expected_dlt[i].size());
+        errors++;
+      end
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------
+  initial begin
+    int add_latency;
+    token_t tok;
+    errors = 0;
+    cycle = 0;
+    next_sequence = 1;
+    epoch = 8'd3;
+    generation = '0;
+    ref_time = 0;
+    ready_percent = 100;
+    rec_count = 0;
+    token_bus.valid = 1'b0;
+    token_bus.token = '0;
+    for (int f = 0; f < FILTER_COUNT; f++) filters[f] = '0;
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      state_of[i] = INST_OPEN;
+      anchor[i][0] = '0;
+      anchor[i][1] = '0;
+      ref_anchor[i][0] = '0;
+      ref_anchor[i][1] = '0;
+    end
+    for (int l = 0; l < TB_LEVELS; l++) level_free.push_back(l);
+    for (int b = 0; b < TB_BUCKETS; b++) bucket_free.push_back(b);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Idle-engine add latency, token to ACK accepted
+    ack_cycle = 0;
+    add_wait(8'd1, 64'd100, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd10);
+    add_latency = ack_cycle - issue_cycle;
+    add_wait(8'd1, 64'd101, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd11);
+    $display("add latency: new level %0d cycles, ", add_latency, "existing level %0d cycles",
+             ack_cycle - issue_cycle);
+
+    // Fill one level past a bucket, then the main rejects
+    for (int k = 0; k < 6; k++) add_wait(8'd1, 64'(102 + k), SIDE_BUY, ORD_LIMIT, 32'd99, 32'd5);
+    add_wait(8'd1, 64'd100, SIDE_BUY, ORD_LIMIT, 32'd98, 32'd1);
+    add_wait(8'd1, 64'd200, SIDE_SELL, ORD_LIMIT, 32'd5000, 32'd1);
+    add_wait(8'd1, 64'd201, SIDE_SELL, ORD_LIMIT, 32'd105, 32'd7);
+    add_wait(8'd1, 64'd202, SIDE_SELL, ORD_POST_ONLY, 32'd100, 32'd7);
+    add_wait(8'd1, 64'd203, SIDE_SELL, ORD_FOK, 32'd99, 32'd500);
+    add_wait(8'd1, 64'd204, SIDE_BUY, ORD_FOK, 32'd104, 32'd5);
+    add_wait(8'd1, 64'd205, SIDE_BUY, ORD_MARKET, 32'd0, 32'd5);
+    add_wait(8'd2, 64'd206, SIDE_BUY, ORD_IOC, 32'd50, 32'd5);
+
+    // Cancels
+    send(MSG_CANCEL, 8'd1, 64'd103, SIDE_BUY, ORD_LIMIT, 0, 0);
+    drain();
+    send(MSG_CANCEL, 8'd1, 64'd999, SIDE_BUY, ORD_LIMIT, 0, 0);
+    drain();
+    send(MSG_CANCEL, 8'd1, 64'd201, SIDE_BUY, ORD_LIMIT, 0, 0);
+    drain();
+
+    // Modifies: in place, quantity up, new price, crossing requeue
+    send(MSG_MODIFY, 8'd1, 64'd104, SIDE_BUY, ORD_LIMIT, 32'd99, 32'd2);
+    drain();
+    send(MSG_MODIFY, 8'd1, 64'd105, SIDE_BUY, ORD_LIMIT, 32'd99, 32'd20);
+    drain();
+    send(MSG_MODIFY, 8'd1, 64'd106, SIDE_BUY, ORD_LIMIT, 32'd97, 32'd6);
+    drain();
+    send(MSG_MODIFY, 8'd1, 64'd777, SIDE_BUY, ORD_LIMIT, 32'd97, 32'd6);
+    drain();
+    add_wait(8'd1, 64'd210, SIDE_SELL, ORD_LIMIT, 32'd110, 32'd4);
+    send(MSG_MODIFY, 8'd1, 64'd210, SIDE_BUY, ORD_LIMIT, 32'd99, 32'd30);
+    drain();
+
+    // Crossing adds
+    add_wait(8'd1, 64'd220, SIDE_SELL, ORD_LIMIT, 32'd99, 32'd12);
+    add_wait(8'd1, 64'd221, SIDE_SELL, ORD_IOC, 32'd97, 32'd100);
+    add_wait(8'd1, 64'd222, SIDE_SELL, ORD_LIMIT, 32'd120, 32'd9);
+    add_wait(8'd1, 64'd223, SIDE_BUY, ORD_FOK, 32'd120, 32'd9);
+
+    // States
+    state_of[3] = INST_HALTED;
+    add_wait(8'd3, 64'd300, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+    add_wait(8'd3, 64'd301, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd5);
+    send(MSG_MODIFY, 8'd3, 64'd300, SIDE_BUY, ORD_LIMIT, 32'd90, 32'd5);
+    drain();
+    state_of[3] = INST_CLOSED;
+    add_wait(8'd3, 64'd302, SIDE_SELL, ORD_LIMIT, 32'd200, 32'd5);
+    send(MSG_MODIFY, 8'd3, 64'd300, SIDE_BUY, ORD_LIMIT, 32'd95, 32'd5);
+    drain();
+    send(MSG_CANCEL, 8'd3, 64'd300, SIDE_BUY, ORD_LIMIT, 0, 0);
+    drain();
+
+    // Mass-cancel acknowledgment and an ingress reject
+    generation = 32'd1;
+    tok = message(MSG_MASS_CANCEL, 8'd4, 64'd0, SIDE_BUY, ORD_LIMIT, 0, 0);
+    tok.msg.mc_scope = MC_FIRM;
+    tok.msg.mc_value = 16'd2;
+    issue(tok);
+    tok = message(MSG_ADD, 8'd4, 64'd400, SIDE_BUY, ORD_LIMIT, 32'd10, 32'd1);
+    tok.msg.reject = RJ_POLICY;
+    issue(tok);
+    drain();
+
+    // Re-anchor: open, halted and out of band, halted and applied
+    state_of[5] = INST_OPEN;
+    add_wait(8'd5, 64'd500, SIDE_SELL, ORD_LIMIT, 32'd1500, 32'd5);
+    tok = '0;
+    tok.kind = TOKEN_REANCHOR;
+    tok.msg.instrument = 8'd5;
+    tok.reanchor.side = SIDE_SELL;
+    tok.reanchor.anchor = 32'd1000;
+    tok.snapshot.state = INST_OPEN;
+    expected_reanchor.push_back(REANCHOR_NOT_HALTED);
+    issue(tok);
+    drain();
+    tok.reanchor.anchor = 32'd1501;
+    tok.snapshot.state  = INST_HALTED;
+    expected_reanchor.push_back(REANCHOR_OUT_OF_BAND);
+    issue(tok);
+    drain();
+    tok.reanchor.anchor = 32'd1000;
+    expected_reanchor.push_back(REANCHOR_APPLIED);
+    issue(tok);
+    drain();
+    ref_anchor[5][SIDE_SELL] = 32'd1000;
+    add_wait(8'd5, 64'd501, SIDE_SELL, ORD_LIMIT, 32'd3000, 32'd5);
+    add_wait(8'd5, 64'd502, SIDE_SELL, ORD_LIMIT, 32'd999, 32'd5);
+
+    // Covered targets: a cancel and a duplicate add meet orders of firm 1
+    filters[0] = '{
+        valid: 1'b1,
+        scope: MC_FIRM,
+        value: 16'd1,
+        instrument: 8'd6,
+        generation: 32'd2,
+        seq_num: '0,
+        epoch: '0
+    };
+    add_wait(8'd6, 64'd601, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+    add_wait(8'd6, 64'd604, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd6);
+    generation = 32'd2;
+    begin
+      record_t r;
+      tok = message(MSG_CANCEL, 8'd6, 64'd601, SIDE_BUY, ORD_LIMIT, 0, 0);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_BUY, 1'b1);
+      r.other = 64'd2;
+      r.price = 32'd100;
+      r.quantity = 32'd5;
+      expected_rec[6].push_back(r);
+      book[6].delete(ref_find(8'd6, 64'd601));
+      expected_dlt[6].push_back(ref_delta(8'd6, epoch, SIDE_BUY, 32'd100));
+      issue(tok);
+      drain();
+      tok = message(MSG_ADD, 8'd6, 64'd604, SIDE_SELL, ORD_LIMIT, 32'd200, 32'd3);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_BUY, 1'b1);
+      r.other = 64'd2;
+      r.price = 32'd100;
+      r.quantity = 32'd6;
+      expected_rec[6].push_back(r);
+      book[6].delete(ref_find(8'd6, 64'd604));
+      expected_dlt[6].push_back(ref_delta(8'd6, epoch, SIDE_BUY, 32'd100));
+      issue(tok);
+      drain();
+    end
+    filters[0] = '0;
+
+    // Covered orders met by a post-only and a halted crossing test
+    add_wait(8'd7, 64'd703, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd4);
+    add_wait(8'd7, 64'd704, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd2);
+    add_wait(8'd8, 64'd802, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd3);
+    add_wait(8'd8, 64'd800, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd2);
+    filters[1] = '{
+        valid: 1'b1,
+        scope: MC_FIRM,
+        value: 16'd1,
+        instrument: 8'd0,
+        generation: 32'd3,
+        seq_num: '0,
+        epoch: '0
+    };
+    generation = 32'd3;
+    state_of[8] = INST_HALTED;
+    begin
+      record_t r;
+      tok = message(MSG_ADD, 8'd7, 64'd710, SIDE_BUY, ORD_POST_ONLY, 32'd100, 32'd5);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_SELL, 1'b1);
+      r.order_id = 64'd703;
+      r.other = 64'd3;
+      r.price = 32'd100;
+      r.quantity = 32'd4;
+      expected_rec[7].push_back(r);
+      book[7].delete(ref_find(8'd7, 64'd703));
+      expected_dlt[7].push_back(ref_delta(8'd7, epoch, SIDE_SELL, 32'd100));
+      issue(tok);
+      drain();
+      tok = message(MSG_ADD, 8'd8, 64'd810, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd1);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_SELL, 1'b1);
+      r.order_id = 64'd802;
+      r.other = 64'd3;
+      r.price = 32'd100;
+      r.quantity = 32'd3;
+      expected_rec[8].push_back(r);
+      book[8].delete(ref_find(8'd8, 64'd802));
+      expected_dlt[8].push_back(ref_delta(8'd8, epoch, SIDE_SELL, 32'd100));
+      issue(tok);
+      drain();
+    end
+    filters[1]  = '0;
+    state_of[8] = INST_OPEN;
+
+    // Capacity: no level record, no bucket, and a remainder that cannot rest
+    add_wait(8'd9, 64'd903, SIDE_SELL, ORD_LIMIT, 32'd105, 32'd2);
+    add_wait(8'd9, 64'd905, SIDE_SELL, ORD_LIMIT, 32'd107, 32'd9);
+    begin
+      int saved_levels[$];
+      int saved_buckets[$];
+      record_t r;
+      qty_t left;
+      recycle = 1'b0;
+      saved_levels = level_free;
+      level_free.delete();
+      tok = message(MSG_ADD, 8'd9, 64'd901, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd1);
+      expect_reject(tok, RJ_LEVEL_FULL);
+      issue(tok, 1'b0);
+      drain();
+      level_free = saved_levels;
+      saved_buckets = bucket_free;
+      bucket_free.delete();
+      tok = message(MSG_ADD, 8'd9, 64'd902, SIDE_BUY, ORD_LIMIT, 32'd101, 32'd1);
+      expect_reject(tok, RJ_BUCKET_FULL);
+      issue(tok, 1'b0);
+      drain();
+      tok = message(MSG_ADD, 8'd9, 64'd904, SIDE_BUY, ORD_LIMIT, 32'd106, 32'd5);
+      r = ref_record(REC_ACK_ADD, tok, SIDE_BUY, 1'b0);
+      r.detail = ORD_LIMIT;
+      expected_rec[9].push_back(r);
+      left = ref_sweep(tok, SIDE_BUY, 32'd5, 1'b0);
+      expected_rec[9].push_back(ref_expire(tok, SIDE_BUY, left, RJ_BUCKET_FULL));
+      issue(tok, 1'b0);
+      drain();
+      tok = message(MSG_MODIFY, 8'd9, 64'd905, SIDE_BUY, ORD_LIMIT, 32'd108, 32'd9);
+      expect_reject(tok, RJ_BUCKET_FULL);
+      issue(tok, 1'b0);
+      drain();
+      bucket_free = saved_buckets;
+      recycle = 1'b1;
+    end
+
+    // Random traffic across instruments with backpressure everywhere
+    ready_percent = 70;
+    for (int n = 0; n < RANDOM_MESSAGES; n++) begin
+      instr_t i;
+      int choice;
+      order_id_t id;
+      i = instr_t'(16 + $urandom_range(0, RANDOM_INSTRUMENTS - 1));
+      choice = $urandom_range(0, 99);
+      id = order_id_t'($urandom_range(1, 200));
+      if (choice >= 55 && book[i].size() != 0 && $urandom_range(0, 9) != 0) begin
+        id = book[i][$urandom_range(0, book[i].size()-1)].id;
+      end
+      if (choice < 55) begin
+        order_type_e t;
+        int pick;
+        pick = $urandom_range(0, 9);
+        t = (pick < 6) ? ORD_LIMIT : (pick == 6) ? ORD_IOC : (pick == 7) ? ORD_FOK
+            : (pick == 8) ? ORD_POST_ONLY : ORD_MARKET;
+        send(MSG_ADD, i, id, side_e'($urandom_range(0, 1)), t, 32'($urandom_range(90, 110)),
+             32'($urandom_range(1, 20)));
+      end else if (choice < 80) begin
+        send(MSG_CANCEL, i, id, SIDE_BUY, ORD_LIMIT, 0, 0);
+      end else begin
+        send(MSG_MODIFY, i, id, SIDE_BUY, ($urandom_range(0, 3) == 0) ? ORD_POST_ONLY : ORD_LIMIT,
+             32'($urandom_range(90, 110)), 32'($urandom_range(1, 20)));
+      end
+    end
+    drain();
+    repeat (50) @(posedge clk);
+    check_storage();
+
+    $display("records by type %p, rejects by code %p, %0d deltas, %0d resting at the end",
+             type_count, code_count, delta_count, oid_map.num());
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,32 @@
+# Update unit smoke test against behavioural servers and a reference book
+
+UPDATE_RTL_FILES := \
+  rtl/common/ldw_pkg.sv \
+  rtl/common/ldw_token_if.sv \
+  rtl/common/ldw_oid_if.sv \
+  rtl/common/ldw_level_if.sv \
+  rtl/common/ldw_bucket_if.sv \
+  rtl/common/ldw_walk_if.sv \
+  rtl/common/ldw_rec_if.sv \
+  rtl/common/ldw_dlt_if.sv \
+  rtl/common/ldw_reanchor_if.sv \
+  rtl/update/ldw_update_pkg.sv \
+  rtl/update/ldw_update_arbiter.sv \
+  rtl/update/ldw_update_phase.sv \
+  rtl/update/ldw_update_context.sv \
+  rtl/update/ldw_update.sv \
+  rtl/update/ldw_update_checker.sv
+
+TBS += tb_ldw_update
+tb_ldw_update_TOP := tb_ldw_update
+tb_ldw_update_FILES := $(UPDATE_RTL_FILES) dv/unit/update/tb_ldw_update.sv
+# Lint style is held on the RTL by make lint, not on the testbench
+tb_ldw_update_FLAGS := -Wno-lint -Wno-style
+
+TESTS += update_smoke
+update_smoke_TB := tb_ldw_update
+update_smoke_ARGS := +seed=1
+
+TESTS += update_smoke_seed2
+update_smoke_seed2_TB := tb_ldw_update
+update_smoke_seed2_ARGS := +seed=2

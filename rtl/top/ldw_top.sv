@@ -1,0 +1,314 @@
+// Ludlow-STP top level
+module ldw_top
+  import ldw_pkg::*;
+#(
+    // Reduced sizes shadow the package's full sizes on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int INSTR_COUNT  = ldw_pkg::INSTR_COUNT,
+    parameter int PART_COUNT   = ldw_pkg::PART_COUNT,
+    parameter int BUCKET_COUNT = ldw_pkg::BUCKET_COUNT,
+    parameter int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
+    parameter int LEVEL_SETS   = ldw_pkg::LEVEL_SETS,
+    parameter int OID_ROWS     = ldw_pkg::OID_ROWS
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [   MSG_BEAT_W-1:0] s_axis_msg_tdata,
+    input  logic [ MSG_BEAT_W/8-1:0] s_axis_msg_tkeep,
+    input  logic                     s_axis_msg_tlast,
+    input  logic                     s_axis_msg_tvalid,
+    output logic                     s_axis_msg_tready,
+    output logic [   RPT_BEAT_W-1:0] m_axis_rpt_tdata,
+    output logic [ RPT_BEAT_W/8-1:0] m_axis_rpt_tkeep,
+    output logic                     m_axis_rpt_tlast,
+    output logic                     m_axis_rpt_tvalid,
+    input  logic                     m_axis_rpt_tready,
+    output logic [      DELTA_W-1:0] m_axis_dlt_tdata,
+    output logic                     m_axis_dlt_tlast,
+    output logic                     m_axis_dlt_tvalid,
+    input  logic                     m_axis_dlt_tready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [              2:0] s_axil_awprot,
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    output logic [              1:0] s_axil_bresp,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [              2:0] s_axil_arprot,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
+    output logic                     irq_error
+);
+
+
+  // The report takes one producer beat per cycle, so two lanes see every
+  // mass-cancel record at the moment it is accepted
+  localparam int SEEN_LANES = RECORDS_PER_BEAT;
+
+  // Unit interfaces
+  ldw_msg_if msg_path ();
+  ldw_table_if tables ();
+  ldw_reanchor_if reanchor ();
+  ldw_hazard_if hazard ();
+  ldw_token_if issue ();
+  ldw_walk_if walk_cmd0 ();
+  ldw_walk_if walk_cmd1 ();
+
+  ldw_oid_if oid_upd ();
+  ldw_oid_if oid_prg ();
+  ldw_oid_del_if oid_walk_del ();
+  ldw_oid_del_if oid_prg_del ();
+  ldw_level_if level_upd ();
+  ldw_level_if level_walk ();
+  ldw_level_if level_prg ();
+  ldw_bucket_if bucket_upd ();
+  ldw_bucket_if bucket_prg ();
+  ldw_bucket_walk_if bucket_walk0 ();
+  ldw_bucket_walk_if bucket_walk1 ();
+
+  ldw_rec_if dispatch_rec ();
+  ldw_rec_if update_rec ();
+  ldw_rec_if walk_rec ();
+  ldw_rec_if purge_rec ();
+  ldw_dlt_if update_dlt ();
+  ldw_dlt_if walk_dlt ();
+  ldw_dlt_if purge_dlt ();
+
+  ldw_ecc_if oid_ecc ();
+  ldw_ecc_if level_ecc ();
+  ldw_ecc_if bucket_ecc ();
+
+  // Side signals
+  filter_t                    filters            [FILTER_COUNT];
+  logic                       oid_clear_done;
+  logic                       level_clear_done;
+  logic                       bucket_clear_done;
+  logic                       clear_done;
+  logic                       oid_lost;
+  logic      [    BUCKET_W:0] free_count;
+  gen_t                       generation;
+  logic                       framing_error;
+  logic                       sequence_gap;
+  seq_t                       gap_sequence;
+  logic      [           3:0] msg_count;
+  seq_t                       last_sequence;
+  logic                       rpt_snoop_valid;
+  rec_beat_t                  rpt_snoop_beat;
+  logic      [SEEN_LANES-1:0] mc_seen_valid;
+  gen_t      [SEEN_LANES-1:0] mc_seen_generation;
+
+  assign clear_done = oid_clear_done && level_clear_done && bucket_clear_done;
+
+  // Message front
+  ldw_ingress #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .PART_COUNT (PART_COUNT)
+  ) u_ingress (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear_done       (clear_done),
+      .s_axis_msg_tdata (s_axis_msg_tdata),
+      .s_axis_msg_tkeep (s_axis_msg_tkeep),
+      .s_axis_msg_tlast (s_axis_msg_tlast),
+      .s_axis_msg_tvalid(s_axis_msg_tvalid),
+      .s_axis_msg_tready(s_axis_msg_tready),
+      .msg_out          (msg_path),
+      .framing_error    (framing_error),
+      .sequence_gap     (sequence_gap),
+      .gap_sequence     (gap_sequence),
+      .msg_count        (msg_count),
+      .last_sequence    (last_sequence)
+  );
+
+  ldw_dispatch u_dispatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .msg_in    (msg_path),
+      .tables    (tables),
+      .reanchor  (reanchor),
+      .hazard    (hazard),
+      .token     (issue),
+      .reject_rec(dispatch_rec),
+      .generation(generation)
+  );
+
+  ldw_cfg #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .PART_COUNT (PART_COUNT)
+  ) u_cfg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .irq_error      (irq_error),
+      .tables         (tables),
+      .reanchor       (reanchor),
+      .oid_ecc        (oid_ecc),
+      .level_ecc      (level_ecc),
+      .bucket_ecc     (bucket_ecc),
+      .clear_done     (clear_done),
+      .oid_lost       (oid_lost),
+      .generation     (generation),
+      .framing_error  (framing_error),
+      .sequence_gap   (sequence_gap),
+      .gap_sequence   (gap_sequence),
+      .msg_count      (msg_count),
+      .last_sequence  (last_sequence),
+      .rpt_snoop_valid(rpt_snoop_valid),
+      .rpt_snoop_beat (rpt_snoop_beat)
+  );
+
+  // Engine
+  ldw_update u_update (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .token   (issue),
+      .oid     (oid_upd),
+      .level   (level_upd),
+      .bucket  (bucket_upd),
+      .walk0   (walk_cmd0),
+      .walk1   (walk_cmd1),
+      .rec     (update_rec),
+      .dlt     (update_dlt),
+      .reanchor(reanchor),
+      .filters (filters)
+  );
+
+  ldw_walk u_walk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cmd0   (walk_cmd0),
+      .cmd1   (walk_cmd1),
+      .bkt0   (bucket_walk0),
+      .bkt1   (bucket_walk1),
+      .lvl    (level_walk),
+      .del    (oid_walk_del),
+      .rec    (walk_rec),
+      .dlt    (walk_dlt),
+      .filters(filters)
+  );
+
+  ldw_purge #(
+      .INSTR_COUNT (INSTR_COUNT),
+      .LEVEL_COUNT (LEVEL_COUNT),
+      .BUCKET_COUNT(BUCKET_COUNT),
+      .SEEN_LANES  (SEEN_LANES)
+  ) u_purge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hazard         (hazard),
+      .filters        (filters),
+      .lvl            (level_prg),
+      .bkt            (bucket_prg),
+      .oid            (oid_prg),
+      .del            (oid_prg_del),
+      .rec            (purge_rec),
+      .dlt            (purge_dlt),
+      .seen_valid     (mc_seen_valid),
+      .seen_generation(mc_seen_generation),
+      .free_count     (free_count)
+  );
+
+  // Storage
+  ldw_oid #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .OID_ROWS   (OID_ROWS)
+  ) u_oid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .upd       (oid_upd),
+      .prg       (oid_prg),
+      .walk_del  (oid_walk_del),
+      .prg_del   (oid_prg_del),
+      .ecc       (oid_ecc),
+      .clear_done(oid_clear_done),
+      .oid_lost  (oid_lost)
+  );
+
+  ldw_level #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .LEVEL_COUNT(LEVEL_COUNT),
+      .LEVEL_SETS (LEVEL_SETS)
+  ) u_level (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .upd       (level_upd),
+      .walk      (level_walk),
+      .prg       (level_prg),
+      .clear_done(level_clear_done),
+      .ecc       (level_ecc)
+  );
+
+  ldw_bucket #(
+      .BUCKET_COUNT(BUCKET_COUNT)
+  ) u_bucket (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .walk0     (bucket_walk0),
+      .walk1     (bucket_walk1),
+      .upd       (bucket_upd),
+      .prg       (bucket_prg),
+      .clear_done(bucket_clear_done),
+      .free_count(free_count),
+      .ecc       (bucket_ecc)
+  );
+
+  // Report back end, the delta snoop has no user
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldw_report u_report (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dispatch_rec      (dispatch_rec),
+      .update_rec        (update_rec),
+      .walk_rec          (walk_rec),
+      .purge_rec         (purge_rec),
+      .update_dlt        (update_dlt),
+      .walk_dlt          (walk_dlt),
+      .purge_dlt         (purge_dlt),
+      .m_axis_rpt_tdata  (m_axis_rpt_tdata),
+      .m_axis_rpt_tkeep  (m_axis_rpt_tkeep),
+      .m_axis_rpt_tlast  (m_axis_rpt_tlast),
+      .m_axis_rpt_tvalid (m_axis_rpt_tvalid),
+      .m_axis_rpt_tready (m_axis_rpt_tready),
+      .m_axis_dlt_tdata  (m_axis_dlt_tdata),
+      .m_axis_dlt_tlast  (m_axis_dlt_tlast),
+      .m_axis_dlt_tvalid (m_axis_dlt_tvalid),
+      .m_axis_dlt_tready (m_axis_dlt_tready),
+      .rpt_snoop_valid   (rpt_snoop_valid),
+      .rpt_snoop_beat    (rpt_snoop_beat),
+      .dlt_snoop_valid   (),
+      .dlt_snoop_delta   (),
+      .mc_seen_valid     (mc_seen_valid),
+      .mc_seen_generation(mc_seen_generation)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+
+endmodule

@@ -1,0 +1,171 @@
+// Tag accounting and handshake checks for the update unit
+module ldw_update_checker
+  import ldw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 token_valid,
+    input logic                 token_ready,
+    input tag_t                 token_tag,
+    input logic                 release_valid,
+    input tag_t                 release_tag,
+    input logic [TAG_COUNT-1:0] ctx_idle,
+
+    input logic        oid_valid,
+    input logic        oid_ready,
+    input oid_req_t    oid_req,
+    input logic        lvl_valid,
+    input logic        lvl_ready,
+    input level_req_t  lvl_req,
+    input logic        bkt_valid,
+    input logic        bkt_ready,
+    input bucket_req_t bkt_req,
+    input logic        rec_valid,
+    input logic        rec_ready,
+    input rec_beat_t   rec_beat,
+    input logic        dlt_valid,
+    input logic        dlt_ready,
+    input delta_t      dlt_delta,
+
+    input logic      walk0_valid,
+    input logic      walk0_ready,
+    input walk_cmd_t walk0_cmd,
+    input logic      walk0_rsp_valid,
+    input tag_t      walk0_rsp_tag,
+    input logic      walk1_valid,
+    input logic      walk1_ready,
+    input walk_cmd_t walk1_cmd,
+    input logic      walk1_rsp_valid,
+    input tag_t      walk1_rsp_tag,
+
+    input logic [WALK_COUNT-1:0] walk_busy,
+    input tag_t [WALK_COUNT-1:0] walk_owner
+);
+
+  // Shadow of tags held by dispatch
+  logic [TAG_COUNT-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      if (release_valid) held[release_tag] <= 1'b0;
+      if (token_valid && token_ready) held[token_tag] <= 1'b1;
+    end
+  end
+
+  // A token names a free tag, whose context is idle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid |-> !held[token_tag] && ctx_idle[token_tag]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> held[release_tag] && !ctx_idle[release_tag]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid && token_ready && release_valid |-> token_tag != release_tag);
+
+  // A context is busy exactly while its tag is held
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_idle == ~held);
+
+  // Requests hold still until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oid_valid && !oid_ready |=> oid_valid && $stable(
+      oid_req
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && !lvl_ready |=> lvl_valid && $stable(
+      lvl_req
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && !bkt_ready |=> bkt_valid && $stable(
+      bkt_req
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_beat
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> rec_beat.count inside {2'd1, 2'd2});
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dlt_valid && !dlt_ready |=> dlt_valid && $stable(
+      dlt_delta
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk0_valid && !walk0_ready |=> walk0_valid && $stable(
+      walk0_cmd
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk1_valid && !walk1_ready |=> walk1_valid && $stable(
+      walk1_cmd
+  ));
+
+  // Requests carry the tag of a held context
+  assert property (@(posedge clk) disable iff (!rst_n) oid_valid |-> held[oid_req.tag]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_valid |-> held[lvl_req.tag]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) bkt_valid |-> held[bkt_req.tag]);
+
+  // Walk ports: one owner each, responses only to a busy port with its owner's tag
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk0_valid |-> walk_busy[0] && walk0_cmd.tag == walk_owner[0]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk1_valid |-> walk_busy[1] && walk1_cmd.tag == walk_owner[1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk0_rsp_valid |-> walk_busy[0] && !walk0_valid && walk0_rsp_tag == walk_owner[0]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk1_rsp_valid |-> walk_busy[1] && !walk1_valid && walk1_rsp_tag == walk_owner[1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_busy == '1 |-> walk_owner[0] != walk_owner[1]);
+
+endmodule
+
+bind ldw_update ldw_update_checker u_update_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .token_valid    (token.valid),
+    .token_ready    (token.ready),
+    .token_tag      (token.token.tag),
+    .release_valid  (token.release_valid),
+    .release_tag    (token.release_tag),
+    .ctx_idle       (ctx_idle),
+    .oid_valid      (oid.req_valid),
+    .oid_ready      (oid.req_ready),
+    .oid_req        (oid.req),
+    .lvl_valid      (level.req_valid),
+    .lvl_ready      (level.req_ready),
+    .lvl_req        (level.req),
+    .bkt_valid      (bucket.req_valid),
+    .bkt_ready      (bucket.req_ready),
+    .bkt_req        (bucket.req),
+    .rec_valid      (rec.valid),
+    .rec_ready      (rec.ready),
+    .rec_beat       (rec.beat),
+    .dlt_valid      (dlt.valid),
+    .dlt_ready      (dlt.ready),
+    .dlt_delta      (dlt.delta),
+    .walk0_valid    (walk0.cmd_valid),
+    .walk0_ready    (walk0.cmd_ready),
+    .walk0_cmd      (walk0.cmd),
+    .walk0_rsp_valid(walk0.rsp_valid),
+    .walk0_rsp_tag  (walk0.rsp.tag),
+    .walk1_valid    (walk1.cmd_valid),
+    .walk1_ready    (walk1.cmd_ready),
+    .walk1_cmd      (walk1.cmd),
+    .walk1_rsp_valid(walk1.rsp_valid),
+    .walk1_rsp_tag  (walk1.rsp.tag),
+    .walk_busy      (walk_busy),
+    .walk_owner     (walk_owner)
+);

@@ -1,0 +1,347 @@
+// Helpers shared by the update contexts
+package ldw_update_pkg;
+  import ldw_pkg::*;
+
+  // The helpers take whole tokens, records and words and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int SIDE_BYTE_W = 8;
+  localparam int COUNT_SAT_W = 16;
+  localparam logic [BAND_W-1:0] BAND_LAST = BAND_W'(BAND_TICKS - 1);
+
+  // Target check purpose
+  typedef enum logic [1:0] {
+    PURPOSE_CANCEL    = 2'd0,
+    PURPOSE_MODIFY    = 2'd1,
+    PURPOSE_DUPLICATE = 2'd2
+  } purpose_e;
+
+  typedef struct packed {
+    logic hit;
+    gen_t generation;
+  } cover_t;
+
+  typedef struct packed {
+    logic  found;
+    slot_t slot;
+  } slot_pick_t;
+
+  // Everything one phase of a context asks for
+  typedef struct packed {
+    logic             oid_valid;
+    oid_req_t         oid;
+    logic             lvl_valid;
+    level_req_t       lvl;
+    logic             lvl_next_valid;
+    level_req_t       lvl_next;
+    logic             bkt_valid;
+    bucket_req_t      bkt;
+    logic             walk;
+    logic             rec_valid;
+    rec_beat_t        rec;
+    logic             dlt_valid;
+    delta_t           dlt;
+    logic             dlt_next_valid;
+    delta_t           dlt_next;
+    logic             reanchor_valid;
+    reanchor_result_e reanchor_result;
+  } phase_t;
+
+  // Level and bucket requests that take one order out of its level
+  typedef struct packed {
+    level_req_t  level_req;
+    bucket_req_t bucket_req;
+    level_rec_t  after;
+    logic        emptied;
+  } removal_t;
+
+  function automatic side_e opposite(side_e side);
+    return (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
+  endfunction
+
+  function automatic logic in_band(price_t price, price_t anchor);
+    logic [PRICE_W:0] last;
+    last = {1'b0, anchor} + (PRICE_W + 1)'(BAND_LAST);
+    return (price >= anchor) && ({1'b0, price} <= last);
+  endfunction
+
+  function automatic logic filter_applies(filter_t filter, gen_t message_generation);
+    return filter.valid && !gen_older(message_generation, filter.generation);
+  endfunction
+
+  function automatic logic filter_covers(filter_t filter, slot_attr_t attr, instr_t instrument,
+                                         gen_t message_generation);
+    logic in_scope;
+    unique case (filter.scope)
+      MC_PARTICIPANT: in_scope = attr.participant == filter.value;
+      MC_FIRM: in_scope = attr.firm == filter.value;
+      MC_STP_KEY: in_scope = attr.stp_key == filter.value;
+      default: in_scope = instrument == filter.instrument;
+    endcase
+    return filter_applies(
+        filter, message_generation
+    ) && in_scope && gen_older(
+        attr.stamp, filter.generation
+    );
+  endfunction
+
+  // Oldest covering filter. The pairwise compares run side by side so the
+  // choice costs one subtract in depth, not a chain of four.
+  function automatic cover_t pick_cover(filter_t filters[FILTER_COUNT], slot_attr_t attr,
+                                        instr_t instrument, gen_t message_generation);
+    logic [FILTER_COUNT-1:0] hit;
+    logic [FILTER_COUNT-1:0] wins;
+    cover_t result;
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      hit[f] = filter_covers(filters[f], attr, instrument, message_generation);
+    end
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      wins[f] = hit[f];
+      for (int o = 0; o < FILTER_COUNT; o++) begin
+        if (o < f && hit[o] && !gen_older(filters[f].generation, filters[o].generation)) begin
+          wins[f] = 1'b0;
+        end
+        if (o > f && hit[o] && gen_older(filters[o].generation, filters[f].generation)) begin
+          wins[f] = 1'b0;
+        end
+      end
+    end
+    result = '0;
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      if (wins[f]) begin
+        result.hit = 1'b1;
+        result.generation = filters[f].generation;
+      end
+    end
+    return result;
+  endfunction
+
+  // Oldest live slot in the bucket's time order (position 0 is the oldest)
+  function automatic slot_pick_t oldest_live(bucket_word_t word);
+    slot_pick_t pick;
+    pick = '0;
+    for (int p = SLOT_COUNT - 1; p >= 0; p--) begin
+      if (word.status[word.link.order[p]].valid) begin
+        pick.found = 1'b1;
+        pick.slot  = word.link.order[p];
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic slot_t first_free(logic [SLOT_COUNT-1:0] free);
+    slot_t slot;
+    slot = '0;
+    for (int s = SLOT_COUNT - 1; s >= 0; s--) begin
+      if (free[s]) slot = SLOT_W'(s);
+    end
+    return slot;
+  endfunction
+
+  // Requests
+  function automatic oid_req_t oid_request(oid_op_e op, tag_t tag, instr_t instrument,
+                                           order_id_t order_id, handle_t handle);
+    oid_req_t req;
+    req.op = op;
+    req.tag = tag;
+    req.instrument = instrument;
+    req.order_id = order_id;
+    req.handle = handle;
+    return req;
+  endfunction
+
+  function automatic level_req_t level_request(level_op_e op, tag_t tag, instr_t instrument,
+                                               side_e side, price_t price, level_t level,
+                                               level_rec_t record);
+    level_req_t req;
+    req.op = op;
+    req.tag = tag;
+    req.instrument = instrument;
+    req.side = side;
+    req.price = price;
+    req.level = level;
+    req.record = record;
+    return req;
+  endfunction
+
+  function automatic bucket_req_t bucket_request(bucket_op_e op, tag_t tag, instr_t instrument,
+                                                 bucket_t bucket);
+    bucket_req_t req;
+    req = '0;
+    req.op = op;
+    req.tag = tag;
+    req.instrument = instrument;
+    req.bucket = bucket;
+    return req;
+  endfunction
+
+  // New order into a slot of the tail (BKT_INSERT) or of a fresh bucket (BKT_ALLOC)
+  function automatic bucket_req_t place_request(tag_t tag, instr_t instrument, level_t level,
+                                                level_rec_t record, logic level_exists,
+                                                slot_attr_t attr, qty_t quantity);
+    bucket_req_t req;
+    slot_t slot;
+    slot = level_exists ? first_free(record.tail_free) : '0;
+    if (level_exists && (record.tail_free != '0)) begin
+      req = bucket_request(BKT_INSERT, tag, instrument, record.tail);
+    end else begin
+      req = bucket_request(BKT_ALLOC, tag, instrument, '0);
+      req.prev_valid = level_exists;
+      req.prev = record.tail;
+    end
+    req.slot = slot;
+    req.level = level;
+    req.word.attr[slot] = attr;
+    req.word.status[slot].valid = 1'b1;
+    req.word.status[slot].quantity = quantity;
+    return req;
+  endfunction
+
+  // Level record math
+  function automatic level_rec_t fresh_level(instr_t instrument, side_e side, price_t price);
+    level_rec_t record;
+    record = '0;
+    record.valid = 1'b1;
+    record.instrument = instrument;
+    record.side = side;
+    record.price = price;
+    return record;
+  endfunction
+
+  function automatic level_rec_t level_add(level_rec_t record, logic new_bucket, bucket_t bucket,
+                                           slot_t slot, qty_t quantity);
+    level_rec_t after;
+    after = record;
+    if (new_bucket) begin
+      if (record.bucket_count == '0) after.head = bucket;
+      after.tail = bucket;
+      after.tail_free = '1;
+      after.bucket_count = record.bucket_count + 1'b1;
+    end
+    after.tail_free[slot] = 1'b0;
+    after.order_count = record.order_count + 1'b1;
+    after.total_quantity = record.total_quantity + LEVEL_TOTAL_W'(quantity);
+    return after;
+  endfunction
+
+  function automatic level_rec_t level_remove(level_rec_t record, handle_t handle, qty_t quantity);
+    level_rec_t after;
+    after = record;
+    if (handle.bucket == record.tail) after.tail_free[handle.slot] = 1'b1;
+    after.order_count = record.order_count - 1'b1;
+    after.total_quantity = record.total_quantity - LEVEL_TOTAL_W'(quantity);
+    return after;
+  endfunction
+
+  function automatic removal_t remove_order(tag_t tag, level_t level, level_rec_t record,
+                                            handle_t handle, qty_t quantity);
+    removal_t removal;
+    removal.after   = level_remove(record, handle, quantity);
+    removal.emptied = removal.after.order_count == '0;
+    if (removal.emptied) begin
+      removal.level_req = level_request(LVL_DELETE, tag, record.instrument, record.side,
+                                        record.price, level, record);
+      removal.bucket_req = bucket_request(BKT_FREE_CHAIN, tag, record.instrument, record.head);
+      removal.bucket_req.tail = record.tail;
+      removal.bucket_req.count = record.bucket_count;
+      removal.after.total_quantity = '0;
+    end else begin
+      removal.level_req = level_request(LVL_WRITE, tag, record.instrument, record.side,
+                                        record.price, level, removal.after);
+      removal.bucket_req = bucket_request(BKT_WRITE, tag, record.instrument, handle.bucket);
+      removal.bucket_req.slot = handle.slot;
+      removal.bucket_req.enable.status[handle.slot] = 1'b1;
+    end
+    return removal;
+  endfunction
+
+  // Records and deltas
+  function automatic record_t message_record(rec_type_e rec_type, token_t token, side_e side,
+                                             logic terminal);
+    record_t record;
+    record = '0;
+    record.rec_type = rec_type;
+    record.flags[FLAG_TERMINAL] = terminal;
+    record.flags[FLAG_SIDE] = side;
+    record.epoch = token.snapshot.epoch;
+    record.instrument = token.msg.instrument;
+    record.order_id = token.msg.order_id;
+    record.other = token.msg.seq_num;
+    record.price = token.msg.price;
+    record.quantity = token.msg.quantity;
+    return record;
+  endfunction
+
+  // Reject: no price, quantity or side
+  function automatic record_t reject_record(token_t token, reject_e code);
+    record_t record;
+    record = message_record(REC_REJECT, token, SIDE_BUY, token.msg.msg_type == MSG_ADD);
+    record.code = code;
+    record.detail = token.msg.msg_type;
+    record.price = '0;
+    record.quantity = '0;
+    return record;
+  endfunction
+
+  function automatic record_t expire_record(token_t token, side_e side, qty_t quantity,
+                                            reject_e code);
+    record_t record;
+    record = message_record(REC_EXPIRE, token, side, 1'b1);
+    record.code = code;
+    record.price = '0;
+    record.quantity = quantity;
+    return record;
+  endfunction
+
+  function automatic record_t fault_record(token_t token, logic terminal);
+    record_t record;
+    record = message_record(REC_FAULT, token, SIDE_BUY, terminal);
+    record.code = RJ_ENGINE_FAULT;
+    record.price = '0;
+    record.quantity = '0;
+    return record;
+  endfunction
+
+  function automatic record_t resting_record(rec_type_e rec_type, token_t token, level_rec_t level,
+                                             slot_attr_t attr, qty_t quantity);
+    record_t record;
+    record = message_record(rec_type, token, level.side, 1'b1);
+    record.order_id = attr.order_id;
+    record.price = level.price;
+    record.quantity = quantity;
+    return record;
+  endfunction
+
+  function automatic delta_t level_delta(token_t token, level_rec_t level, logic emptied);
+    delta_t delta;
+    delta = '0;
+    delta.side = SIDE_BYTE_W'(level.side);
+    delta.instrument = token.msg.instrument;
+    delta.epoch = token.snapshot.epoch;
+    delta.price = level.price;
+    if (!emptied) begin
+      delta.total_quantity = level.total_quantity;
+      delta.order_count = (level.order_count > LEVEL_COUNT_W'({COUNT_SAT_W{1'b1}}))
+          ? '1 : level.order_count[COUNT_SAT_W-1:0];
+    end
+    return delta;
+  endfunction
+
+  function automatic rec_beat_t one_record(record_t record);
+    rec_beat_t beat;
+    beat = '0;
+    beat.count = 2'd1;
+    beat.records[0] = record;
+    return beat;
+  endfunction
+
+  function automatic rec_beat_t two_records(record_t first, record_t second);
+    rec_beat_t beat;
+    beat.count = 2'd2;
+    beat.records[0] = first;
+    beat.records[1] = second;
+    return beat;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
