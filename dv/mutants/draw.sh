@@ -13,10 +13,10 @@ candidates=$(mktemp)
 for unit in $units; do
   for file in rtl/$unit/ldw_*.sv; do
     case "$file" in *_checker.sv) continue ;; esac
-    grep -nE '(==|!=|<=|>=|&&|\|\||[^<>=!]=[^=]| \+ | - |~|!)' "$file" |
+    grep -nE "(==|!=|&&|\|\|| \+ | - | >= |1'b[01]|~|![a-z(])" "$file" |
       grep -vE '^\s*[0-9]+:\s*(//|import|parameter|localparam|input|output|logic|typedef|`)' |
-      grep -vE 'assert|cover|\$display|\$error' |
-      awk -v f="$file" -F: '{ line = $1; sub(/^[0-9]+:/, ""); print f "\t" line "\t" $0 }'
+      grep -vE 'assert|cover|\$display|\$error|for \(' |
+      awk -v f="$file" -F: '{ line = $1; sub(/^[0-9]+:/, ""); print f "\t" line "\t" $0 }' || true
   done
 done > "$candidates"
 
@@ -35,8 +35,8 @@ shuf -n $((count - half)) --random-source=<(random_source) "$data" >> "$picked"
 mutate() {
   local text=$1
   local rules=(
-    's/==/!=/' 's/!=/==/' 's/&&/||/' 's/||/\&\&/' 's/ <= \(.*\) + 1/ <= \1/'
-    's/ + / - /' 's/ - / + /' 's/>=/>/' 's/<=\(.*\)</<=\1<=/' 's/~//' 's/!\([a-z(]\)/\1/'
+    's/==/!=/' 's/!=/==/' 's/&&/||/' 's/||/\&\&/'
+    's/ + / - /' 's/ - / + /' 's/ >= / > /' 's/~//' 's/!\([a-z(]\)/\1/'
     "s/1'b1/1'b0/" "s/1'b0/1'b1/"
   )
   local rule out
@@ -52,9 +52,9 @@ mutate() {
 
 next_id=1
 if [ -f "$table" ]; then
-  next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+  next_id=$(( $(grep -c "^M" "$table") + 1 ))
 else
-  printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
+  printf 'id\tfile\tline\tclass\told\tnew\ttest\twaiver\n' > "$table"
 fi
 
 while IFS=$'\t' read -r file line text; do
@@ -62,7 +62,7 @@ while IFS=$'\t' read -r file line text; do
   grep -qF -- "$text" "$control" && class=control
   new=$(mutate "$text")
   [ "$new" = "$text" ] && continue
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$class" "$text" "$new" "-" >> "$table"
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t-\t\n' "$next_id" "$file" "$line" "$class" "$text" "$new" >> "$table"
   next_id=$((next_id + 1))
 done < "$picked"
 
