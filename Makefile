@@ -50,7 +50,7 @@ TBS :=
 TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk dv/top/tests.mk))
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean FORCE
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants clean FORCE
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -139,6 +139,19 @@ ELAB_SCRIPT := read_slang $(SLANG_TOP) $(RTL_FILES) $(FAKERAM_FILES); \
 elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)'
+
+# Proofs at small sizes
+formal:
+	formal/run.sh
+
+# Deliberate one-line faults, each applied to a copy of the tree
+MUTANT_UNITS ?= ingress dispatch oid level bucket walk stp update purge report cfg
+mutants:
+	dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Coverage, synthesis, layout and gate-level simulation
+include $(wildcard dv/coverage/coverage.mk)
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -233,8 +233,8 @@ comes without ``tlast``. A message ended early by ``tlast`` is dropped at that
 beat, and the next beat starts a new message. When the fourth beat lacks
 ``tlast``, beats are discarded up to and including the next beat with
 ``tlast``, and the beat after it starts a new message. A broken message
-produces one ``REJECT`` record with code ``FRAMING``, with instrument, order ID
-and sequence all 0 and the active epoch. It is logged and counted, and it does
+produces one ``REJECT`` record with code ``FRAMING``, with instrument, order ID,
+sequence and ``detail`` all 0 and the active epoch. It is logged and counted, and it does
 not change the sequence state. Its fields are never trusted, so its record is
 outside every instrument's order and may appear anywhere among other records.
 
@@ -367,11 +367,12 @@ Fields not named for a type below are 0.
    * - 9
      - ``MASS_ACK``
      - ``other`` = sequence, ``price`` = its generation, ``code`` = scope,
-       ``aux`` = value
+       ``aux`` = ``mc_value`` as sent, also for instrument scope
    * - 10
      - ``MASS_DONE``
      - ``other`` = generation, ``quantity`` = number of orders it removed,
-       ``code`` = scope, ``aux`` = value
+       ``code`` = scope, ``aux`` = value, with the instrument and epoch of
+       the mass cancel
    * - 11
      - ``FAULT``
      - ``order_id``, ``other`` = sequence, ``code`` = ``ENGINE_FAULT``,
@@ -605,7 +606,8 @@ Modify
 ~~~~~~
 
 A modify names a live order and gives a new price and a new remaining
-quantity. An unknown order gives ``UNKNOWN_ID``.
+quantity. An unknown order gives ``UNKNOWN_ID``, and this check comes before
+every other check of the engine (on a closed instrument too).
 
 * Same price and a quantity at or below the remaining quantity: the order
   keeps its place. ``ACK_MODIFY`` has code 0 and a delta follows when the

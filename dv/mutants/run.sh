@@ -15,7 +15,7 @@ run_one() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv Makefile "$copy"/
+  cp -r rtl dv syn formal Makefile "$copy"/
   local current
   current=$(sed -n "${line}p" "$copy/$file")
   if [ "$current" != "$old" ]; then

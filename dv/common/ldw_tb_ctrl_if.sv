@@ -1,0 +1,16 @@
+// Clock, reset and cycle count seen by the testbench classes
+interface ldw_tb_ctrl_if (
+    input logic clk
+);
+  logic   rst_n;
+  longint cycle;
+  logic   irq_error;
+  int     reset_violations;
+
+  // Backdoor bit-flip requests, served by the harness
+  logic   flip_request;
+  int     flip_ram;
+  int     flip_address;
+  int     flip_bit;
+  logic   flip_done;
+endinterface

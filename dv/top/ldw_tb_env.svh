@@ -1,0 +1,481 @@
+// Environment: agents, model, scoreboard and the software-side tasks
+
+localparam int CLOCK_PERIOD = 10;
+
+class ldw_event;
+  bit            is_reanchor;
+  ldw_msg        msg;
+  longint        stamp;
+  int            instrument;
+  bit            side;
+  bit     [31:0] price;
+  bit     [ 1:0] result;
+  bit            done;
+endclass
+
+class ldw_env;
+  virtual ldw_tb_ctrl_if        ctrl;
+  ldw_ingress_driver            ingress;
+  ldw_report_monitor            reports;
+  ldw_delta_monitor             deltas;
+  ldw_axil_bfm                  axil;
+  ldw_model                     model;
+  ldw_scoreboard                sb;
+  ldw_msg_factory               factory;
+
+  int unsigned                  instr_count;
+  int unsigned                  part_count;
+
+  // The model runs this many cycles behind the ingress, and the block's
+  // records and deltas are checked one cycle after that, so every message a
+  // record can belong to has been modelled before the record is compared.
+  int                           lag                     = 32;
+
+  // A message taken this many cycles before a commit write can still be
+  // sequenced after it.
+  int                           snapshot_bound          = 16;
+
+  ldw_event                     events             [$];
+  ldw_record                    seen_records       [$];
+  ldw_delta                     seen_deltas        [$];
+  int                           next_index;
+
+  // Terminal record of one order, for latency figures
+  bit                    [63:0] watch_order_id;
+  bit                    [ 7:0] watch_instrument;
+  longint                       watch_cycle;
+
+  bit                           commit_open;
+  longint                       commit_write_cycle;
+  longint                       commit_clear_cycle;
+
+  string                        errors             [$];
+  bit                           started;
+
+  // Loopback feeds the model's own output back as the block's, which checks
+  // the testbench without a design. Register accesses are skipped.
+  bit                           loopback;
+  bit                           show_expected;
+  bit                           show_seen;
+
+  function new(virtual ldw_tb_ctrl_if ctrl, virtual ldw_tb_axis_if msg_vif,
+               virtual ldw_tb_axis_if rpt_vif, virtual ldw_tb_axis_if dlt_vif,
+               virtual ldw_tb_axil_if axil_vif, int unsigned instr_count, int unsigned part_count,
+               int unsigned bucket_count, int unsigned level_count, int unsigned oid_rows);
+    this.ctrl        = ctrl;
+    this.instr_count = instr_count;
+    this.part_count  = part_count;
+    ingress          = new(msg_vif, ctrl);
+    reports          = new(rpt_vif, ctrl);
+    deltas           = new(dlt_vif, ctrl);
+    axil             = new(axil_vif);
+    model            = new(instr_count, part_count, bucket_count, level_count, oid_rows);
+    sb               = new(model, instr_count);
+    factory          = new();
+  endfunction
+
+  function void error(string text);
+    errors.push_back(text);
+    $display("[%0t] ERROR: %s", $time, text);
+  endfunction
+
+  task start();
+    if (started) return;
+    started = 1'b1;
+    axil.idle();
+    fork
+      ingress.run();
+      reports.run();
+      deltas.run();
+      tick_loop();
+    join_none
+  endtask
+
+  // Model and scoreboard clock
+
+  task tick_loop();
+    forever begin
+      @(negedge ctrl.clk);
+      tick();
+    end
+  endtask
+
+  function void tick();
+    ldw_event ev;
+    while (ingress.accepted.size() > 0) begin
+      ev           = new();
+      ev.msg       = ingress.accepted.pop_front();
+      ev.stamp     = ev.msg.accept_cycle;
+      ev.msg.index = next_index++;
+      events.push_back(ev);
+    end
+    while (events.size() > 0 && events[0].stamp + lag <= ctrl.cycle) run_event(events.pop_front());
+    if (commit_open && commit_clear_cycle != 0 && ctrl.cycle > commit_clear_cycle + lag)
+      apply_commit();
+
+    while (reports.seen.size() > 0) begin
+      ldw_record r = reports.seen.pop_front();
+      if (watch_cycle == 0 && r.order_id == watch_order_id && r.instrument == watch_instrument &&
+          r.flags[0])
+        watch_cycle = r.seen_cycle;
+      seen_records.push_back(r);
+    end
+    while (deltas.seen.size() > 0) seen_deltas.push_back(deltas.seen.pop_front());
+    while (seen_records.size() > 0 && seen_records[0].seen_cycle + lag < ctrl.cycle) begin
+      if (show_seen) $display("seen %s", seen_records[0].describe());
+      sb.on_record(seen_records.pop_front());
+    end
+    while (seen_deltas.size() > 0 && seen_deltas[0].seen_cycle + lag < ctrl.cycle) begin
+      if (show_seen) $display("seen %s", seen_deltas[0].describe());
+      sb.on_delta(seen_deltas.pop_front());
+    end
+  endfunction
+
+  function void apply_commit();
+    model.commit();
+    commit_open = 1'b0;
+  endfunction
+
+  function void run_event(ldw_event ev);
+    ldw_outcome o;
+    bit         either;
+    if (ev.is_reanchor) begin
+      ev.result = model.reanchor(ev.instrument, ev.side, ev.price);
+      ev.done   = 1'b1;
+      return;
+    end
+    if (commit_open && commit_clear_cycle != 0 && ev.stamp > commit_clear_cycle) apply_commit();
+    either = commit_open && ev.stamp + snapshot_bound >= commit_write_cycle;
+    if (either && !model.tables_agree(ev.msg))
+      error($sformatf(
+            "message %s lies in a commit window but the tables differ for it", ev.msg.describe()));
+    if (ev.msg.defect != FRAME_OK) o = model.framing(ev.msg, either);
+    else o = model.process(ev.msg, either);
+    sb.add_outcome(o);
+    if (show_expected) print_outcome(o);
+    if (loopback) echo(o);
+  endfunction
+
+  function void print_outcome(ldw_outcome o);
+    $display("model %s", o.msg.describe());
+    foreach (o.records[i]) $display("    %s", o.records[i].describe());
+    foreach (o.unordered[i]) $display("    unordered %s", o.unordered[i].describe());
+    foreach (o.mass_cancels[i]) $display("    background %s", o.mass_cancels[i].describe());
+    foreach (o.mass_done[i]) $display("    background %s", o.mass_done[i].describe());
+    foreach (o.deltas[i]) $display("    %s", o.deltas[i].describe());
+  endfunction
+
+  function void echo(ldw_outcome o);
+    ldw_delta d;
+    foreach (o.records[i]) echo_record(o.records[i]);
+    foreach (o.unordered[i]) echo_record(o.unordered[i]);
+    foreach (o.mass_cancels[i]) echo_record(o.mass_cancels[i]);
+    foreach (o.mass_done[i]) echo_record(o.mass_done[i]);
+    foreach (o.deltas[i]) begin
+      d            = new();
+      d.side       = o.deltas[i].side;
+      d.instrument = o.deltas[i].instrument;
+      d.epoch      = o.deltas[i].epoch;
+      d.price      = o.deltas[i].price;
+      d.total      = o.deltas[i].total;
+      d.count      = o.deltas[i].count;
+      d.seen_cycle = ctrl.cycle;
+      deltas.seen.push_back(d);
+    end
+    foreach (o.covered[i]) begin
+      bit [40:0] k = o.covered[i].level;
+      d            = new();
+      d.instrument = k[40:33];
+      d.side       = k[32];
+      d.price      = k[31:0];
+      d.epoch      = model.epoch;
+      if (model.levels.exists(k)) begin
+        d.total = model.levels[k].total();
+        d.count = 16'(model.levels[k].orders.size());
+      end
+      d.seen_cycle = ctrl.cycle;
+      deltas.seen.push_back(d);
+    end
+  endfunction
+
+  function void echo_record(ldw_record e);
+    ldw_record r = new();
+    r.unpack({
+             e.quantity,
+             e.price,
+             e.other,
+             e.order_id,
+             e.aux,
+             e.detail,
+             e.instrument,
+             e.epoch,
+             e.code,
+             e.flags,
+             e.rec_type
+             });
+    r.seen_cycle = ctrl.cycle;
+    reports.seen.push_back(r);
+  endfunction
+
+  // Traffic
+
+  function void send(ldw_msg m);
+    if (loopback) begin
+      m.accept_cycle = ctrl.cycle + 1;
+      ingress.accepted.push_back(m);
+      return;
+    end
+    ingress.push(m);
+  endfunction
+
+  function void watch(bit [7:0] instrument, bit [63:0] order_id);
+    watch_instrument = instrument;
+    watch_order_id   = order_id;
+    watch_cycle      = 0;
+  endfunction
+
+  // Sends one message and returns the cycle its last beat was taken
+  task send_now(ldw_msg m, output longint accept_cycle);
+    send(m);
+    while (ingress.busy()) @(posedge ctrl.clk);
+    @(posedge ctrl.clk);
+    accept_cycle = m.accept_cycle;
+  endtask
+
+  task wait_cycles(int n);
+    repeat (n) @(posedge ctrl.clk);
+  endtask
+
+  // Waits until everything sent so far has been taken and checked, and fails
+  // when nothing moves for the given number of cycles
+  task settle(int timeout = 20000);
+    int     waited = 0;
+    longint progress;
+    longint last_progress = -1;
+    while (ingress.busy() || ingress.accepted.size() > 0 || events.size() > 0 ||
+           seen_records.size() > 0 || seen_deltas.size() > 0 || sb.outstanding() > 0) begin
+      @(posedge ctrl.clk);
+      progress = ingress.beats_taken + reports.beats + deltas.beats + events.size() +
+          seen_records.size() + seen_deltas.size();
+      if (progress != last_progress) waited = 0;
+      else waited++;
+      last_progress = progress;
+      if (waited > timeout) begin
+        error($sformatf(
+              "settle: nothing moved for %0d cycles (%0d outstanding)", timeout, sb.outstanding()));
+        return;
+      end
+    end
+  endtask
+
+  task drain(int timeout = 20000);
+    settle(timeout);
+    wait_cycles(4 * lag);
+    settle(timeout);
+  endtask
+
+  // Registers
+
+  task write_reg(bit [15:0] address, bit [31:0] data, bit [1:0] expected_resp = RESP_OKAY,
+                 bit [3:0] strobe = 4'hf);
+    bit [1:0] resp;
+    if (loopback) return;
+    axil.write(address, data, resp, strobe);
+    if (resp != expected_resp)
+      error($sformatf(
+            "write 0x%04h = 0x%08h: resp %0d, expected %0d", address, data, resp, expected_resp));
+  endtask
+
+  task read_reg(bit [15:0] address, output bit [31:0] data,
+                input bit [1:0] expected_resp = RESP_OKAY);
+    bit [1:0] resp;
+    data = 0;
+    if (loopback) return;
+    axil.read(address, data, resp);
+    if (resp != expected_resp)
+      error($sformatf("read 0x%04h: resp %0d, expected %0d", address, resp, expected_resp));
+  endtask
+
+  task expect_reg(bit [15:0] address, bit [31:0] expected, string what = "");
+    bit [31:0] data;
+    if (loopback) return;
+    read_reg(address, data);
+    if (data != expected)
+      error($sformatf(
+            "register 0x%04h %s: read 0x%08h, expected 0x%08h", address, what, data, expected));
+  endtask
+
+  task write_instrument(int instrument, bit [1:0] state, bit [1:0] scope);
+    write_reg(REG_INST_SHADOW + 16'(4 * instrument), {28'b0, scope, state});
+    model.write_inst_shadow(instrument, state, scope);
+  endtask
+
+  task write_participant(int participant, bit valid, bit [2:0] policy);
+    write_reg(REG_PART_SHADOW + 16'(4 * participant), {28'b0, policy, valid});
+    model.write_part_shadow(participant, valid, policy);
+  endtask
+
+  // Returns the cycles from the commit write to the first status read that
+  // shows it applied, so the figure includes up to one polling interval.
+  task commit(output int latency);
+    bit [31:0] status;
+    int        polls = 0;
+    sb.new_window();
+    commit_open        = 1'b1;
+    commit_clear_cycle = 0;
+    commit_write_cycle = ctrl.cycle;
+    if (loopback) begin
+      wait_cycles(8);
+      commit_clear_cycle = ctrl.cycle;
+      latency = 8;
+      return;
+    end
+    write_reg(REG_CTRL, 32'h1);
+    do begin
+      read_reg(REG_STATUS, status);
+      polls++;
+      if (polls > 1000) begin
+        error("commit never completed");
+        break;
+      end
+    end while (status[1]);
+    commit_clear_cycle = ctrl.cycle;
+    latency = int'((axil.last_read_time - axil.last_write_time) / CLOCK_PERIOD);
+  endtask
+
+  task wait_clear_done(int timeout_polls = 4000);
+    bit [31:0] status;
+    int        polls = 0;
+    if (loopback) return;
+    do begin
+      read_reg(REG_STATUS, status);
+      polls++;
+      if (polls > timeout_polls) begin
+        error("CLEAR_DONE never set");
+        return;
+      end
+    end while (!status[0]);
+  endtask
+
+  task reanchor(int instrument, bit side, bit [31:0] price);
+    ldw_event        ev = new();
+    bit       [31:0] data;
+    int              polls = 0;
+    write_reg(REG_REANCHOR_TARGET, {23'b0, side, 8'(instrument)});
+    write_reg(REG_REANCHOR_PRICE, price);
+    ev.is_reanchor = 1'b1;
+    ev.instrument  = instrument;
+    ev.side        = side;
+    ev.price       = price;
+    ev.stamp       = ctrl.cycle;
+    events.push_back(ev);
+    write_reg(REG_REANCHOR_CTRL, 32'h1);
+    if (loopback) begin
+      while (!ev.done) @(posedge ctrl.clk);
+      return;
+    end
+    do begin
+      read_reg(REG_REANCHOR_CTRL, data);
+      polls++;
+      if (polls > 1000) begin
+        error("re-anchor never finished");
+        return;
+      end
+    end while (data[0] || !data[1]);
+    while (!ev.done) @(posedge ctrl.clk);
+    if (data[5:4] != ev.result)
+      error($sformatf(
+            "re-anchor i%0d side %0d to %0d: result %0d, expected %0d",
+            instrument,
+            side,
+            price,
+            data[5:4],
+            ev.result
+            ));
+  endtask
+
+  task check_counters();
+    expect_reg(REG_CNT_MSG_ADD, model.cnt_msg[1], "CNT_MSG_ADD");
+    expect_reg(REG_CNT_MSG_CANCEL, model.cnt_msg[2], "CNT_MSG_CANCEL");
+    expect_reg(REG_CNT_MSG_MODIFY, model.cnt_msg[3], "CNT_MSG_MODIFY");
+    expect_reg(REG_CNT_MSG_MASS_CANCEL, model.cnt_msg[4], "CNT_MSG_MASS_CANCEL");
+    expect_reg(REG_CNT_TRADES, model.cnt_trades, "CNT_TRADES");
+    expect_reg(REG_CNT_SEQ_GAPS, model.cnt_seq_gaps, "CNT_SEQ_GAPS");
+    expect_reg(REG_CNT_FRAMING, model.cnt_framing, "CNT_FRAMING");
+    expect_reg(REG_CNT_MASS_REMOVED, model.cnt_mass_removed, "CNT_MASS_REMOVED");
+    expect_reg(REG_CNT_ACKS, model.cnt_acks, "CNT_ACKS");
+    for (int c = 0; c < 32; c++)
+      expect_reg(REG_CNT_REJECT + 16'(4 * c), model.cnt_reject[c], $sformatf("CNT_REJECT[%0d]", c));
+    for (int p = 0; p < 8; p++)
+      expect_reg(REG_CNT_STP + 16'(4 * p), model.cnt_stp[p], $sformatf("CNT_STP[%0d]", p));
+  endtask
+
+  // Backdoor bit flip, served by the harness
+  task flip_bit(int ram, int address, int bit_index);
+    ctrl.flip_ram     = ram;
+    ctrl.flip_address = address;
+    ctrl.flip_bit     = bit_index;
+    @(negedge ctrl.clk);
+    ctrl.flip_request = 1'b1;
+    @(negedge ctrl.clk);
+    ctrl.flip_request = 1'b0;
+    while (!ctrl.flip_done) @(negedge ctrl.clk);
+  endtask
+
+  // Reset
+
+  function void on_reset();
+    model.reset();
+    sb.reset();
+    events.delete();
+    seen_records.delete();
+    seen_deltas.delete();
+    reports.seen.delete();
+    deltas.seen.delete();
+    ingress.accepted.delete();
+    commit_open = 1'b0;
+  endfunction
+
+  // Drives rst_n low from one falling edge for the given number of cycles
+  task pulse_reset(int cycles);
+    if (loopback) begin
+      on_reset();
+      return;
+    end
+    @(negedge ctrl.clk);
+    ctrl.rst_n = 1'b0;
+    @(negedge ctrl.clk);
+    on_reset();
+    repeat (cycles) @(negedge ctrl.clk);
+    ctrl.rst_n = 1'b1;
+  endtask
+
+  task bring_up();
+    start();
+    pulse_reset(8);
+    wait_clear_done();
+  endtask
+
+  // Verdict
+
+  function bit finish(string name);
+    int count;
+    if (ctrl.cycle > 0) sb.final_check();
+    foreach (reports.protocol_errors[i]) error(reports.protocol_errors[i]);
+    foreach (deltas.protocol_errors[i]) error(deltas.protocol_errors[i]);
+    if (ctrl.reset_violations != 0)
+      error($sformatf("%0d cycles with a port active while rst_n was low", ctrl.reset_violations));
+    if (ingress.taken_in_reset != 0)
+      error($sformatf("%0d message beats taken while rst_n was low", ingress.taken_in_reset));
+    if (model.near_capacity_warnings != 0)
+      $display("note: %0d operations ran near capacity", model.near_capacity_warnings);
+    sb.print_summary();
+    $display("model peak: %0d resting orders, %0d levels", model.peak_orders, model.peak_levels);
+    count = errors.size() + sb.errors.size();
+    $display("%s: %0d records, %0d deltas checked (%0d background deltas), %0d trades", name,
+             sb.records_checked, sb.deltas_checked, sb.purge_deltas, sb.trades_seen);
+    if (count == 0) $display("PASS %s", name);
+    else $display("FAIL %s: %0d errors", name, count);
+    return count == 0;
+  endfunction
+endclass

@@ -1,0 +1,915 @@
+// Transaction-level book model
+//
+// Messages are applied one at a time in sequence order. Each call returns the
+// records the block must send, split into instrument-ordered and unordered
+// ones, and the level deltas of the message.
+
+class ldw_order;
+  bit [ 7:0] instrument;
+  bit        side;
+  bit [63:0] order_id;
+  bit [31:0] price;
+  bit [31:0] remaining;
+  bit [ 7:0] order_type;
+  bit [15:0] participant;
+  bit [15:0] firm;
+  bit [15:0] stp_key;
+  bit [31:0] stamp;
+
+  function bit [71:0] key();
+    return order_key(instrument, order_id);
+  endfunction
+endclass
+
+class ldw_level;
+  bit       [ 7:0] instrument;
+  bit              side;
+  bit       [31:0] price;
+  ldw_order        orders     [$];
+
+  function bit [47:0] total();
+    bit [47:0] sum = 0;
+    foreach (orders[i]) sum += 48'(orders[i].remaining);
+    return sum;
+  endfunction
+endclass
+
+// Occupied prices of one side of one instrument, ascending
+class ldw_price_list;
+  bit [31:0] prices[$];
+
+  function void insert(bit [31:0] price);
+    int position = prices.size();
+    while (position > 0 && prices[position-1] > price) position--;
+    prices.insert(position, price);
+  endfunction
+
+  function void remove(bit [31:0] price);
+    foreach (prices[i]) begin
+      if (prices[i] == price) begin
+        prices.delete(i);
+        return;
+      end
+    end
+  endfunction
+endclass
+
+// Quantity removed by a mass cancel from one level, for the delta check
+class ldw_covered;
+  bit [40:0] level;
+  bit [31:0] quantity;
+  bit [71:0] order;
+endclass
+
+class ldw_outcome;
+  ldw_msg           msg;
+  int               index;
+  bit         [7:0] instrument;
+  bit               ordered;
+  ldw_record        records     [$];
+  ldw_record        unordered   [$];
+  ldw_record        mass_cancels[$];
+  ldw_record        mass_done   [$];
+  ldw_covered       covered     [$];
+  ldw_delta         deltas      [$];
+endclass
+
+class ldw_model;
+  int unsigned          instr_count;
+  int unsigned          part_count;
+  int unsigned          bucket_count;
+  int unsigned          level_count;
+  int unsigned          oid_rows;
+
+  // Tables, index 0 active and 1 shadow
+  bit            [ 1:0] inst_state             [  2]          [256];
+  bit            [ 1:0] inst_scope             [  2]          [256];
+  bit                   part_valid             [  2]          [ ];
+  bit            [ 2:0] part_policy            [  2]          [ ];
+  bit                   fault_halt             [256];
+  bit            [ 1:0] scope_history          [256]          [256];
+
+  bit            [ 7:0] epoch;
+  bit            [31:0] anchor                 [256]          [  2];
+  bit            [31:0] generation;
+  bit                   seq_valid;
+  bit            [63:0] last_seq;
+
+  ldw_level             levels[bit                    [40:0]];
+  ldw_price_list        prices[bit                    [ 8:0]];
+  ldw_order             orders[bit                    [71:0]];
+  ldw_order             attributes[bit                [71:0]];
+
+  // Counters as the registers should show them
+  int unsigned          cnt_msg                [  5];
+  int unsigned          cnt_trades;
+  int unsigned          cnt_seq_gaps;
+  int unsigned          cnt_framing;
+  int unsigned          cnt_mass_removed;
+  int unsigned          cnt_acks;
+  int unsigned          cnt_reject             [ 32];
+  int unsigned          cnt_stp                [  8];
+
+  int                   near_capacity_warnings;
+  int                   peak_orders;
+  int                   peak_levels;
+
+  // Per-message state
+  ldw_outcome           out;
+  ldw_msg               msg;
+  bit                   msg_epoch_either;
+  bit            [47:0] touched_total[bit             [40:0]];
+  bit            [15:0] touched_count[bit             [40:0]];
+  bit            [40:0] touched_order          [  $];
+
+  function new(int unsigned instr_count, int unsigned part_count, int unsigned bucket_count,
+               int unsigned level_count, int unsigned oid_rows);
+    this.instr_count  = instr_count;
+    this.part_count   = part_count;
+    this.bucket_count = bucket_count;
+    this.level_count  = level_count;
+    this.oid_rows     = oid_rows;
+    part_valid[0]     = new[part_count];
+    part_valid[1]     = new[part_count];
+    part_policy[0]    = new[part_count];
+    part_policy[1]    = new[part_count];
+    reset();
+  endfunction
+
+  function void reset();
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < 256; i++) begin
+        inst_state[c][i] = STATE_OPEN;
+        inst_scope[c][i] = SCOPE_PARTICIPANT;
+      end
+      for (int p = 0; p < int'(part_count); p++) begin
+        part_valid[c][p]  = 1'b1;
+        part_policy[c][p] = POL_CANCEL_NEWEST;
+      end
+    end
+    for (int i = 0; i < 256; i++) begin
+      fault_halt[i] = 1'b0;
+      anchor[i][0] = 0;
+      anchor[i][1] = 0;
+      scope_history[0][i] = SCOPE_PARTICIPANT;
+    end
+    epoch      = 0;
+    generation = 0;
+    seq_valid  = 1'b0;
+    last_seq   = 0;
+    levels.delete();
+    prices.delete();
+    orders.delete();
+    attributes.delete();
+    foreach (cnt_msg[i]) cnt_msg[i] = 0;
+    foreach (cnt_reject[i]) cnt_reject[i] = 0;
+    foreach (cnt_stp[i]) cnt_stp[i] = 0;
+    cnt_trades       = 0;
+    cnt_seq_gaps     = 0;
+    cnt_framing      = 0;
+    cnt_mass_removed = 0;
+    cnt_acks         = 0;
+  endfunction
+
+  // Software side
+
+  function void write_inst_shadow(int instrument, bit [1:0] state, bit [1:0] scope);
+    inst_state[1][instrument] = state;
+    inst_scope[1][instrument] = scope;
+  endfunction
+
+  function void write_part_shadow(int participant, bit valid, bit [2:0] policy);
+    part_valid[1][participant]  = valid;
+    part_policy[1][participant] = policy;
+  endfunction
+
+  function void commit();
+    inst_state[0]  = inst_state[1];
+    inst_scope[0]  = inst_scope[1];
+    part_valid[0]  = part_valid[1];
+    part_policy[0] = part_policy[1];
+    epoch++;
+    for (int i = 0; i < 256; i++) scope_history[epoch][i] = inst_scope[0][i];
+  endfunction
+
+  // True when a message on this instrument and participant would see the same
+  // tables before and after a pending commit.
+  function bit tables_agree(ldw_msg m);
+    if (int'(m.instrument) < int'(instr_count)) begin
+      if (inst_state[0][m.instrument] != inst_state[1][m.instrument]) return 1'b0;
+      if (inst_scope[0][m.instrument] != inst_scope[1][m.instrument]) return 1'b0;
+    end
+    if (m.msg_type == MSG_ADD && int'(m.participant) < int'(part_count)) begin
+      if (part_valid[0][m.participant] != part_valid[1][m.participant]) return 1'b0;
+      if (part_policy[0][m.participant] != part_policy[1][m.participant]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function bit [1:0] effective_state(int instrument);
+    if (inst_state[0][instrument] == STATE_CLOSED) return STATE_CLOSED;
+    if (inst_state[0][instrument] == STATE_HALTED || fault_halt[instrument]) return STATE_HALTED;
+    return STATE_OPEN;
+  endfunction
+
+  function bit [1:0] reanchor(int instrument, bit side, bit [31:0] price);
+    ldw_level lvl;
+    if (effective_state(instrument) != STATE_HALTED) return REANCHOR_NOT_HALTED;
+    foreach (levels[k]) begin
+      lvl = levels[k];
+      if (lvl.instrument == 8'(instrument) && lvl.side == side && !band_holds(price, lvl.price))
+        return REANCHOR_OUT_OF_BAND;
+    end
+    anchor[instrument][side] = price;
+    return REANCHOR_APPLIED;
+  endfunction
+
+  // Book queries
+
+  function bit band_holds(bit [31:0] low, bit [31:0] price);
+    return price >= low && 33'(price) <= 33'(low) + 33'(BAND_TICKS - 1);
+  endfunction
+
+  function ldw_price_list price_list(bit [7:0] instrument, bit side);
+    if (!prices.exists({instrument, side})) prices[{instrument, side}] = new();
+    return prices[{instrument, side}];
+  endfunction
+
+  function ldw_level best_level(bit [7:0] instrument, bit side);
+    ldw_price_list list = price_list(instrument, side);
+    if (list.prices.size() == 0) return null;
+    return levels[level_key(instrument, side, side?list.prices[0] : list.prices[$])];
+  endfunction
+
+  // Next level strictly behind the given price in the side's priority order
+  function ldw_level next_level(bit [7:0] instrument, bit side, bit [31:0] price);
+    ldw_price_list list = price_list(instrument, side);
+    if (side) begin
+      foreach (list.prices[i])
+      if (list.prices[i] > price) return levels[level_key(instrument, side, list.prices[i])];
+    end else begin
+      for (int i = list.prices.size() - 1; i >= 0; i--)
+      if (list.prices[i] < price) return levels[level_key(instrument, side, list.prices[i])];
+    end
+    return null;
+  endfunction
+
+  function void add_level(ldw_level lvl);
+    levels[level_key(lvl.instrument, lvl.side, lvl.price)] = lvl;
+    price_list(lvl.instrument, lvl.side).insert(lvl.price);
+  endfunction
+
+  function void drop_level(ldw_level lvl);
+    levels.delete(level_key(lvl.instrument, lvl.side, lvl.price));
+    price_list(lvl.instrument, lvl.side).remove(lvl.price);
+  endfunction
+
+  function bit price_crosses(bit side, bit [31:0] limit, bit [31:0] resting);
+    return side == 0 ? resting <= limit : resting >= limit;
+  endfunction
+
+  function bit crosses(bit [7:0] instrument, bit side, bit [31:0] price, bit market);
+    ldw_level best = best_level(instrument, !side);
+    if (best == null) return 1'b0;
+    return market || price_crosses(side, price, best.price);
+  endfunction
+
+  function bit is_own(ldw_order a, ldw_order b, bit [1:0] scope);
+    case (scope)
+      SCOPE_PARTICIPANT: return a.participant == b.participant;
+      SCOPE_FIRM: return a.firm == b.firm;
+      default: return a.stp_key == b.stp_key && a.stp_key != 0;
+    endcase
+  endfunction
+
+  function int level_count_now();
+    return levels.num();
+  endfunction
+
+  // Capacity by the specification's rule: definite only at the nominal sizes,
+  // and a warning in the band where a reject is allowed but not required.
+  function bit [7:0] capacity_code(bit [7:0] instrument, bit side, bit [31:0] price);
+    bit new_level = !levels.exists(level_key(instrument, side, price));
+    if (new_level && levels.num() >= int'(level_count)) return RJ_LEVEL_FULL;
+    if (orders.num() >= 4 * int'(bucket_count)) return RJ_BUCKET_FULL;
+    if ((new_level && levels.num() * 10 >= int'(level_count) * 9) ||
+        orders.num() * 10 >= int'(bucket_count) * 9)
+      near_capacity_warnings++;
+    return 0;
+  endfunction
+
+  // Inside the band where the specification allows a capacity reject
+  function bit capacity_allowed(bit [7:0] instrument, bit side, bit [31:0] price);
+    bit new_level = !levels.exists(level_key(instrument, side, price));
+    if (new_level && levels.num() * 10 >= int'(level_count) * 9) return 1'b1;
+    if (orders.num() * 10 >= int'(bucket_count) * 9) return 1'b1;
+    return orders.num() * 2 >= 2 * int'(oid_rows) * 4 + 8;
+  endfunction
+
+  // The block refused an add that the model rested: take it out again,
+  // without a delta, and count the reject instead of the acknowledgment.
+  function void undo_add(ldw_order o, bit [7:0] code);
+    bit [40:0] k = level_key(o.instrument, o.side, o.price);
+    ldw_level lvl = levels[k];
+    foreach (lvl.orders[i]) begin
+      if (lvl.orders[i] == o) begin
+        lvl.orders.delete(i);
+        break;
+      end
+    end
+    orders.delete(o.key());
+    if (lvl.orders.size() == 0) drop_level(lvl);
+    cnt_acks--;
+    cnt_reject[code[4:0]]++;
+  endfunction
+
+  function bit oid_full();
+    int entries = 2 * int'(oid_rows) * 4 + 8;
+    if (orders.num() * 2 >= entries) near_capacity_warnings++;
+    return orders.num() >= entries;
+  endfunction
+
+  // Record and delta builders
+
+  function ldw_record record(bit [7:0] rec_type, bit [7:0] instrument);
+    ldw_record r = new();
+    r.rec_type     = rec_type;
+    r.instrument   = instrument;
+    r.epoch        = epoch;
+    r.epoch_either = msg_epoch_either;
+    r.source       = msg;
+    r.msg_index    = (msg != null) ? msg.index : -1;
+    return r;
+  endfunction
+
+  function bit [7:0] side_flag(bit side);
+    return side ? FLAG_SIDE : 8'h00;
+  endfunction
+
+  function void emit(ldw_record r);
+    out.records.push_back(r);
+    case (r.rec_type)
+      REC_TRADE: cnt_trades++;
+      REC_ACK_ADD: cnt_acks++;
+      REC_REJECT: cnt_reject[r.code[4:0]]++;
+      REC_STP: cnt_stp[r.code[2:0]]++;
+      default: ;
+    endcase
+  endfunction
+
+  function void reject(bit [7:0] code);
+    ldw_record r = record(REC_REJECT, msg.instrument);
+    r.order_id = msg.order_id;
+    r.other    = msg.seq_num;
+    r.code     = code;
+    r.detail   = msg.msg_type;
+    r.flags    = (msg.msg_type == MSG_ADD) ? FLAG_TERMINAL : 8'h00;
+    cnt_reject[code[4:0]]++;
+    if (int'(msg.instrument) < int'(instr_count)) out.records.push_back(r);
+    else out.unordered.push_back(r);
+  endfunction
+
+  function void touch(ldw_level lvl);
+    bit [40:0] k = level_key(lvl.instrument, lvl.side, lvl.price);
+    if (touched_total.exists(k)) return;
+    touched_total[k] = lvl.total();
+    touched_count[k] = 16'(lvl.orders.size() > 65535 ? 65535 : lvl.orders.size());
+    touched_order.push_back(k);
+  endfunction
+
+  function void touch_empty(bit [40:0] k);
+    if (touched_total.exists(k)) return;
+    touched_total[k] = 0;
+    touched_count[k] = 0;
+    touched_order.push_back(k);
+  endfunction
+
+  function void close_deltas();
+    ldw_delta d;
+    bit [47:0] total;
+    bit [15:0] count;
+    foreach (touched_order[i]) begin
+      bit [40:0] k = touched_order[i];
+      total = 0;
+      count = 0;
+      if (levels.exists(k)) begin
+        total = levels[k].total();
+        count = 16'(levels[k].orders.size() > 65535 ? 65535 : levels[k].orders.size());
+      end
+      if (total == touched_total[k] && count == touched_count[k]) continue;
+      d              = new();
+      d.instrument   = k[40:33];
+      d.side         = k[32];
+      d.price        = k[31:0];
+      d.total        = total;
+      d.count        = count;
+      d.epoch        = epoch;
+      d.epoch_either = msg_epoch_either;
+      d.msg_index    = msg.index;
+      out.deltas.push_back(d);
+    end
+    touched_total.delete();
+    touched_count.delete();
+    touched_order.delete();
+  endfunction
+
+  // Book updates
+
+  function void rest(ldw_order o);
+    bit [40:0] k = level_key(o.instrument, o.side, o.price);
+    ldw_level lvl;
+    if (!levels.exists(k)) begin
+      touch_empty(k);
+      lvl            = new();
+      lvl.instrument = o.instrument;
+      lvl.side       = o.side;
+      lvl.price      = o.price;
+      add_level(lvl);
+    end
+    lvl = levels[k];
+    touch(lvl);
+    lvl.orders.push_back(o);
+    orders[o.key()] = o;
+    if (orders.num() > peak_orders) peak_orders = orders.num();
+    if (levels.num() > peak_levels) peak_levels = levels.num();
+  endfunction
+
+  function void take_out(ldw_level lvl, int position);
+    ldw_order o = lvl.orders[position];
+    touch(lvl);
+    lvl.orders.delete(position);
+    orders.delete(o.key());
+    if (lvl.orders.size() == 0) drop_level(lvl);
+  endfunction
+
+  function void take_out_order(ldw_order o);
+    ldw_level lvl = levels[level_key(o.instrument, o.side, o.price)];
+    foreach (lvl.orders[i]) begin
+      if (lvl.orders[i] == o) begin
+        take_out(lvl, i);
+        return;
+      end
+    end
+  endfunction
+
+  // Sweep
+
+  function void stp_record(ldw_order aggressor, ldw_order resting, bit [2:0] policy,
+                           bit [1:0] scope, bit [31:0] from_aggressor, bit [31:0] from_resting,
+                           bit [7:0] flags);
+    ldw_record r = record(REC_STP, aggressor.instrument);
+    r.order_id = aggressor.order_id;
+    r.other    = resting.order_id;
+    r.code     = 8'(policy);
+    r.detail   = 8'(scope);
+    r.price    = from_aggressor;
+    r.quantity = from_resting;
+    r.flags    = flags | side_flag(aggressor.side);
+    emit(r);
+  endfunction
+
+  function void sweep(ldw_order aggressor, bit market, bit [2:0] policy, bit [1:0] scope,
+                      ref bit [31:0] remaining);
+    bit               opposite = !aggressor.side;
+    ldw_level         lvl = best_level(aggressor.instrument, opposite);
+    ldw_order         o;
+    ldw_record        r;
+    bit        [31:0] fill;
+    bit        [31:0] lvl_price;
+    int               position;
+    bit               stop = 1'b0;
+
+    while (lvl != null && remaining > 0 && !stop) begin
+      if (!market && !price_crosses(aggressor.side, aggressor.price, lvl.price)) break;
+      lvl_price = lvl.price;
+      position  = 0;
+      while (position < lvl.orders.size() && remaining > 0 && !stop) begin
+        o = lvl.orders[position];
+        if (is_own(aggressor, o, scope)) begin
+          case (policy)
+            POL_CANCEL_NEWEST: begin
+              stp_record(aggressor, o, policy, scope, remaining, 0, FLAG_TERMINAL);
+              remaining = 0;
+              stop = 1'b1;
+            end
+            POL_CANCEL_OLDEST: begin
+              stp_record(aggressor, o, policy, scope, 0, o.remaining, FLAG_TERMINAL_OTHER);
+              take_out(lvl, position);
+            end
+            POL_CANCEL_BOTH: begin
+              stp_record(aggressor, o, policy, scope, remaining, o.remaining,
+                         FLAG_TERMINAL | FLAG_TERMINAL_OTHER);
+              take_out(lvl, position);
+              remaining = 0;
+              stop = 1'b1;
+            end
+            POL_DECREMENT: begin
+              fill = remaining < o.remaining ? remaining : o.remaining;
+              stp_record(aggressor, o, policy, scope, fill, fill,
+                         (fill == remaining ? FLAG_TERMINAL : 8'h00) |
+                             (fill == o.remaining ? FLAG_TERMINAL_OTHER : 8'h00));
+              touch(lvl);
+              remaining -= fill;
+              o.remaining -= fill;
+              if (o.remaining == 0) take_out(lvl, position);
+              else position++;
+            end
+            default: begin
+              stp_record(aggressor, o, POL_SKIP, scope, 0, 0, 8'h00);
+              position++;
+            end
+          endcase
+        end else begin
+          fill = remaining < o.remaining ? remaining : o.remaining;
+          r = record(REC_TRADE, aggressor.instrument);
+          r.order_id = aggressor.order_id;
+          r.other = o.order_id;
+          r.price = o.price;
+          r.quantity = fill;
+          r.flags = side_flag(aggressor.side) | (fill == remaining ? FLAG_TERMINAL : 8'h00) |
+              (fill == o.remaining ? FLAG_TERMINAL_OTHER : 8'h00);
+          emit(r);
+          touch(lvl);
+          remaining -= fill;
+          o.remaining -= fill;
+          if (o.remaining == 0) take_out(lvl, position);
+          else position++;
+        end
+      end
+      lvl = next_level(aggressor.instrument, opposite, lvl_price);
+    end
+  endfunction
+
+  // Dry run of the sweep under the aggressor's policy: own orders never count,
+  // and a policy that would stop the sweep or reduce the order without a
+  // trade before the fill is complete makes it unfillable.
+  function bit fok_fillable(ldw_order aggressor, bit [1:0] scope, bit [2:0] policy,
+                            bit [31:0] quantity);
+    ldw_level lvl = best_level(aggressor.instrument, !aggressor.side);
+    bit [63:0] sum = 0;
+    while (lvl != null) begin
+      if (!price_crosses(aggressor.side, aggressor.price, lvl.price)) break;
+      foreach (lvl.orders[i]) begin
+        if (is_own(aggressor, lvl.orders[i], scope)) begin
+          if (policy == POL_CANCEL_NEWEST || policy == POL_CANCEL_BOTH || policy == POL_DECREMENT)
+            return 1'b0;
+        end else begin
+          sum += 64'(lvl.orders[i].remaining);
+          if (sum >= 64'(quantity)) return 1'b1;
+        end
+      end
+      lvl = next_level(aggressor.instrument, !aggressor.side, lvl.price);
+    end
+    return 1'b0;
+  endfunction
+
+  function void expire(ldw_order o, bit [31:0] quantity, bit [7:0] code);
+    ldw_record r = record(REC_EXPIRE, o.instrument);
+    r.order_id = o.order_id;
+    r.other    = msg.seq_num;
+    r.quantity = quantity;
+    r.code     = code;
+    r.flags    = FLAG_TERMINAL | side_flag(o.side);
+    emit(r);
+  endfunction
+
+  // Messages
+
+  function bit [7:0] field_check(ldw_msg m);
+    if (m.msg_type < MSG_ADD || m.msg_type > MSG_MASS_CANCEL) return RJ_MSG_TYPE;
+    if (int'(m.instrument) >= int'(instr_count)) return RJ_INSTRUMENT;
+    if (m.msg_type == MSG_ADD) begin
+      if (int'(m.participant) >= int'(part_count) || !part_valid[0][m.participant])
+        return RJ_PARTICIPANT;
+      if (m.side > 1) return RJ_SIDE;
+      if (m.order_type > OT_POST_ONLY) return RJ_ORDER_TYPE;
+    end
+    if (m.msg_type == MSG_MODIFY && m.order_type != OT_LIMIT && m.order_type != OT_POST_ONLY)
+      return RJ_ORDER_TYPE;
+    if (m.msg_type == MSG_ADD || m.msg_type == MSG_MODIFY) begin
+      if (m.policy > 5) return RJ_POLICY;
+      if (m.quantity == 0) return RJ_QUANTITY;
+    end
+    if (m.msg_type == MSG_MASS_CANCEL && m.mc_scope > 3) return RJ_SCOPE;
+    return 0;
+  endfunction
+
+  function ldw_outcome start(ldw_msg m, bit epoch_either);
+    out              = new();
+    out.msg          = m;
+    out.index        = m.index;
+    out.instrument   = m.instrument;
+    msg              = m;
+    msg_epoch_either = epoch_either;
+    return out;
+  endfunction
+
+  function ldw_outcome framing(ldw_msg m, bit epoch_either);
+    ldw_record r;
+    void'(start(m, epoch_either));
+    r             = record(REC_REJECT, 8'd0);
+    r.code        = RJ_FRAMING;
+    r.skip_detail = 1'b1;
+    out.unordered.push_back(r);
+    cnt_framing++;
+    cnt_reject[RJ_FRAMING]++;
+    return out;
+  endfunction
+
+  function ldw_outcome process(ldw_msg m, bit epoch_either);
+    bit [7:0] code;
+    void'(start(m, epoch_either));
+
+    if (m.msg_type >= MSG_ADD && m.msg_type <= MSG_MASS_CANCEL) cnt_msg[m.msg_type]++;
+
+    if (seq_valid && m.seq_num <= last_seq) begin
+      reject(RJ_SEQUENCE);
+      return out;
+    end
+    if (seq_valid && m.seq_num != last_seq + 1) cnt_seq_gaps++;
+    seq_valid = 1'b1;
+    last_seq = m.seq_num;
+
+    code = field_check(m);
+    if (code != 0) begin
+      reject(code);
+      return out;
+    end
+
+    case (m.msg_type)
+      MSG_ADD: process_add();
+      MSG_CANCEL: process_cancel();
+      MSG_MODIFY: process_modify();
+      default: process_mass_cancel();
+    endcase
+    close_deltas();
+    return out;
+  endfunction
+
+  function void process_add();
+    ldw_order         o;
+    ldw_record        r;
+    bit        [ 1:0] state = effective_state(msg.instrument);
+    bit        [ 1:0] scope = inst_scope[0][msg.instrument];
+    bit        [ 2:0] policy;
+    bit               market = msg.order_type == OT_MARKET;
+    bit               resting_type = msg.order_type == OT_LIMIT || msg.order_type == OT_POST_ONLY;
+    bit               crossing;
+    bit        [ 7:0] capacity;
+    bit        [31:0] remaining;
+
+    policy        = (msg.policy != 0) ? 3'(msg.policy) : part_policy[0][msg.participant];
+
+    o             = new();
+    o.instrument  = msg.instrument;
+    o.side        = msg.side[0];
+    o.order_id    = msg.order_id;
+    o.price       = msg.price;
+    o.remaining   = msg.quantity;
+    o.order_type  = msg.order_type;
+    o.participant = msg.participant;
+    o.firm        = msg.firm;
+    o.stp_key     = msg.stp_key;
+    o.stamp       = generation;
+
+    if (state == STATE_CLOSED) begin
+      reject(RJ_CLOSED);
+      return;
+    end
+    if (!market && !band_holds(anchor[o.instrument][o.side], o.price)) begin
+      reject(RJ_PRICE_BAND);
+      return;
+    end
+    if (orders.exists(o.key())) begin
+      reject(RJ_DUPLICATE_ID);
+      return;
+    end
+    if (oid_full()) begin
+      reject(RJ_OID_FULL);
+      return;
+    end
+
+    crossing = crosses(o.instrument, o.side, o.price, market);
+    if (crossing && state == STATE_HALTED) begin
+      reject(RJ_HALTED);
+      return;
+    end
+    if (crossing && msg.order_type == OT_POST_ONLY) begin
+      reject(RJ_POST_ONLY);
+      return;
+    end
+    if (msg.order_type == OT_FOK && (!crossing || !fok_fillable(
+            o, scope, policy, msg.quantity
+        ))) begin
+      reject(RJ_FOK_UNFILLABLE);
+      return;
+    end
+    if (!crossing && resting_type) begin
+      capacity = capacity_code(o.instrument, o.side, o.price);
+      if (capacity != 0) begin
+        reject(capacity);
+        return;
+      end
+    end
+
+    r          = record(REC_ACK_ADD, o.instrument);
+    r.order_id = o.order_id;
+    if (!crossing && resting_type && capacity_allowed(o.instrument, o.side, o.price)) begin
+      r.capacity_optional = 1'b1;
+      r.optional_order    = o;
+    end
+    r.other    = msg.seq_num;
+    r.price    = msg.price;
+    r.quantity = msg.quantity;
+    r.detail   = msg.order_type;
+    r.flags    = side_flag(o.side);
+    emit(r);
+    attributes[o.key()] = o;
+
+    remaining = msg.quantity;
+    if (crossing) sweep(o, market, policy, scope, remaining);
+    if (remaining == 0) return;
+
+    if (resting_type) begin
+      capacity = capacity_code(o.instrument, o.side, o.price);
+      if (capacity != 0) begin
+        expire(o, remaining, capacity);
+      end else begin
+        o.remaining = remaining;
+        rest(o);
+      end
+    end else begin
+      expire(o, remaining, 0);
+    end
+  endfunction
+
+  function void process_cancel();
+    bit [71:0] k = order_key(msg.instrument, msg.order_id);
+    ldw_order o;
+    ldw_record r;
+    if (!orders.exists(k)) begin
+      reject(RJ_UNKNOWN_ID);
+      return;
+    end
+    o          = orders[k];
+    r          = record(REC_CANCEL, o.instrument);
+    r.order_id = o.order_id;
+    r.other    = msg.seq_num;
+    r.price    = o.price;
+    r.quantity = o.remaining;
+    r.flags    = FLAG_TERMINAL | side_flag(o.side);
+    emit(r);
+    take_out_order(o);
+  endfunction
+
+  function void process_modify();
+    bit        [71:0] k = order_key(msg.instrument, msg.order_id);
+    bit        [ 1:0] state = effective_state(msg.instrument);
+    bit        [ 1:0] scope = inst_scope[0][msg.instrument];
+    bit        [ 2:0] policy;
+    ldw_order         o;
+    ldw_record        r;
+    ldw_level         lvl;
+    bit               crossing;
+    bit        [ 7:0] capacity;
+    bit        [31:0] remaining;
+
+    if (!orders.exists(k)) begin
+      reject(RJ_UNKNOWN_ID);
+      return;
+    end
+    o = orders[k];
+    if (state == STATE_CLOSED) begin
+      reject(RJ_CLOSED);
+      return;
+    end
+
+    if (msg.price == o.price && msg.quantity <= o.remaining) begin
+      r          = record(REC_ACK_MODIFY, o.instrument);
+      r.order_id = o.order_id;
+      r.other    = msg.seq_num;
+      r.price    = msg.price;
+      r.quantity = msg.quantity;
+      r.code     = MOD_IN_PLACE;
+      r.flags    = side_flag(o.side);
+      emit(r);
+      lvl = levels[level_key(o.instrument, o.side, o.price)];
+      touch(lvl);
+      o.remaining = msg.quantity;
+      return;
+    end
+
+    if (!band_holds(anchor[o.instrument][o.side], msg.price)) begin
+      reject(RJ_PRICE_BAND);
+      return;
+    end
+    crossing = crosses(o.instrument, o.side, msg.price, 1'b0);
+    if (crossing && state == STATE_HALTED) begin
+      reject(RJ_HALTED);
+      return;
+    end
+    if (crossing && msg.order_type == OT_POST_ONLY) begin
+      reject(RJ_POST_ONLY);
+      return;
+    end
+    if (!crossing && msg.price != o.price) begin
+      capacity = capacity_code(o.instrument, o.side, msg.price);
+      if (capacity != 0) begin
+        reject(capacity);
+        return;
+      end
+    end
+
+    r          = record(REC_ACK_MODIFY, o.instrument);
+    r.order_id = o.order_id;
+    r.other    = msg.seq_num;
+    r.price    = msg.price;
+    r.quantity = msg.quantity;
+    r.code     = MOD_REQUEUED;
+    r.flags    = side_flag(o.side);
+    emit(r);
+
+    take_out_order(o);
+    o.price             = msg.price;
+    o.remaining         = msg.quantity;
+    o.order_type        = msg.order_type;
+    o.stamp             = generation;
+    attributes[o.key()] = o;
+    policy              = (msg.policy != 0) ? 3'(msg.policy) : part_policy[0][o.participant];
+
+    remaining           = msg.quantity;
+    if (crossing) sweep(o, 1'b0, policy, scope, remaining);
+    if (remaining == 0) return;
+    capacity = capacity_code(o.instrument, o.side, o.price);
+    if (capacity != 0) begin
+      expire(o, remaining, capacity);
+    end else begin
+      o.remaining = remaining;
+      rest(o);
+    end
+  endfunction
+
+  function bit covered_by(ldw_order o, bit [7:0] scope, bit [15:0] value, bit [7:0] instrument);
+    case (scope)
+      SCOPE_PARTICIPANT: return o.participant == value;
+      SCOPE_FIRM: return o.firm == value;
+      SCOPE_STP_GROUP: return o.stp_key == value;
+      default: return o.instrument == instrument;
+    endcase
+  endfunction
+
+  function void process_mass_cancel();
+    ldw_record  r;
+    ldw_order   victims[$];
+    ldw_covered c;
+
+    generation++;
+    r          = record(REC_MASS_ACK, msg.instrument);
+    r.other    = msg.seq_num;
+    r.price    = generation;
+    r.code     = msg.mc_scope;
+    r.aux      = msg.mc_value;
+    r.skip_aux = msg.mc_scope == SCOPE_INSTRUMENT;
+    emit(r);
+
+    foreach (orders[k])
+    if (covered_by(orders[k], msg.mc_scope, msg.mc_value, msg.instrument))
+      victims.push_back(orders[k]);
+
+    // Covered orders leave the model book now and the block's book later, so
+    // their removal is checked by rule rather than as a delta of this message.
+    foreach (victims[i]) begin
+      ldw_order o = victims[i];
+      ldw_level lvl = levels[level_key(o.instrument, o.side, o.price)];
+      r          = record(REC_MASS_CANCEL, o.instrument);
+      r.order_id = o.order_id;
+      r.other    = generation;
+      r.price    = o.price;
+      r.quantity = o.remaining;
+      r.flags    = FLAG_TERMINAL | side_flag(o.side);
+      out.mass_cancels.push_back(r);
+      c          = new();
+      c.level    = level_key(o.instrument, o.side, o.price);
+      c.quantity = o.remaining;
+      c.order    = o.key();
+      out.covered.push_back(c);
+      foreach (lvl.orders[j]) begin
+        if (lvl.orders[j] == o) begin
+          lvl.orders.delete(j);
+          break;
+        end
+      end
+      orders.delete(o.key());
+      if (lvl.orders.size() == 0) drop_level(lvl);
+    end
+    cnt_mass_removed += victims.size();
+
+    r          = record(REC_MASS_DONE, msg.instrument);
+    r.other    = generation;
+    r.quantity = victims.size();
+    r.code     = msg.mc_scope;
+    r.aux      = msg.mc_value;
+    r.skip_aux = msg.mc_scope == SCOPE_INSTRUMENT;
+    out.mass_done.push_back(r);
+  endfunction
+endclass

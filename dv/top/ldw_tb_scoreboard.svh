@@ -1,0 +1,645 @@
+// Scoreboard and invariant checkers
+
+class ldw_record_queue;
+  ldw_record items[$];
+endclass
+
+class ldw_delta_group;
+  int       msg_index;
+  ldw_delta by_level[bit [40:0]];
+endclass
+
+class ldw_group_queue;
+  ldw_delta_group items[$];
+endclass
+
+// Orders covered at one level, with the index of the mass cancel that covered them
+class ldw_quantity_list;
+  bit [31:0] items     [$];
+  int        covered_by[$];
+endclass
+
+// Life of one order as seen on the report stream
+class ldw_life;
+  bit [63:0] quantity_in;
+  bit [63:0] quantity_out;
+  int        terminals;
+  bit        side;
+  bit        market;
+  bit [31:0] limit;
+  bit        traded;
+  bit [31:0] last_trade_price;
+endclass
+
+// Functional coverage of the report stream
+class ldw_coverage;
+  bit [7:0] rec_type;
+  bit [7:0] code;
+  bit [7:0] detail;
+  bit [7:0] flags;
+
+  covergroup record_cg;
+    type_cp: coverpoint rec_type {bins types[] = {[1 : 11]};}
+    reject_cp: coverpoint code iff (rec_type == REC_REJECT) {bins codes[] = {[1 : 20]};}
+    order_type_cp: coverpoint detail iff (rec_type == REC_ACK_ADD) {bins types[] = {[0 : 4]};}
+    modify_cp: coverpoint code iff (rec_type == REC_ACK_MODIFY) {bins kinds[] = {[0 : 1]};}
+    expire_cp: coverpoint code iff (rec_type == REC_EXPIRE) {bins codes[] = {0, 17, 18};}
+    policy_cp: coverpoint code iff (rec_type == REC_STP) {bins policies[] = {[1 : 5]};}
+    scope_cp: coverpoint detail iff (rec_type == REC_STP) {bins scopes[] = {[0 : 2]};}
+    policy_scope_cx: cross policy_cp, scope_cp;
+    trade_end_cp: coverpoint flags[1:0] iff (rec_type == REC_TRADE) {bins ends[] = {[0 : 3]};}
+    stp_end_cp: coverpoint flags[1:0] iff (rec_type == REC_STP) {bins ends[] = {[0 : 3]};}
+    mass_scope_cp: coverpoint code iff (rec_type == REC_MASS_ACK) {bins scopes[] = {[0 : 3]};}
+  endgroup
+
+  function new();
+    record_cg = new();
+  endfunction
+
+  function void sample (ldw_record r);
+    rec_type = r.rec_type;
+    code     = r.code;
+    detail   = r.detail;
+    flags    = r.flags;
+    record_cg.sample();
+  endfunction
+endclass
+
+class ldw_scoreboard;
+  ldw_model                model;
+  ldw_coverage             coverage;
+  int unsigned             instr_count;
+
+  ldw_record_queue         expected[int];
+  ldw_record               unordered          [ $];
+  ldw_record               mass_cancels[bit         [71:0]];
+  ldw_record               mass_done[bit            [31:0]];
+  int                      mass_open[bit            [31:0]];
+  ldw_group_queue          groups[int];
+  bit               [47:0] published_total[bit      [40:0]];
+  bit               [15:0] published_count[bit      [40:0]];
+  int                      published_index[bit      [40:0]];
+  ldw_quantity_list        covered[bit              [40:0]];
+  ldw_delta                last_seen[bit            [40:0]];
+  ldw_life                 lives[bit                [71:0]];
+
+  // Commit window: message indices seen under the old and the new epoch
+  int                      window_max_old;
+  int                      window_min_new;
+
+  string                   errors             [ $];
+  int                      max_errors                        = 20;
+  longint                  records_checked;
+  longint                  deltas_checked;
+  longint                  purge_deltas;
+  longint                  trades_seen;
+  int                      capacity_rejects;
+  int                      type_seen          [16];
+  int                      reject_seen        [32];
+  int                      policy_seen        [ 8];
+
+  function new(ldw_model model, int unsigned instr_count);
+    this.model       = model;
+    coverage         = new();
+    this.instr_count = instr_count;
+    reset();
+  endfunction
+
+  function void reset();
+    expected.delete();
+    unordered.delete();
+    mass_cancels.delete();
+    mass_done.delete();
+    mass_open.delete();
+    groups.delete();
+    published_total.delete();
+    published_count.delete();
+    published_index.delete();
+    covered.delete();
+    last_seen.delete();
+    lives.delete();
+    new_window();
+  endfunction
+
+  function void new_window();
+    window_max_old = -1;
+    window_min_new = 32'h7fff_ffff;
+  endfunction
+
+  function void error(string text);
+    errors.push_back(text);
+    $display("[%0t] SCOREBOARD ERROR: %s", $time, text);
+    if (errors.size() >= max_errors) $fatal(1, "too many scoreboard errors");
+  endfunction
+
+  function string source_text(ldw_record r);
+    return r.source != null ? r.source.describe() : "(no message)";
+  endfunction
+
+  // Expectations from the model
+
+  function void add_outcome(ldw_outcome o);
+    ldw_delta_group g;
+    foreach (o.records[i]) begin
+      if (!expected.exists(o.instrument)) expected[o.instrument] = new();
+      expected[o.instrument].items.push_back(o.records[i]);
+    end
+    foreach (o.unordered[i]) unordered.push_back(o.unordered[i]);
+    foreach (o.mass_cancels[i]) begin
+      ldw_record r = o.mass_cancels[i];
+      mass_cancels[order_key(r.instrument, r.order_id)] = r;
+      if (!mass_open.exists(r.other[31:0])) mass_open[r.other[31:0]] = 0;
+      mass_open[r.other[31:0]]++;
+    end
+    foreach (o.mass_done[i]) begin
+      mass_done[o.mass_done[i].other[31:0]] = o.mass_done[i];
+      if (!mass_open.exists(o.mass_done[i].other[31:0])) mass_open[o.mass_done[i].other[31:0]] = 0;
+    end
+    foreach (o.covered[i]) begin
+      if (!covered.exists(o.covered[i].level)) covered[o.covered[i].level] = new();
+      covered[o.covered[i].level].items.push_back(o.covered[i].quantity);
+      covered[o.covered[i].level].covered_by.push_back(o.index);
+    end
+    if (o.deltas.size() > 0) begin
+      g = new();
+      g.msg_index = o.index;
+      foreach (o.deltas[i]) g.by_level[o.deltas[i].key()] = o.deltas[i];
+      if (!groups.exists(o.instrument)) groups[o.instrument] = new();
+      groups[o.instrument].items.push_back(g);
+    end
+  endfunction
+
+  // Epoch check for a message that may sit on either side of a commit
+  function bit epoch_ok(bit [7:0] expected_epoch, bit either, int msg_index, bit [7:0] seen);
+    if (!either) return seen == expected_epoch;
+    if (seen == expected_epoch) begin
+      if (msg_index >= window_min_new) return 1'b0;
+      if (msg_index > window_max_old) window_max_old = msg_index;
+      return 1'b1;
+    end
+    if (seen == expected_epoch + 8'd1) begin
+      if (msg_index <= window_max_old) return 1'b0;
+      if (msg_index < window_min_new) window_min_new = msg_index;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Background records carry the epoch of whoever removed the order, so any
+  // epoch from the mass cancel's own up to the current one is allowed.
+  function bit epoch_in_range(bit [7:0] first, bit [7:0] seen);
+    return 8'(seen - first) <= 8'(model.epoch - first) + 8'd1;
+  endfunction
+
+  // Records from the block
+
+  function void on_record(ldw_record r);
+    ldw_record e;
+    string     d;
+    records_checked++;
+    coverage.sample(r);
+    type_seen[r.rec_type[3:0]]++;
+    if (r.rec_type == REC_REJECT) reject_seen[r.code[4:0]]++;
+    if (r.rec_type == REC_STP) policy_seen[r.code[2:0]]++;
+    observe(r);
+
+    if (r.rec_type == REC_MASS_CANCEL) begin
+      bit [71:0] k = order_key(r.instrument, r.order_id);
+      if (!mass_cancels.exists(k)) begin
+        error($sformatf("unexpected %s", r.describe()));
+        return;
+      end
+      e = mass_cancels[k];
+      d = e.diff(r);
+      if (d != "" || !epoch_in_range(e.epoch, r.epoch))
+        error($sformatf(
+              "mass-cancel record mismatch (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+              d,
+              source_text(
+                  e
+              ),
+              e.describe(),
+              r.describe()
+              ));
+      mass_cancels.delete(k);
+      mass_open[e.other[31:0]]--;
+      return;
+    end
+
+    if (r.rec_type == REC_MASS_DONE) begin
+      bit [31:0] g = r.other[31:0];
+      if (!mass_done.exists(g)) begin
+        error($sformatf("unexpected %s", r.describe()));
+        return;
+      end
+      e = mass_done[g];
+      if (r.quantity != e.quantity || r.code != e.code || (!e.skip_aux && r.aux != e.aux))
+        error($sformatf(
+              "MASS_DONE mismatch\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+              source_text(
+                  e
+              ),
+              e.describe(),
+              r.describe()
+              ));
+      if (mass_open[g] != 0)
+        error($sformatf(
+              "MASS_DONE for generation %0d before %0d of its MASS_CANCEL records", g, mass_open[g]
+              ));
+      mass_done.delete(g);
+      return;
+    end
+
+    if (r.rec_type == REC_REJECT &&
+        (r.code == RJ_FRAMING || r.code == RJ_INSTRUMENT || int'(r.instrument) >= int'(instr_count))) begin
+      foreach (unordered[i]) begin
+        e = unordered[i];
+        if (e.code != r.code) continue;
+        if (r.code != RJ_FRAMING && e.other != r.other) continue;
+        d = e.diff(r);
+        if (d != "" || !epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch))
+          error($sformatf(
+                "unordered reject mismatch (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+                d,
+                source_text(
+                    e
+                ),
+                e.describe(),
+                r.describe()
+                ));
+        unordered.delete(i);
+        return;
+      end
+      error($sformatf("unexpected %s", r.describe()));
+      return;
+    end
+
+    if (!expected.exists(r.instrument) || expected[r.instrument].items.size() == 0) begin
+      error($sformatf("unexpected %s", r.describe()));
+      return;
+    end
+    e = expected[r.instrument].items.pop_front();
+    if (capacity_reject_allowed(e, r)) return;
+    d = e.diff(r);
+    if (d != "" || !epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch)) begin
+      if (d == "") d = " epoch";
+      error($sformatf(
+            "record mismatch (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+            d,
+            source_text(
+                e
+            ),
+            e.describe(),
+            r.describe()
+            ));
+    end
+  endfunction
+
+  // Near full, a resting add may be refused for capacity instead
+  function bit capacity_reject_allowed(ldw_record e, ldw_record r);
+    ldw_record refused;
+    string     d;
+    if (!e.capacity_optional || r.rec_type != REC_REJECT) return 1'b0;
+    if (r.code != RJ_OID_FULL && r.code != RJ_LEVEL_FULL && r.code != RJ_BUCKET_FULL) return 1'b0;
+    if (r.order_id != e.order_id || r.other != e.other) return 1'b0;
+
+    // The rest of the record is checked as the reject the model would send
+    refused            = new();
+    refused.rec_type   = REC_REJECT;
+    refused.instrument = e.instrument;
+    refused.order_id   = e.order_id;
+    refused.other      = e.other;
+    refused.code       = r.code;
+    refused.detail     = MSG_ADD;
+    refused.flags      = FLAG_TERMINAL;
+    d                  = refused.diff(r);
+    if (d != "" || !epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch))
+      error($sformatf(
+            "capacity reject mismatch (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+            d,
+            source_text(
+                e
+            ),
+            refused.describe(),
+            r.describe()
+            ));
+
+    model.undo_add(e.optional_order, r.code);
+    capacity_rejects++;
+    foreach (groups[r.instrument].items[i]) begin
+      if (groups[r.instrument].items[i].msg_index == e.msg_index) begin
+        groups[r.instrument].items.delete(i);
+        break;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Invariants on the report stream alone
+
+  function ldw_life live(bit [7:0] instrument, bit [63:0] order_id, ldw_record r);
+    bit [71:0] k = order_key(instrument, order_id);
+    if (!lives.exists(k)) begin
+      error($sformatf("record names an order never acknowledged: %s", r.describe()));
+      lives[k] = new();
+    end else if (lives[k].terminals > 0) begin
+      error($sformatf("record after the terminal record of order %0d: %s", order_id, r.describe()));
+    end
+    return lives[k];
+  endfunction
+
+  function void end_life(ldw_life l, bit flag, ldw_record r);
+    if (!flag) return;
+    l.terminals++;
+  endfunction
+
+  function void observe(ldw_record r);
+    ldw_life a;
+    ldw_life b;
+    bit [71:0] k;
+    bit [63:0] left;
+
+    case (r.rec_type)
+      REC_ACK_ADD: begin
+        k = order_key(r.instrument, r.order_id);
+        if (lives.exists(k) && lives[k].terminals == 0)
+          error($sformatf("ACK_ADD for an order that is still live: %s", r.describe()));
+        a             = new();
+        a.quantity_in = r.quantity;
+        a.side        = r.flags[2];
+        a.market      = r.detail == OT_MARKET;
+        a.limit       = r.price;
+        lives[k]      = a;
+      end
+      REC_ACK_MODIFY: begin
+        a    = live(r.instrument, r.order_id, r);
+        left = a.quantity_in - a.quantity_out;
+        if (64'(r.quantity) > left) a.quantity_in += 64'(r.quantity) - left;
+        else a.quantity_out += left - 64'(r.quantity);
+        if (r.code == MOD_REQUEUED) begin
+          a.limit  = r.price;
+          a.market = 1'b0;
+          a.traded = 1'b0;
+        end
+      end
+      REC_CANCEL, REC_EXPIRE, REC_MASS_CANCEL: begin
+        a = live(r.instrument, r.order_id, r);
+        a.quantity_out += r.quantity;
+        end_life(a, r.flags[0], r);
+      end
+      REC_FAULT: begin
+        k = order_key(r.instrument, r.order_id);
+        if (r.flags[0] && lives.exists(k)) lives[k].terminals++;
+      end
+      REC_TRADE, REC_STP: begin
+        a = live(r.instrument, r.order_id, r);
+        b = live(r.instrument, r.other, r);
+        if (r.rec_type == REC_TRADE) begin
+          trades_seen++;
+          a.quantity_out += r.quantity;
+          b.quantity_out += r.quantity;
+          check_trade(a, r);
+        end else begin
+          a.quantity_out += r.price;
+          b.quantity_out += r.quantity;
+        end
+        end_life(a, r.flags[0], r);
+        end_life(b, r.flags[1], r);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void check_trade(ldw_life aggressor, ldw_record r);
+    bit [71:0] ka = order_key(r.instrument, r.order_id);
+    bit [71:0] kb = order_key(r.instrument, r.other);
+    ldw_order x;
+    ldw_order y;
+    bit [1:0] scope;
+
+    // Limit and price order of one aggressor's fills
+    if (!aggressor.market && !model.price_crosses(aggressor.side, aggressor.limit, r.price))
+      error($sformatf("trade through the aggressor's limit %0d: %s", aggressor.limit, r.describe()
+            ));
+    if (aggressor.traded && r.price != aggressor.last_trade_price && model.price_crosses(
+            aggressor.side, aggressor.last_trade_price, r.price
+        ))
+      error($sformatf(
+            "trade at a better price after %0d: %s", aggressor.last_trade_price, r.describe()));
+    aggressor.traded           = 1'b1;
+    aggressor.last_trade_price = r.price;
+
+    // No fill between own orders in the scope of the record's epoch
+    if (model.attributes.exists(ka) && model.attributes.exists(kb)) begin
+      x     = model.attributes[ka];
+      y     = model.attributes[kb];
+      scope = model.scope_history[r.epoch][r.instrument];
+      if (model.is_own(x, y, scope))
+        error($sformatf("trade between own orders in scope %0d: %s", scope, r.describe()));
+    end
+  endfunction
+
+  // Deltas from the block
+
+  // A delta may still include covered orders that the block has not removed
+  // yet (mass cancels sequenced before the reference_index message), and a
+  // background delta may already lack orders covered after it.
+  function bit subset_matches(bit [40:0] k, int count, longint total, int reference_index,
+                              bit background);
+    int     n;
+    int     counts[$];
+    longint sums  [$];
+    int     bits;
+    longint sum;
+    if (count == 0 && total == 0) return 1'b1;
+    if (!covered.exists(k)) return 1'b0;
+    foreach (covered[k].items[i]) begin
+      if (covered[k].covered_by[i] < reference_index) begin
+        counts.push_back(1);
+        sums.push_back(longint'(covered[k].items[i]));
+      end else if (background) begin
+        counts.push_back(-1);
+        sums.push_back(-longint'(covered[k].items[i]));
+      end
+    end
+    n = counts.size();
+    if (n > 16) return 1'b1;
+    for (int mask = 1; mask < (1 << n); mask++) begin
+      bits = 0;
+      sum  = 0;
+      for (int i = 0; i < n; i++) begin
+        if (mask[i]) begin
+          bits += counts[i];
+          sum += sums[i];
+        end
+      end
+      if (bits == count && sum == total) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit value_ok(ldw_delta d, bit [15:0] count, bit [47:0] total, int reference_index,
+                        bit background);
+    return subset_matches(
+        d.key(),
+        int'(d.count) - int'(count),
+        longint'(d.total) - longint'(total),
+        reference_index,
+        background
+    );
+  endfunction
+
+  function void on_delta(ldw_delta d);
+    bit             [40:0] k = d.key();
+    ldw_delta_group        g;
+    ldw_delta              e;
+    bit             [47:0] base_total;
+    bit             [15:0] base_count;
+
+    deltas_checked++;
+    if (d.side_invalid || d.reserved != 0) error($sformatf("malformed delta: %s", d.describe()));
+    if (int'(d.instrument) >= int'(instr_count)) begin
+      error($sformatf("delta on an unknown instrument: %s", d.describe()));
+      return;
+    end
+    last_seen[k] = d;
+
+    if (groups.exists(d.instrument) && groups[d.instrument].items.size() > 0) begin
+      g = groups[d.instrument].items[0];
+      if (g.by_level.exists(k)) begin
+        e = g.by_level[k];
+        if (value_ok(d, e.count, e.total, e.msg_index, 1'b0)) begin
+          if (!epoch_ok(e.epoch, e.epoch_either, e.msg_index, d.epoch))
+            error($sformatf("delta epoch: expected %s, seen %s", e.describe(), d.describe()));
+          published_total[k] = e.total;
+          published_count[k] = e.count;
+          published_index[k] = e.msg_index;
+          g.by_level.delete(k);
+          if (g.by_level.num() == 0) void'(groups[d.instrument].items.pop_front());
+          return;
+        end
+      end
+    end
+
+    // Otherwise it must be a background removal of covered orders
+    base_total = published_total.exists(k) ? published_total[k] : 0;
+    base_count = published_count.exists(k) ? published_count[k] : 0;
+    if (covered.exists(
+            k
+        ) && value_ok(
+            d, base_count, base_total, published_index.exists(k) ? published_index[k] : -1, 1'b1
+        )) begin
+      purge_deltas++;
+      return;
+    end
+
+    if (groups.exists(d.instrument) && groups[d.instrument].items.size() > 0) begin
+      string text = "";
+      g = groups[d.instrument].items[0];
+      foreach (g.by_level[j]) text = {text, "\n    ", g.by_level[j].describe()};
+      error($sformatf(
+            "delta mismatch\n  seen: %s\n  expected one of (message #%0d):%s",
+            d.describe(),
+            g.msg_index,
+            text
+            ));
+    end else begin
+      error($sformatf("unexpected %s", d.describe()));
+    end
+  endfunction
+
+  // End of test
+
+  function void print_summary();
+    string text = "records by type:";
+    for (int t = 1; t <= 11; t++)
+    if (type_seen[t] != 0) text = {text, $sformatf(" %s %0d", rec_type_name(8'(t)), type_seen[t])};
+    $display("%s", text);
+    text = "rejects by code:";
+    foreach (reject_seen[c])
+    if (reject_seen[c] != 0) text = {text, $sformatf(" %0d:%0d", c, reject_seen[c])};
+    $display("%s", text);
+    text = "STP records by policy:";
+    foreach (policy_seen[p])
+    if (policy_seen[p] != 0) text = {text, $sformatf(" %0d:%0d", p, policy_seen[p])};
+    $display("%s", text);
+  endfunction
+
+  function int outstanding();
+    int n = unordered.size() + mass_cancels.num() + mass_done.num();
+    foreach (expected[i]) n += expected[i].items.size();
+    foreach (groups[i]) n += groups[i].items.size();
+    return n;
+  endfunction
+
+  function void final_check();
+    bit [47:0] total;
+    bit [15:0] count;
+    bit [63:0] left;
+
+    foreach (expected[i])
+    foreach (expected[i].items[j])
+    error($sformatf(
+          "missing record\n  stimulus: %s\n  expected: %s",
+          source_text(
+              expected[i].items[j]
+          ),
+          expected[i].items[j].describe()
+          ));
+    foreach (unordered[i]) error($sformatf("missing unordered %s", unordered[i].describe()));
+    foreach (mass_cancels[k]) error($sformatf("missing %s", mass_cancels[k].describe()));
+    foreach (mass_done[g]) error($sformatf("missing %s", mass_done[g].describe()));
+    foreach (groups[i])
+    foreach (groups[i].items[j])
+    foreach (groups[i].items[j].by_level[k])
+    error($sformatf(
+          "missing %s (message #%0d)",
+          groups[i].items[j].by_level[k].describe(),
+          groups[i].items[j].msg_index
+          ));
+
+    // Published book against the model book
+    foreach (model.levels[k]) begin
+      total = model.levels[k].total();
+      count = 16'(model.levels[k].orders.size());
+      if (!last_seen.exists(k)) error($sformatf("level %h never published", k));
+      else if (last_seen[k].total != total || last_seen[k].count != count)
+        error($sformatf(
+              "published level differs from the model (total %0d count %0d): %s",
+              total,
+              count,
+              last_seen[k].describe()
+              ));
+    end
+    foreach (last_seen[k]) begin
+      if (!model.levels.exists(k) && (last_seen[k].total != 0 || last_seen[k].count != 0))
+        error($sformatf("published level is gone in the model: %s", last_seen[k].describe()));
+    end
+
+    // Conservation and terminal records per order
+    foreach (lives[k]) begin
+      left = lives[k].quantity_in - lives[k].quantity_out;
+      if (model.orders.exists(k)) begin
+        if (lives[k].terminals != 0) error($sformatf("resting order %h has a terminal record", k));
+        if (left != 64'(model.orders[k].remaining))
+          error($sformatf(
+                "order %h: quantity in %0d out %0d, resting %0d",
+                k,
+                lives[k].quantity_in,
+                lives[k].quantity_out,
+                model.orders[k].remaining
+                ));
+      end else begin
+        if (lives[k].terminals != 1)
+          error($sformatf("order %h ended with %0d terminal records", k, lives[k].terminals));
+        if (left != 0)
+          error($sformatf(
+                "order %h: quantity in %0d out %0d, nothing resting",
+                k,
+                lives[k].quantity_in,
+                lives[k].quantity_out
+                ));
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,48 @@
+# Top-level tests against the book model
+
+LDW_TOP_FILES := $(RTL_FILES) $(SVA_FILES) \
+  $(filter-out $(RTL_FILES),rtl/common/ldw_pkg.sv rtl/top/ldw_top.sv) \
+  dv/common/ldw_tb_axis_if.sv \
+  dv/common/ldw_tb_axil_if.sv \
+  dv/common/ldw_tb_ctrl_if.sv \
+  dv/top/ldw_tb_pkg.sv \
+  dv/top/tb_top.sv
+LDW_TOP_DEPS := $(wildcard dv/top/*.svh dv/common/*.svh)
+
+# Lint style is held on the RTL by make lint, not on testbench classes
+TBS += tb_ldw_top tb_ldw_top_wide
+tb_ldw_top_TOP := tb_top
+tb_ldw_top_FILES := $(LDW_TOP_FILES)
+tb_ldw_top_FLAGS := -Wno-lint -Wno-style
+
+# All 256 instruments, for the sustained-rate target
+tb_ldw_top_wide_TOP := tb_top
+tb_ldw_top_wide_FILES := $(LDW_TOP_FILES)
+tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -GINSTR_COUNT=256 -GBUCKET_COUNT=4096 \
+  -GLEVEL_COUNT=2048 -GLEVEL_SETS=128 -GOID_ROWS=1024
+
+# The classes are included into the package, so rebuild when they change
+$(BUILD)/tb_ldw_top/tb_ldw_top $(BUILD)/tb_ldw_top_wide/tb_ldw_top_wide: $(LDW_TOP_DEPS)
+
+TOP_TESTS := main_path random_mix random_mass errors registers add_latency reset_traffic bucket_reuse \
+  stale_oid cancel_modify stp_policies stp_chain fok_own commit_mid_sweep mass_cancel_race \
+  reanchor sweep_target commit_load capacity modify_stp
+
+TESTS += $(TOP_TESTS:%=top_%)
+$(foreach t,$(TOP_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(TOP_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+TESTS += top_random_mix_seed2 top_sustained_rate
+top_random_mix_seed2_TB := tb_ldw_top
+top_random_mix_seed2_ARGS := +seed=2 +test=random_mix
+top_sustained_rate_TB := tb_ldw_top_wide
+top_sustained_rate_ARGS := +seed=1 +test=sustained_rate +messages=20000
+
+# Full-length runs, outside CI: make test-top_sustained_rate_long LONG=1
+ifdef LONG
+TESTS += top_sustained_rate_long top_random_mix_long
+top_sustained_rate_long_TB := tb_ldw_top_wide
+top_sustained_rate_long_ARGS := +seed=1 +test=sustained_rate +messages=200000 +max_cycles=4000000
+top_random_mix_long_TB := tb_ldw_top
+top_random_mix_long_ARGS := +seed=3 +test=random_mix +messages=50000 +max_cycles=8000000
+endif
