@@ -1,0 +1,34 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 12
+vcd_sim on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top ldw_dispatch_formal ldw_pkg.sv ldw_msg_if.sv ldw_table_if.sv ldw_reanchor_if.sv ldw_hazard_if.sv ldw_token_if.sv ldw_rec_if.sv ldw_dispatch.sv ldw_dispatch_formal.sv
+prep -top ldw_dispatch_formal
+flatten
+delete -output
+opt -full
+techmap
+opt -fast
+opt_clean
+
+[files]
+../rtl/common/ldw_pkg.sv
+../rtl/common/ldw_msg_if.sv
+../rtl/common/ldw_table_if.sv
+../rtl/common/ldw_reanchor_if.sv
+../rtl/common/ldw_hazard_if.sv
+../rtl/common/ldw_token_if.sv
+../rtl/common/ldw_rec_if.sv
+../rtl/dispatch/ldw_dispatch.sv
+ldw_dispatch_formal.sv
