@@ -52,15 +52,16 @@ module ldw_dispatch_checker
       token_valid |-> tag_instrument[token.tag] == token.msg.instrument);
 
   // One holder per instrument
-  always_comb begin
-    if (rst_n) begin
-      for (int a = 0; a < TAG_COUNT; a++) begin
-        for (int b = a + 1; b < TAG_COUNT; b++) begin
-          assert (!(tag_busy[a] && tag_busy[b] && tag_instrument[a] == tag_instrument[b]));
-        end
-        assert (!(purge_hold && tag_busy[a] && tag_instrument[a] == purge_instrument));
-      end
+  for (genvar a = 0; a < TAG_COUNT; a++) begin : g_holder
+    for (genvar b = a + 1; b < TAG_COUNT; b++) begin : g_pair
+      a_one_tag_per_instrument :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(tag_busy[a] && tag_busy[b] && tag_instrument[a] == tag_instrument[b]));
     end
+
+    a_purge_apart_from_tags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(purge_hold && tag_busy[a] && tag_instrument[a] == purge_instrument));
   end
 
   // Grant only to a free instrument
