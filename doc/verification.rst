@@ -1,0 +1,154 @@
+Verification
+============
+
+Ludlow-STP is verified at three levels. The hardest units have testbenches
+of their own, the whole block runs under a class-based testbench with a
+transaction-level book model, and a few properties are proven formally at
+small sizes. Every testbench is self-checking, runs on fixed seeds, starts
+from random RAM contents and random flop values, and ends a hung run with a
+cycle watchdog. Expected values come from models written from the interface
+specification, never from the design.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the simulation and synthesis views,
+       and the Verible format check. Waivers are in
+       ``rtl/lint_waivers.vlt``, each with its reason
+   * - ``make test``
+     - Every unit and top-level test, in parallel. ``make test-<name>`` runs
+       one
+   * - ``make elab``
+     - Yosys reads the synthesis view and fails on a latch, a combinational
+       loop, or an undriven or multiply driven net
+   * - ``make formal``
+     - The SymbiYosys proofs in ``formal/``
+   * - ``make mutants``
+     - The mutant table in ``dv/mutants/mutants.tsv``
+   * - ``make coverage``
+     - Line and branch coverage of ``rtl/`` and the cover points
+
+A test listed in ``dv/known_failures.txt`` still runs. Its failure is
+reported as known and does not fail ``make test``, and a pass is reported so
+that the line can be removed. Every entry is also in the README's list of
+known issues.
+
+Unit testbenches
+----------------
+
+Each storage server, the sweep engine and the purge have a testbench with a
+reference model of the unit's operation contract. The front-end units have
+cheap directed and random tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tests
+     - What they cover
+   * - ``ldw_oid``
+     - ``oid_*``
+     - Random operations from all ports with response backpressure, forced
+       same-row collisions (racing inserts, a kick against a delete, a
+       delete that hits the victim), stash full, a full-size fill to 65,536
+       keys with churn, ECC in foreground and background work, reset
+   * - ``ldw_level``
+     - ``level_*``
+     - Random operations from three ports, two creates in one hash set,
+       ``LVL_FULL`` only when both candidate sets are full, pool exhaustion,
+       best and next-best over unaligned anchors and the band wrap, ECC, reset
+   * - ``ldw_bucket``
+     - ``bucket_*``
+     - All four clients at random, reuse of a freed bucket, exhaustion and
+       long chain frees, walk read latency and rate, the purge cap and the
+       starvation rule, ECC, reset
+   * - ``ldw_walk``, ``ldw_stp``
+     - ``walk_*``
+     - Every policy in every scope, a bucket of four own orders skipped in
+       one visit, decrement and cancel with equal quantities, a cancel-oldest
+       chain over several buckets and two levels, FOK under every policy,
+       covered slots, random books, the 1,000-order sweep figure
+   * - ``ldw_purge``
+     - ``purge_*``
+     - Every scope, compaction, the generation watermark, filter reuse, ECC
+   * - ``ldw_ingress``, ``ldw_dispatch``, ``ldw_report``, ``ldw_cfg``
+     - ``ingress_*``, ``dispatch_*``, ``report_*``, ``cfg_*``
+     - Framing and every field reject, sequence gaps, the hazard table and
+       re-anchor ordering, report order under backpressure, every register
+       through an AXI4-Lite driver with both channel orders
+   * - Common blocks
+     - ``secded_*``, ``ram_*``, ``fifo_*``
+     - Every single and double bit error at every word width in use, RAM
+       latency and backdoor, FIFO full and empty at both ends
+
+Top-level testbench
+-------------------
+
+The top-level testbench drives only the ports of ``ldw_top``. Messages are
+built by a message class and sent by an ingress driver. Monitors on the two
+egress streams apply random backpressure and decode records and deltas, and
+an AXI4-Lite driver configures the block. The book model applies each message
+in sequence order and predicts every record and delta. The scoreboard compares
+them per instrument in order and checks by rule the records whose position is
+free (framing rejects, background mass-cancel records). Four invariants are
+checked from the report stream alone: no trade between own orders in the
+scope of the record's epoch, quantity conservation per order, exactly one
+terminal record per ended order, and price-time priority of fills. The
+testbench itself is described in ``dv/top/README.rst``.
+
+Tests use the reduced sizes of ``dv/top/tests.mk`` (16 instruments, 64
+participants, 1,024 buckets, 512 levels, 64 sets per hash bank, 512
+order-ID rows). The sustained-rate test uses all 256 instruments.
+
+Formal proofs
+-------------
+
+Formal proofs run with SymbiYosys through ``formal/run.sh``, which prints PASS
+or FAIL for each proof and fails on any error, time-out or undecided result.
+Each unit is checked at small sizes by a harness in ``formal/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Kind
+   * - ``ldw_dispatch``
+     - No two tags, and never the purge and a tag, hold one instrument
+     - Unbounded (k-induction)
+   * - ``ldw_bucket``
+     - Allocation never hands out a live bucket, the free list never holds a
+       bucket twice or loses one, and ``free_count`` matches (four buckets,
+       clients write only buckets they own and free only real chains)
+     - Bounded, depth 16
+   * - ``ldw_walk``
+     - Every command is answered within 26 cycles, for a level of at most two
+       buckets with ready ports and level answers within three cycles
+     - Bounded, depth 34
+   * - ``ldw_fifo``
+     - Both FIFO implementations keep every entry exactly once and in order
+     - Unbounded (flop FIFO), bounded depth 16 (banked FIFO)
+
+Each property is also a concurrent assertion in the unit's bound checker and
+runs in every simulation: ``a_one_tag_per_instrument`` and
+``a_purge_apart_from_tags`` in ``ldw_dispatch_checker``, the shadow free map
+and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets), the
+progress check in ``ldw_walk_checker`` and the FIFO checkers.
+
+Mutants
+-------
+
+``dv/mutants/draw.sh`` drew 30 RTL lines once with ``shuf`` from a fixed
+seed, half in control logic, and picked each one's fault from a fixed list of
+operators. The table ``dv/mutants/mutants.tsv`` lists deliberate test bugs:
+each row gives the old text, the new text and the test that must catch it.
+``dv/mutants/run.sh`` applies each row to a copy of the tree and runs its
+test. A build error or a time-out is never a kill, while the testbench's own
+cycle watchdog is one. A row leaves the table only if it does not build or
+its line is gone, and later draws only add rows.
