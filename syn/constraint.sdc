@@ -2,12 +2,14 @@
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
 
-set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max 1000 -clock clk $inputs
-set_input_delay -min 50 -clock clk $inputs
-set_output_delay -max 1000 -clock clk [all_outputs]
-set_output_delay -min 50 -clock clk [all_outputs]
+# Port budgets
+set input_max 1000
+set input_min 50
+set output_max 1000
+set output_min 50
 
-# Reset is synchronous and registered at every flop it reaches
-set_input_delay -max 1000 -clock clk [get_ports rst_n]
-set_input_delay -min 50 -clock clk [get_ports rst_n]
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]

@@ -1,0 +1,59 @@
+# Sign-off checks of the routed layout
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set failures {}
+
+# Routing
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+if { $unrouted > 0 } {
+  lappend failures "$unrouted nets unrouted"
+}
+
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if { ![file exists $drc_file] } {
+  lappend failures "no router DRC report"
+} else {
+  set channel [open $drc_file]
+  set drc_count [regexp -all {violation type} [read $channel]]
+  close $channel
+  if { $drc_count > 0 } {
+    lappend failures "$drc_count router DRC violations"
+  }
+}
+
+# Timing
+set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
+puts $summary [format "cells %d" [llength [[ord::get_db_block] getInsts]]]
+puts $summary [format "unrouted_nets %d" $unrouted]
+foreach corner {WC BC} {
+  foreach {check min_max} {setup max hold min} {
+    set slack [worst_slack -$min_max -corner $corner]
+    puts $summary [format "%s_ws_%s %.1f" $check $corner $slack]
+    if { $slack < 0 } {
+      lappend failures [format "%s slack %.1f ps at %s" $check $slack $corner]
+    }
+  }
+}
+sta::redirect_file_begin $::env(REPORTS_DIR)/pnr_timing.rpt
+foreach corner {WC BC} {
+  report_checks -path_delay max -corner $corner -group_path_count 5 -digits 1
+  report_checks -path_delay min -corner $corner -group_path_count 5 -digits 1
+}
+sta::redirect_file_end
+
+foreach failure $failures {
+  puts $summary "failure $failure"
+}
+puts $summary [expr { [llength $failures] == 0 ? "PASS" : "FAIL" }]
+close $summary

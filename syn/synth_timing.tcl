@@ -1,0 +1,50 @@
+# Timing of the synthesized netlist at both corners
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# The reset net is not buffered until placement, so its fanout of several
+# thousand flops would hide every real path. It is timed in the layout.
+set_false_path -from [get_ports rst_n]
+
+# Yosys leaves nets of several hundred macro pins on one buffer, which would
+# swamp the report with slew. We buffer them as the floorplan step does.
+repair_design
+
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  incr cells
+  if { [[$inst getMaster] isBlock] } {
+    incr macros
+  }
+}
+
+# Paths
+set report $::env(REPORTS_DIR)/synth_timing.rpt
+sta::redirect_file_begin $report
+foreach corner {WC BC} {
+  puts "Setup, corner $corner"
+  report_checks -path_delay max -corner $corner -group_path_count 10 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+  puts "Hold, corner $corner"
+  report_checks -path_delay min -corner $corner -group_path_count 5 \
+    -endpoint_path_count 1 -digits 1
+}
+sta::redirect_file_end
+
+# Summary
+set summary $::env(REPORTS_DIR)/synth_summary.txt
+set out [open $summary w]
+puts $out [format "cells %d" $cells]
+puts $out [format "macros %d" $macros]
+foreach corner {WC BC} {
+  puts $out [format "setup_ws_%s %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $out [format "hold_ws_%s %.1f" $corner [worst_slack -min -corner $corner]]
+}
+puts $out [format "setup_tns %.1f" [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]
+puts $out [format "setup_violations %d" [sta::endpoint_violation_count max]]
+
+# Hold is repaired after clock tree synthesis, so only setup decides here
+puts $out [expr { [worst_slack -max -corner WC] >= 0 ? "PASS" : "FAIL" }]
+close $out
