@@ -766,7 +766,12 @@ sets ``INT_STATUS.ECC_CORRECTED``, and the corrected data is used, so nothing
 else is seen. An uncorrectable error is logged and counted, sets
 ``INT_STATUS.ECC_UNCORRECTABLE`` and fault-halts the instrument that owns the
 word (for a shared order-ID row or hash set, the instrument of the request).
-The message whose operation read the word ends with a ``FAULT`` record. When
+Every error is logged and counted, none is dropped. During a burst of errors
+a storage unit slows its own operations rather than lose an event. The
+message whose operation read the word ends with a ``FAULT`` record. The
+attribute word of an empty slot is ignored, check bits included, but when a
+slot's status word is uncorrectable its validity is unknown, so the ECC result
+of its attribute word is reported as well. When
 background work (deleting order-ID entries, moving entries, mass-cancel
 removal) finds the error, no record is sent. The bad row is written back
 invalid, ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST`` are set when order-ID
@@ -1007,4 +1012,7 @@ sent and a message when its last beat is taken.
 RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
 2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
 free list, 7 bucket link, 8 bucket attribute, 9 bucket status, 10 report FIFO
-and 11 level side state (summary, best and worst price, anchor).
+and 11 level side state (summary, best and worst price, anchor). The address
+is the RAM row, except for the order-ID entry RAMs, where bits 15:14 give the
+entry position within the row and bits 13:0 the row (the way is not logged),
+and for the level hash, where the top bit above the set index gives the bank.

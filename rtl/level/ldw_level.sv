@@ -42,6 +42,7 @@ module ldw_level
   localparam int ECC_BITMAP = 3;
   localparam int ECC_POOL = 4;
   localparam int ECC_FREE = 5;
+  localparam int ECC_QUEUE_DEPTH = 16;
 
   // Work carried from stage 4 to the end
   typedef struct packed {
@@ -118,6 +119,7 @@ module ldw_level
   logic push_valid;
   level_t push_level;
   logic [POOL_COUNT_W-1:0] high_water;
+  logic ecc_hold;
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [POOL_COUNT_W-1:0] free_count;
@@ -167,6 +169,7 @@ module ldw_level
       .alloc_level   (alloc_level),
       .refill_pending(refill_pending),
       .high_water    (high_water),
+      .ecc_hold      (ecc_hold),
       .alloc_take    (alloc_take),
       .issue         (issue)
   );
@@ -908,13 +911,19 @@ module ldw_level
     event_data[ECC_FREE]  = free_event;
   end
 
+  // The latest event of an operation comes from its stage 8 hash read, and
+  // the free list adds at most a refill of its short queue after the last
+  // allocation, so LAST_STAGE entries of slack keep every queue from filling.
   ldw_level_ecc #(
-      .SOURCE_COUNT(ECC_SOURCES)
+      .SOURCE_COUNT(ECC_SOURCES),
+      .QUEUE_DEPTH (ECC_QUEUE_DEPTH),
+      .HOLD_SLACK  (LAST_STAGE)
   ) u_ecc (
       .clk          (clk),
       .rst_n        (rst_n),
       .source_valid (event_valid),
       .source_event (event_data),
+      .hold         (ecc_hold),
       .out_valid    (ecc.valid),
       .out_event    (ecc.ecc),
       .dropped_count(events_dropped)

@@ -43,6 +43,8 @@ module ldw_level_checker
     input logic                                           next_done,
     input logic                                           next_found,
     input logic                                           next_level_hit,
+    input logic                                           ecc_hold,
+    input logic                                           issue_valid,
     input logic       [             7:0]                  events_dropped
 );
 
@@ -143,6 +145,10 @@ module ldw_level_checker
   a_next_finds_level :
   assert property (@(posedge clk) disable iff (!rst_n) next_done && next_found |-> next_level_hit);
 
+  // ECC events
+  a_no_issue_on_ecc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_hold |-> !issue_valid);
+
   a_no_event_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) events_dropped == '0);
 
@@ -184,5 +190,7 @@ bind ldw_level ldw_level_checker #(
     .next_done     (stages[9].valid && stages[9].op.op == LVL_NEXT && !track[9].fault),
     .next_found    (track[9].found),
     .next_level_hit(track[9].lookup_hit),
+    .ecc_hold      (ecc_hold),
+    .issue_valid   (u_issue.issue.valid),
     .events_dropped(events_dropped)
 );

@@ -1,50 +1,95 @@
-// Merges the ECC events of the level RAMs onto one event port. Each RAM has a
-// one-entry holding register and the lowest-numbered full register goes out
-// first. Every RAM reads at most once per cycle, so a register only overflows
-// when the same RAM reports again before its last event left. That event is
-// then dropped and counted in dropped_count.
+// Merges the ECC events of the level RAMs onto one event port. Each RAM has
+// its own event queue, and the queues are drained round robin through an
+// output register at one event per cycle. The port has no ready, so we keep
+// the queues from filling by holding the issue stage instead: hold rises
+// while any queue has HOLD_SLACK or fewer free entries, which covers every
+// event that operations already issued can still produce.
 module ldw_level_ecc
   import ldw_pkg::*;
 #(
-    parameter int SOURCE_COUNT = 6
+    parameter  int SOURCE_COUNT = 6,
+    parameter  int QUEUE_DEPTH  = 16,
+    parameter  int HOLD_SLACK   = 9,
+    localparam int COUNT_W      = $clog2(QUEUE_DEPTH + 1),
+    localparam int SOURCE_W     = (SOURCE_COUNT > 1) ? $clog2(SOURCE_COUNT) : 1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic       [SOURCE_COUNT-1:0] source_valid,
     input  ecc_event_t [SOURCE_COUNT-1:0] source_event,
+    output logic                          hold,
     output logic                          out_valid,
     output ecc_event_t                    out_event,
     output logic       [             7:0] dropped_count
 );
 
-  logic [SOURCE_COUNT-1:0] held;
-  ecc_event_t [SOURCE_COUNT-1:0] held_event;
-  logic [SOURCE_COUNT-1:0] send;
-  logic [SOURCE_COUNT-1:0] dropped;
+  // Queues
+  logic       [SOURCE_COUNT-1:0]              queue_ready;
+  logic       [SOURCE_COUNT-1:0]              queue_valid;
+  ecc_event_t [SOURCE_COUNT-1:0]              queue_event;
+  logic       [SOURCE_COUNT-1:0]              queue_pop;
+  logic       [SOURCE_COUNT-1:0][COUNT_W-1:0] queue_count;
+  logic       [SOURCE_COUNT-1:0]              dropped;
 
-  always_comb begin
-    send = '0;
-    for (int s = SOURCE_COUNT - 1; s >= 0; s--) begin
-      if (held[s]) send = SOURCE_COUNT'(1) << s;
-    end
+  for (genvar s = 0; s < SOURCE_COUNT; s++) begin : g_source
+    ldw_fifo #(
+        .WIDTH($bits(ecc_event_t)),
+        .DEPTH(QUEUE_DEPTH),
+        .IMPL ("FLOP")
+    ) u_queue (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(source_valid[s]),
+        .s_ready(queue_ready[s]),
+        .s_data (source_event[s]),
+        .m_valid(queue_valid[s]),
+        .m_ready(queue_pop[s]),
+        .m_data (queue_event[s]),
+        .count  (queue_count[s])
+    );
   end
 
+  assign dropped = source_valid & ~queue_ready;
+
+  // Issue hold
   always_comb begin
-    out_event = '0;
+    hold = 1'b0;
     for (int s = 0; s < SOURCE_COUNT; s++) begin
-      if (send[s]) out_event = held_event[s];
+      if ((COUNT_W + 1)'(queue_count[s]) + (COUNT_W + 1)'(HOLD_SLACK) >
+          (COUNT_W + 1)'(QUEUE_DEPTH)) begin
+        hold = 1'b1;
+      end
     end
   end
 
-  assign out_valid = held != '0;
-  assign dropped   = source_valid & held & ~send;
+  // Round robin
+  logic [SOURCE_W-1:0] last_source;
+  logic [SOURCE_W-1:0] pick;
 
+  always_comb begin
+    queue_pop = '0;
+    pick = '0;
+    for (int offset = SOURCE_COUNT; offset >= 1; offset--) begin
+      int s;
+      s = (int'(last_source) + offset) % SOURCE_COUNT;
+      if (queue_valid[s]) begin
+        queue_pop = SOURCE_COUNT'(1) << s;
+        pick = SOURCE_W'(s);
+      end
+    end
+  end
+
+  // Output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held <= '0;
+      out_valid <= 1'b0;
+      last_source <= '0;
       dropped_count <= '0;
     end else begin
-      held <= (held & ~send) | source_valid;
+      out_valid <= queue_pop != '0;
+      if (queue_pop != '0) begin
+        last_source <= pick;
+      end
       if (dropped != '0 && dropped_count != '1) begin
         dropped_count <= dropped_count + 1'b1;
       end
@@ -52,11 +97,7 @@ module ldw_level_ecc
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < SOURCE_COUNT; s++) begin
-      if (source_valid[s] && !(held[s] && !send[s])) begin
-        held_event[s] <= source_event[s];
-      end
-    end
+    out_event <= queue_event[pick];
   end
 
 endmodule

@@ -4,7 +4,8 @@
 // waits while an older one will still write state it reads (same instrument
 // and side, or same hash set), while a RAM port it needs is taken in one of
 // its slots, while its port has no response credit, or while a create would
-// find the pool empty but a freed record is on its way.
+// find the pool empty but a freed record is on its way. Nothing issues while
+// the ECC event queues are close to full.
 module ldw_level_issue
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -31,6 +32,7 @@ module ldw_level_issue
     input  level_t                                         alloc_level,
     input  logic                                           refill_pending,
     input  logic       [POOL_COUNT_W-1:0]                  high_water,
+    input  logic                                           ecc_hold,
     output logic                                           alloc_take,
     output stage_op_t                                      issue
 );
@@ -183,7 +185,7 @@ module ldw_level_issue
   always_comb begin
     for (int p = 0; p < PORT_COUNT; p++) begin
       logic blocked;
-      blocked = !head_valid[p];
+      blocked = !head_valid[p] || ecc_hold;
 
       // Older operations
       for (int k = 1; k < LAST_STAGE; k++) begin

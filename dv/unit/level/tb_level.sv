@@ -484,9 +484,12 @@ module tb_level;
     end
   endtask
 
-  // ECC: one flip is corrected and reported, two give LVL_FAULT
-  function automatic void expect_event(string what, bit uncorrectable, int ram_id, int address,
-                                       int instrument);
+  // ECC: one flip is corrected and reported, two give LVL_FAULT. Events pass
+  // through a queue and an output register, so they can trail the response by
+  // a few cycles.
+  task automatic expect_event(string what, bit uncorrectable, int ram_id, int address,
+                              int instrument);
+    repeat (8) @(negedge clk);
     if (env.ecc_events.size() != 1) begin
       env.model.error($sformatf("%s: %0d ECC events", what, env.ecc_events.size()));
     end else begin
@@ -499,7 +502,7 @@ module tb_level;
       end
     end
     env.ecc_events.delete();
-  endfunction
+  endtask
 
   task automatic flip(int ram, int bank, int address, int bit_index);
     case (ram)
@@ -585,7 +588,177 @@ module tb_level;
     simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
     delete_level(instrument, SIDE_SELL, 500);
     simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
+    repeat (8) @(negedge clk);
     if (env.ecc_events.size() != 0) env.model.error("ECC events after the flips were undone");
+  endtask
+
+  // ECC burst: bit 0 flipped in every word of every level RAM under full-rate
+  // traffic. We follow each RAM port to know which reads still see a flipped
+  // word and expect one corrected event for each of them. A start word read
+  // by the bitmap is only reported while its summary bit is set, so those
+  // reads are decided two cycles later with the side row.
+  localparam int SIDE_ROWS = 2 * INSTR_COUNT;
+  localparam int BITMAP_ROWS = SIDE_ROWS * 32;
+
+  bit burst_watch;
+  bit dirty_hash[2][int];
+  bit dirty_side[int];
+  bit dirty_bitmap[int];
+  bit dirty_pool[int];
+  bit dirty_stack[int];
+  int burst_expected[longint];
+  bit start_word_dirty[$];
+  int start_word_address[$];
+  longint burst_reads;
+  longint hold_cycles;
+
+  function automatic longint event_key(int ram_id, int address);
+    return (longint'(ram_id) << 32) | longint'(address);
+  endfunction
+
+  function automatic void expect_read(int ram_id, int address);
+    longint key;
+    key = event_key(ram_id, address);
+    if (burst_expected.exists(key)) burst_expected[key]++;
+    else burst_expected[key] = 1;
+    burst_reads++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (burst_watch && bus.rst_n) begin
+      if (u_dut.ecc_hold) hold_cycles++;
+
+      // Hash banks
+      for (int b = 0; b < 2; b++) begin
+        if (u_dut.hash_en[b]) begin
+          int address;
+          address = int'(u_dut.hash_addr[b]);
+          if (u_dut.hash_we[b]) dirty_hash[b].delete(address);
+          else if (dirty_hash[b].exists(address)) expect_read(3, (b << SET_W) | address);
+        end
+      end
+
+      // Side rows
+      if (u_dut.side_en) begin
+        if (u_dut.side_we) dirty_side.delete(int'(u_dut.side_addr));
+        else if (dirty_side.exists(int'(u_dut.side_addr))) expect_read(11, int'(u_dut.side_addr));
+      end
+
+      // Start word read two cycles ago, now at stage 3
+      if (u_dut.word1_read3) begin
+        bit dirty;
+        int address;
+        dirty   = start_word_dirty.pop_front();
+        address = start_word_address.pop_front();
+        if (dirty && u_dut.side_rdata.summary[u_dut.word_index3]) expect_read(5, address);
+      end
+
+      // Bitmap words
+      if (u_dut.bitmap_en) begin
+        int address;
+        address = int'(u_dut.bitmap_addr);
+        if (u_dut.bitmap_we) begin
+          dirty_bitmap.delete(address);
+        end else if (u_dut.second_read3) begin
+          if (dirty_bitmap.exists(address)) expect_read(5, address);
+        end else begin
+          start_word_dirty.push_back(dirty_bitmap.exists(address));
+          start_word_address.push_back(address);
+        end
+      end
+
+      // Level records
+      if (u_dut.pool_en) begin
+        if (u_dut.pool_we) dirty_pool.delete(int'(u_dut.pool_addr));
+        else if (dirty_pool.exists(int'(u_dut.pool_addr))) expect_read(4, int'(u_dut.pool_addr));
+      end
+
+      // Free stack
+      if (u_dut.u_pool.stack_en) begin
+        int address;
+        address = int'(u_dut.u_pool.stack_addr);
+        if (u_dut.u_pool.stack_we) dirty_stack.delete(address);
+        else if (dirty_stack.exists(address)) expect_read(6, address);
+      end
+    end
+  end
+
+  task automatic test_ecc_burst();
+    int instruments [PORTS][$];
+    int events_seen;
+    for (int i = 0; i < INSTR_COUNT; i++) instruments[i%PORTS].push_back(i);
+    test_random(1500, 0, 100);
+    env.ecc_events.delete();
+    burst_reads = 0;
+    hold_cycles = 0;
+
+    // Flip every word while the server is idle
+    for (int address = 0; address < LEVEL_SETS; address++) begin
+      flip(3, 0, address, 0);
+      flip(3, 1, address, 0);
+      dirty_hash[0][address] = 1'b1;
+      dirty_hash[1][address] = 1'b1;
+    end
+    for (int address = 0; address < SIDE_ROWS; address++) begin
+      flip(11, 0, address, 0);
+      dirty_side[address] = 1'b1;
+    end
+    for (int address = 0; address < BITMAP_ROWS; address++) begin
+      flip(5, 0, address, 0);
+      dirty_bitmap[address] = 1'b1;
+    end
+    for (int address = 0; address < LEVEL_COUNT; address++) begin
+      flip(4, 0, address, 0);
+      u_dut.u_pool.u_stack.flip_bit(address, 0);
+      dirty_pool[address]  = 1'b1;
+      dirty_stack[address] = 1'b1;
+    end
+    burst_watch = 1'b1;
+
+    // Reads keep the words flipped, the mixed traffic then rewrites them
+    for (longint issued = 0; issued < 6000;) begin
+      @(negedge clk);
+      foreach (env.clients[p]) begin
+        if (env.clients[p].send_queue.size() < 4) begin
+          env.random_read_op(p, instruments[p]);
+          issued++;
+        end
+      end
+    end
+    wait_idle();
+    test_random(4000, 0, 100);
+    repeat (200) @(negedge clk);
+    burst_watch = 1'b0;
+
+    // Match events to reads
+    events_seen = env.ecc_events.size();
+    while (env.ecc_events.size() != 0) begin
+      ecc_event_t event_seen;
+      longint key;
+      event_seen = env.ecc_events.pop_front();
+      key = event_key(int'(event_seen.ram_id), int'(event_seen.address));
+      if (event_seen.uncorrectable) begin
+        env.model.error($sformatf("burst: uncorrectable event %p", event_seen));
+      end else if (!burst_expected.exists(key) || burst_expected[key] == 0) begin
+        env.model.error($sformatf("burst: event with no corrected read %p", event_seen));
+      end else begin
+        burst_expected[key]--;
+      end
+    end
+    foreach (burst_expected[key]) begin
+      if (burst_expected[key] != 0) begin
+        env.model.error($sformatf(
+                        "burst: %0d events missing for RAM %0d address %0d",
+                        burst_expected[key],
+                        key >> 32,
+                        key & 32'hffff_ffff
+                        ));
+      end
+    end
+    if (burst_reads == 0) env.model.error("burst: no corrected reads");
+    if (u_dut.events_dropped != 0) env.model.error("burst: events dropped");
+    $display("%s: %0d corrected reads, %0d events, %0d cycles on hold", test_name, burst_reads,
+             events_seen, hold_cycles);
   endtask
 
   // Reset in mid-traffic, then an operation waiting for the first cycle after the clear
@@ -647,6 +820,7 @@ module tb_level;
       "pool": test_pool();
       "band": test_band(150);
       "ecc": test_ecc();
+      "ecc_burst": test_ecc_burst();
       "reset": test_reset();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
