@@ -766,8 +766,9 @@ sets ``INT_STATUS.ECC_CORRECTED``, and the corrected data is used, so nothing
 else is seen. An uncorrectable error is logged and counted, sets
 ``INT_STATUS.ECC_UNCORRECTABLE`` and fault-halts the instrument that owns the
 word (for a shared order-ID row or hash set, the instrument of the request).
-Every error is logged and counted, none is dropped. During a burst of errors
-a storage unit slows its own operations rather than lose an event. The
+Every error is counted and offered to the error log, which sets
+``ERRLOG_OVERFLOW`` when it is full. During a burst of errors the level server
+slows its own operations rather than lose an event. The
 message whose operation read the word ends with a ``FAULT`` record. The
 attribute word of an empty slot is ignored, check bits included, but when a
 slot's status word is uncorrectable its validity is unknown, so the ECC result
