@@ -13,6 +13,7 @@ module ldw_bucket_checker
     input logic clk,
     input logic rst_n,
     input logic clear_done,
+    input logic [BUCKET_W:0] free_count,
 
     // Walk ports
     input logic             walk0_req_valid,
@@ -225,6 +226,14 @@ module ldw_bucket_checker
           !free_map[b] && has_next_map[b] |-> !free_map[next_map[b]]);
     end
 
+    // The count follows the shadow map one cycle later
+    a_free_count :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> free_count == $past(
+        (BUCKET_W + 1)'($countones(free_map))
+    ));
+
   end
   /* verilator lint_on WIDTHTRUNC */
 
@@ -236,6 +245,7 @@ bind ldw_bucket ldw_bucket_checker #(
     .clk              (clk),
     .rst_n            (rst_n),
     .clear_done       (clear_done),
+    .free_count       (free_count),
     .walk0_req_valid  (walk0.req_valid),
     .walk0_req_ready  (walk0.req_ready),
     .walk0_req        (walk0.req),
