@@ -24,12 +24,24 @@ run_one() {
   fi
   NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
+  # A proof of equivalence stands in for a test where the row has one
+  if [ -f "dv/mutants/$id.eqy" ]; then
+    sed "s|@ROOT@|$PWD|g" "dv/mutants/$id.eqy" > "$copy/$id.eqy"
+    if (cd "$copy" && timeout 600 eqy -f "$id.eqy" > eqy.log 2>&1); then
+      echo "$id EQUIVALENT proved by $id.eqy"
+    else
+      echo "$id ERROR equivalence not proved, see $copy/eqy.log"
+    fi
+    return
+  fi
+
+  # Only a test that ran and failed is a kill, never a build error
   if make -C "$copy" --no-print-directory BUILD=build JOBS=1 "test-$test" > "$copy/run.log" 2>&1; then
     echo "$id SURVIVED $test"
-  elif grep -q '^BUILD' "$copy/run.log" && ! grep -qE '^(FAIL|KNOWN-FAIL|PASS) ' "$copy/run.log"; then
-    echo "$id ERROR build failed, see $copy/run.log"
-  else
+  elif grep -qx "FAIL $test" "$copy/run.log"; then
     echo "$id KILLED $test"
+  else
+    echo "$id ERROR no test result, see $copy/run.log"
   fi
 }
 
@@ -40,6 +52,7 @@ while IFS=$'\t' read -r id file line class old new test waiver; do
   case "$id" in id|\#*|'') continue ;; esac
   unit=$(echo "$file" | cut -d/ -f2)
   case "$units" in *" $unit "*) ;; *) continue ;; esac
+  case " ${MUTANT_IDS:-$id} " in *" $id "*) ;; *) continue ;; esac
   if [ -n "${waiver:-}" ]; then
     echo "$id WAIVED $waiver" >> "$results"
     continue
