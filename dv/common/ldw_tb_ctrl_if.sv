@@ -10,7 +10,13 @@ interface ldw_tb_ctrl_if (
   // Backdoor bit-flip requests, served by the harness
   logic   flip_request;
   int     flip_ram;
+  int     flip_copy;
   int     flip_address;
+  int     flip_count;
   int     flip_bit;
+  int     flip_second_bit;
+  logic   flip_restore;
   logic   flip_done;
+  int     flip_words;
+  int     flip_failures;
 endinterface

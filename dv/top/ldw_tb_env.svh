@@ -21,7 +21,7 @@ class ldw_env;
   ldw_axil_bfm                  axil;
   ldw_model                     model;
   ldw_scoreboard                sb;
-  ldw_msg_factory               factory;
+  ldw_msg_builder               builder;
 
   int unsigned                  instr_count;
   int unsigned                  part_count;
@@ -51,6 +51,9 @@ class ldw_env;
 
   string                        errors             [$];
   bit                           started;
+  int                           flip_words;
+  int                           level_sets;
+  bit                    [15:0] counter_addresses  [$];
 
   // Loopback feeds the model's own output back as the block's, which checks
   // the testbench without a design. Register accesses are skipped.
@@ -71,7 +74,8 @@ class ldw_env;
     axil             = new(axil_vif);
     model            = new(instr_count, part_count, bucket_count, level_count, oid_rows);
     sb               = new(model, instr_count);
-    factory          = new();
+    builder          = new();
+    counter_layout();
   endfunction
 
   function void error(string text);
@@ -410,16 +414,82 @@ class ldw_env;
       expect_reg(REG_CNT_STP + 16'(4 * p), model.cnt_stp[p], $sformatf("CNT_STP[%0d]", p));
   endtask
 
-  // Backdoor bit flip, served by the harness
-  task flip_bit(int ram, int address, int bit_index);
-    ctrl.flip_ram     = ram;
-    ctrl.flip_address = address;
-    ctrl.flip_bit     = bit_index;
-    @(negedge ctrl.clk);
-    ctrl.flip_request = 1'b1;
-    @(negedge ctrl.clk);
+  // Backdoor bit flips, served by the harness on the falling edge. A restore
+  // flips back only the words that the block has not written since the flip.
+  task flip(int ram, int copy, int first, int count, int bit_index, int second_bit = -1,
+            bit restore = 1'b0);
+    if (loopback) return;
+    @(posedge ctrl.clk);
+    ctrl.flip_ram        = ram;
+    ctrl.flip_copy       = copy;
+    ctrl.flip_address    = first;
+    ctrl.flip_count      = count;
+    ctrl.flip_bit        = bit_index;
+    ctrl.flip_second_bit = second_bit;
+    ctrl.flip_restore    = restore;
+    ctrl.flip_request    = 1'b1;
+    do @(posedge ctrl.clk); while (!ctrl.flip_done);
     ctrl.flip_request = 1'b0;
-    while (!ctrl.flip_done) @(negedge ctrl.clk);
+    flip_words += ctrl.flip_words;
+  endtask
+
+  // Every RAM that the backdoor reaches, with its copies and the words flipped
+  function void backdoor_rams(ref backdoor_ram_t rams[$]);
+    rams.delete();
+    rams.push_back('{RAM_OID_ENTRY, 8, int'(model.oid_rows)});
+    rams.push_back('{RAM_LEVEL_HASH, 2, level_sets});
+    rams.push_back('{RAM_LEVEL_POOL, 1, int'(model.level_count)});
+    rams.push_back('{RAM_LEVEL_BITMAP, 1, int'(instr_count)});
+    rams.push_back('{RAM_BUCKET_LINK, 1, int'(model.bucket_count)});
+    rams.push_back('{RAM_BUCKET_ATTR, 4, int'(model.bucket_count)});
+    rams.push_back('{RAM_BUCKET_STATUS, 4, int'(model.bucket_count)});
+    rams.push_back('{RAM_LEVEL_SIDE, 1, int'(instr_count)});
+  endfunction
+
+  // Counters at a point in time, block and model, for checks relative to it
+  task read_counters(output bit [31:0] values[$]);
+    bit [31:0] data;
+    values.delete();
+    for (int i = 0; i < counter_addresses.size(); i++) begin
+      read_reg(counter_addresses[i], data);
+      values.push_back(data);
+    end
+  endtask
+
+  function void model_counters(output bit [31:0] values[$]);
+    values.delete();
+    for (int m = 1; m <= 4; m++) values.push_back(model.cnt_msg[m]);
+    values.push_back(model.cnt_trades);
+    values.push_back(model.cnt_seq_gaps);
+    values.push_back(model.cnt_framing);
+    values.push_back(model.cnt_mass_removed);
+    values.push_back(model.cnt_acks);
+    for (int c = 0; c < 32; c++) values.push_back(model.cnt_reject[c]);
+    for (int p = 0; p < 8; p++) values.push_back(model.cnt_stp[p]);
+  endfunction
+
+  function void counter_layout();
+    counter_addresses.delete();
+    for (int a = REG_CNT_MSG_ADD; a <= REG_CNT_ACKS; a += 4) counter_addresses.push_back(16'(a));
+    for (int c = 0; c < 32; c++) counter_addresses.push_back(REG_CNT_REJECT + 16'(4 * c));
+    for (int p = 0; p < 8; p++) counter_addresses.push_back(REG_CNT_STP + 16'(4 * p));
+  endfunction
+
+  // Counters must have moved exactly as the model's since the snapshot
+  task check_counters_since(bit [31:0] block_base[$], bit [31:0] model_base[$]);
+    bit [31:0] block_now[$];
+    bit [31:0] model_now[$];
+    if (loopback) return;
+    read_counters(block_now);
+    model_counters(model_now);
+    foreach (block_now[i])
+      if (block_now[i] - block_base[i] != model_now[i] - model_base[i])
+        error($sformatf(
+              "counter 0x%04h moved by %0d, expected %0d",
+              counter_addresses[i],
+              block_now[i] - block_base[i],
+              model_now[i] - model_base[i]
+              ));
   endtask
 
   // Reset
@@ -463,6 +533,8 @@ class ldw_env;
     if (ctrl.cycle > 0) sb.final_check();
     foreach (reports.protocol_errors[i]) error(reports.protocol_errors[i]);
     foreach (deltas.protocol_errors[i]) error(deltas.protocol_errors[i]);
+    if (ctrl.flip_failures != 0)
+      error($sformatf("%0d backdoor flips did not change the codeword", ctrl.flip_failures));
     if (ctrl.reset_violations != 0)
       error($sformatf("%0d cycles with a port active while rst_n was low", ctrl.reset_violations));
     if (ingress.taken_in_reset != 0)

@@ -199,7 +199,7 @@ class ldw_model;
       if (inst_state[0][m.instrument] != inst_state[1][m.instrument]) return 1'b0;
       if (inst_scope[0][m.instrument] != inst_scope[1][m.instrument]) return 1'b0;
     end
-    if (m.msg_type == MSG_ADD && int'(m.participant) < int'(part_count)) begin
+    if ((m.msg_type == MSG_ADD || m.msg_type == MSG_MODIFY) && int'(m.participant) < int'(part_count)) begin
       if (part_valid[0][m.participant] != part_valid[1][m.participant]) return 1'b0;
       if (part_policy[0][m.participant] != part_policy[1][m.participant]) return 1'b0;
     end
@@ -578,9 +578,11 @@ class ldw_model;
   function bit [7:0] field_check(ldw_msg m);
     if (m.msg_type < MSG_ADD || m.msg_type > MSG_MASS_CANCEL) return RJ_MSG_TYPE;
     if (int'(m.instrument) >= int'(instr_count)) return RJ_INSTRUMENT;
-    if (m.msg_type == MSG_ADD) begin
+    if (m.msg_type == MSG_ADD || m.msg_type == MSG_MODIFY) begin
       if (int'(m.participant) >= int'(part_count) || !part_valid[0][m.participant])
         return RJ_PARTICIPANT;
+    end
+    if (m.msg_type == MSG_ADD) begin
       if (m.side > 1) return RJ_SIDE;
       if (m.order_type > OT_POST_ONLY) return RJ_ORDER_TYPE;
     end
@@ -607,9 +609,8 @@ class ldw_model;
   function ldw_outcome framing(ldw_msg m, bit epoch_either);
     ldw_record r;
     void'(start(m, epoch_either));
-    r             = record(REC_REJECT, 8'd0);
-    r.code        = RJ_FRAMING;
-    r.skip_detail = 1'b1;
+    r      = record(REC_REJECT, 8'd0);
+    r.code = RJ_FRAMING;
     out.unordered.push_back(r);
     cnt_framing++;
     cnt_reject[RJ_FRAMING]++;
@@ -835,7 +836,7 @@ class ldw_model;
     o.order_type        = msg.order_type;
     o.stamp             = generation;
     attributes[o.key()] = o;
-    policy              = (msg.policy != 0) ? 3'(msg.policy) : part_policy[0][o.participant];
+    policy              = (msg.policy != 0) ? 3'(msg.policy) : part_policy[0][msg.participant];
 
     remaining           = msg.quantity;
     if (crossing) sweep(o, 1'b0, policy, scope, remaining);
@@ -864,12 +865,11 @@ class ldw_model;
     ldw_covered c;
 
     generation++;
-    r          = record(REC_MASS_ACK, msg.instrument);
-    r.other    = msg.seq_num;
-    r.price    = generation;
-    r.code     = msg.mc_scope;
-    r.aux      = msg.mc_value;
-    r.skip_aux = msg.mc_scope == SCOPE_INSTRUMENT;
+    r       = record(REC_MASS_ACK, msg.instrument);
+    r.other = msg.seq_num;
+    r.price = generation;
+    r.code  = msg.mc_scope;
+    r.aux   = msg.mc_value;
     emit(r);
 
     foreach (orders[k])
@@ -909,6 +909,7 @@ class ldw_model;
     r.quantity = victims.size();
     r.code     = msg.mc_scope;
     r.aux      = msg.mc_value;
+    // The value of an instrument-scope mass cancel is only defined for MASS_ACK
     r.skip_aux = msg.mc_scope == SCOPE_INSTRUMENT;
     out.mass_done.push_back(r);
   endfunction

@@ -92,12 +92,13 @@ class ldw_msg;
       MSG_CANCEL: text = $sformatf("cancel i%0d oid %0d", instrument, order_id);
       MSG_MODIFY:
       text = $sformatf(
-          "modify i%0d oid %0d type %0d px %0d qty %0d pol %0d",
+          "modify i%0d oid %0d type %0d px %0d qty %0d part %0d pol %0d",
           instrument,
           order_id,
           order_type,
           price,
           quantity,
+          participant,
           policy
       );
       MSG_MASS_CANCEL:
@@ -111,7 +112,7 @@ class ldw_msg;
 endclass
 
 // Builders for the usual messages, so tests read as order flow
-class ldw_msg_factory;
+class ldw_msg_builder;
   bit [63:0] next_sequence = 64'd1000;
 
   function ldw_msg make(bit [7:0] msg_type, bit [7:0] instrument);
@@ -147,13 +148,14 @@ class ldw_msg_factory;
 
   function ldw_msg modify(bit [7:0] instrument, bit [63:0] order_id, bit [31:0] price,
                           bit [31:0] quantity, bit [7:0] order_type = OT_LIMIT,
-                          bit [7:0] policy = 0);
+                          bit [7:0] policy = 0, bit [15:0] participant = 0);
     ldw_msg m = make(MSG_MODIFY, instrument);
-    m.order_id   = order_id;
-    m.price      = price;
-    m.quantity   = quantity;
-    m.order_type = order_type;
-    m.policy     = policy;
+    m.order_id    = order_id;
+    m.price       = price;
+    m.quantity    = quantity;
+    m.order_type  = order_type;
+    m.policy      = policy;
+    m.participant = participant;
     return m;
   endfunction
 

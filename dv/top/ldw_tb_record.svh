@@ -20,7 +20,6 @@ class ldw_record;
   int              msg_index;
   bit              epoch_either;
   bit       [ 7:0] epoch_max;
-  bit              skip_detail;
   bit              skip_aux;
 
   // Set on the ACK_ADD of an add that may meet a capacity reject instead
@@ -68,7 +67,7 @@ class ldw_record;
     if (seen.flags != flags) text = {text, " flags"};
     if (seen.code != code) text = {text, " code"};
     if (seen.instrument != instrument) text = {text, " instrument"};
-    if (!skip_detail && seen.detail != detail) text = {text, " detail"};
+    if (seen.detail != detail) text = {text, " detail"};
     if (!skip_aux && seen.aux != aux) text = {text, " aux"};
     if (seen.order_id != order_id) text = {text, " order_id"};
     if (seen.other != other) text = {text, " other"};

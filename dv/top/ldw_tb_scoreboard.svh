@@ -87,6 +87,15 @@ class ldw_scoreboard;
   int                      window_max_old;
   int                      window_min_new;
 
+  // Instruments whose book the model no longer knows (after a storage
+  // fault), checked by rule from then on, with their messages by sequence
+  bit                      by_rule[int];
+  ldw_msg                  rule_msgs[bit            [63:0]];
+  bit                      rule_faulted[bit         [63:0]];
+  int                      faults_seen;
+  longint                  rule_records;
+  longint                  rule_deltas;
+
   string                   errors             [ $];
   int                      max_errors                        = 20;
   longint                  records_checked;
@@ -118,6 +127,9 @@ class ldw_scoreboard;
     covered.delete();
     last_seen.delete();
     lives.delete();
+    by_rule.delete();
+    rule_msgs.delete();
+    rule_faulted.delete();
     new_window();
   endfunction
 
@@ -140,6 +152,10 @@ class ldw_scoreboard;
 
   function void add_outcome(ldw_outcome o);
     ldw_delta_group g;
+    if (by_rule.exists(o.instrument) && o.unordered.size() == 0) begin
+      rule_msgs[o.msg.seq_num] = o.msg;
+      return;
+    end
     foreach (o.records[i]) begin
       if (!expected.exists(o.instrument)) expected[o.instrument] = new();
       expected[o.instrument].items.push_back(o.records[i]);
@@ -201,6 +217,12 @@ class ldw_scoreboard;
     type_seen[r.rec_type[3:0]]++;
     if (r.rec_type == REC_REJECT) reject_seen[r.code[4:0]]++;
     if (r.rec_type == REC_STP) policy_seen[r.code[2:0]]++;
+    if (by_rule.exists(
+            r.instrument
+        ) && !(r.rec_type == REC_REJECT && (r.code == RJ_FRAMING || r.code == RJ_INSTRUMENT))) begin
+      check_by_rule(r);
+      return;
+    end
     observe(r);
 
     if (r.rec_type == REC_MASS_CANCEL) begin
@@ -233,9 +255,12 @@ class ldw_scoreboard;
         return;
       end
       e = mass_done[g];
-      if (r.quantity != e.quantity || r.code != e.code || (!e.skip_aux && r.aux != e.aux))
+      d = e.diff(r);
+      if (d == "" && !epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch)) d = " epoch";
+      if (d != "")
         error($sformatf(
-              "MASS_DONE mismatch\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+              "MASS_DONE mismatch (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+              d,
               source_text(
                   e
               ),
@@ -293,6 +318,40 @@ class ldw_scoreboard;
             r.describe()
             ));
     end
+  endfunction
+
+  // Records of an instrument that the model has given up on
+  function void check_by_rule(ldw_record r);
+    bit sequenced = 1'b0;
+    rule_records++;
+    if (r.rec_type < REC_ACK_ADD || r.rec_type > REC_FAULT)
+      error($sformatf("unknown record type: %s", r.describe()));
+    if (r.epoch != model.epoch) error($sformatf("record epoch: %s", r.describe()));
+
+    // Records that carry the message's sequence number must name one of its messages
+    case (r.rec_type)
+      REC_ACK_ADD, REC_ACK_MODIFY, REC_CANCEL, REC_REJECT, REC_EXPIRE, REC_MASS_ACK, REC_FAULT:
+      sequenced = 1'b1;
+      default: ;
+    endcase
+    if (!sequenced) return;
+    if (!rule_msgs.exists(r.other)) begin
+      error($sformatf("record names no message of the instrument: %s", r.describe()));
+      return;
+    end
+    if (rule_faulted.exists(r.other))
+      error($sformatf("record after the FAULT record of its message: %s", r.describe()));
+    if (r.rec_type != REC_FAULT) return;
+
+    faults_seen++;
+    rule_faulted[r.other] = 1'b1;
+    if (r.code != RJ_ENGINE_FAULT || r.order_id != rule_msgs[r.other].order_id ||
+        (r.flags & ~FLAG_TERMINAL) != 0 || r.detail != 0 || r.aux != 0 || r.price != 0 ||
+        r.quantity != 0)
+      error(
+          $sformatf(
+          "FAULT record malformed: %s\n  stimulus: %s", r.describe(), rule_msgs[r.other].describe()
+          ));
   endfunction
 
   // Near full, a resting add may be refused for capacity instead
@@ -502,6 +561,10 @@ class ldw_scoreboard;
       error($sformatf("delta on an unknown instrument: %s", d.describe()));
       return;
     end
+    if (by_rule.exists(d.instrument)) begin
+      rule_deltas++;
+      return;
+    end
     last_seen[k] = d;
 
     if (groups.exists(d.instrument) && groups[d.instrument].items.size() > 0) begin
@@ -600,6 +663,7 @@ class ldw_scoreboard;
 
     // Published book against the model book
     foreach (model.levels[k]) begin
+      if (by_rule.exists(k[40:33])) continue;
       total = model.levels[k].total();
       count = 16'(model.levels[k].orders.size());
       if (!last_seen.exists(k)) error($sformatf("level %h never published", k));
@@ -612,12 +676,14 @@ class ldw_scoreboard;
               ));
     end
     foreach (last_seen[k]) begin
+      if (by_rule.exists(k[40:33])) continue;
       if (!model.levels.exists(k) && (last_seen[k].total != 0 || last_seen[k].count != 0))
         error($sformatf("published level is gone in the model: %s", last_seen[k].describe()));
     end
 
     // Conservation and terminal records per order
     foreach (lives[k]) begin
+      if (by_rule.exists(k[71:64])) continue;
       left = lives[k].quantity_in - lives[k].quantity_out;
       if (model.orders.exists(k)) begin
         if (lives[k].terminals != 0) error($sformatf("resting order %h has a terminal record", k));

@@ -110,6 +110,28 @@ localparam bit [15:0] REG_PART_ACTIVE = 16'h3000;
 
 localparam bit [31:0] ID_VALUE = 32'h4C44_5701;
 
+// RAM identifiers of the error log and the ECC counters
+localparam int RAM_OID_ENTRY = 1;
+localparam int RAM_LEVEL_HASH = 3;
+localparam int RAM_LEVEL_POOL = 4;
+localparam int RAM_LEVEL_BITMAP = 5;
+localparam int RAM_BUCKET_LINK = 7;
+localparam int RAM_BUCKET_ATTR = 8;
+localparam int RAM_BUCKET_STATUS = 9;
+localparam int RAM_LEVEL_SIDE = 11;
+
+typedef struct {
+  int ram;
+  int copies;
+  int words;
+} backdoor_ram_t;
+
+localparam bit [15:0] REG_CNT_ECC_CORRECTED = 16'h0380;
+localparam bit [15:0] REG_CNT_ECC_UNCORRECTABLE = 16'h03C0;
+
+localparam bit [7:0] ERRLOG_ECC_CORRECTED = 8'd1;
+localparam bit [7:0] ERRLOG_ECC_UNCORRECTABLE = 8'd2;
+
 localparam bit [1:0] RESP_OKAY = 2'b00;
 localparam bit [1:0] RESP_SLVERR = 2'b10;
 

@@ -95,13 +95,101 @@ module tb_top #(
     end
   end
 
-  // Backdoor bit flips, routed by RAM identifier
-  always @(posedge clk) begin
-    ctrl.flip_done <= 1'b0;
-    if (ctrl.flip_request) begin
-      case (ctrl.flip_ram)
-        default: $display("[%0t] note: no backdoor path for RAM %0d", $time, ctrl.flip_ram);
-      endcase
+  // Backdoor access to the RAM wrappers, by RAM identifier and copy (way and
+  // entry, bank or slot)
+  task automatic ram_flip(int ram, int copy, int unsigned address, int unsigned bit_index);
+    case (ram * 16 + copy)
+      16: dut.u_oid.u_ways.g_way[0].g_entry[0].u_ram.flip_bit(address, bit_index);
+      17: dut.u_oid.u_ways.g_way[0].g_entry[1].u_ram.flip_bit(address, bit_index);
+      18: dut.u_oid.u_ways.g_way[0].g_entry[2].u_ram.flip_bit(address, bit_index);
+      19: dut.u_oid.u_ways.g_way[0].g_entry[3].u_ram.flip_bit(address, bit_index);
+      20: dut.u_oid.u_ways.g_way[1].g_entry[0].u_ram.flip_bit(address, bit_index);
+      21: dut.u_oid.u_ways.g_way[1].g_entry[1].u_ram.flip_bit(address, bit_index);
+      22: dut.u_oid.u_ways.g_way[1].g_entry[2].u_ram.flip_bit(address, bit_index);
+      23: dut.u_oid.u_ways.g_way[1].g_entry[3].u_ram.flip_bit(address, bit_index);
+      48: dut.u_level.g_bank[0].u_hash.flip_bit(address, bit_index);
+      49: dut.u_level.g_bank[1].u_hash.flip_bit(address, bit_index);
+      64: dut.u_level.u_records.flip_bit(address, bit_index);
+      80: dut.u_level.u_bitmap.flip_bit(address, bit_index);
+      112: dut.u_bucket.u_link_ram.flip_bit(address, bit_index);
+      128: dut.u_bucket.g_slot_ram[0].u_attr_ram.flip_bit(address, bit_index);
+      129: dut.u_bucket.g_slot_ram[1].u_attr_ram.flip_bit(address, bit_index);
+      130: dut.u_bucket.g_slot_ram[2].u_attr_ram.flip_bit(address, bit_index);
+      131: dut.u_bucket.g_slot_ram[3].u_attr_ram.flip_bit(address, bit_index);
+      144: dut.u_bucket.g_slot_ram[0].u_status_ram.flip_bit(address, bit_index);
+      145: dut.u_bucket.g_slot_ram[1].u_status_ram.flip_bit(address, bit_index);
+      146: dut.u_bucket.g_slot_ram[2].u_status_ram.flip_bit(address, bit_index);
+      147: dut.u_bucket.g_slot_ram[3].u_status_ram.flip_bit(address, bit_index);
+      176: dut.u_level.u_side.flip_bit(address, bit_index);
+      default: $fatal(1, "no backdoor path for RAM %0d copy %0d", ram, copy);
+    endcase
+  endtask
+
+  function automatic logic [511:0] ram_read(int ram, int copy, int unsigned address);
+    case (ram * 16 + copy)
+      16: return 512'(dut.u_oid.u_ways.g_way[0].g_entry[0].u_ram.backdoor_read_codeword(address));
+      17: return 512'(dut.u_oid.u_ways.g_way[0].g_entry[1].u_ram.backdoor_read_codeword(address));
+      18: return 512'(dut.u_oid.u_ways.g_way[0].g_entry[2].u_ram.backdoor_read_codeword(address));
+      19: return 512'(dut.u_oid.u_ways.g_way[0].g_entry[3].u_ram.backdoor_read_codeword(address));
+      20: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[0].u_ram.backdoor_read_codeword(address));
+      21: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[1].u_ram.backdoor_read_codeword(address));
+      22: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[2].u_ram.backdoor_read_codeword(address));
+      23: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[3].u_ram.backdoor_read_codeword(address));
+      48: return 512'(dut.u_level.g_bank[0].u_hash.backdoor_read_codeword(address));
+      49: return 512'(dut.u_level.g_bank[1].u_hash.backdoor_read_codeword(address));
+      64: return 512'(dut.u_level.u_records.backdoor_read_codeword(address));
+      80: return 512'(dut.u_level.u_bitmap.backdoor_read_codeword(address));
+      112: return 512'(dut.u_bucket.u_link_ram.backdoor_read_codeword(address));
+      128: return 512'(dut.u_bucket.g_slot_ram[0].u_attr_ram.backdoor_read_codeword(address));
+      129: return 512'(dut.u_bucket.g_slot_ram[1].u_attr_ram.backdoor_read_codeword(address));
+      130: return 512'(dut.u_bucket.g_slot_ram[2].u_attr_ram.backdoor_read_codeword(address));
+      131: return 512'(dut.u_bucket.g_slot_ram[3].u_attr_ram.backdoor_read_codeword(address));
+      144: return 512'(dut.u_bucket.g_slot_ram[0].u_status_ram.backdoor_read_codeword(address));
+      145: return 512'(dut.u_bucket.g_slot_ram[1].u_status_ram.backdoor_read_codeword(address));
+      146: return 512'(dut.u_bucket.g_slot_ram[2].u_status_ram.backdoor_read_codeword(address));
+      147: return 512'(dut.u_bucket.g_slot_ram[3].u_status_ram.backdoor_read_codeword(address));
+      176: return 512'(dut.u_level.u_side.backdoor_read_codeword(address));
+      default: return '0;
+    endcase
+  endfunction
+
+  // Words as they were left by the last flip, so a restore can flip back
+  // exactly the words that the block has not written since
+  logic [511:0] flipped_words[bit [47:0]];
+
+  // Flips are served on the falling edge, away from every RAM access
+  always @(negedge clk) begin
+    logic [ 47:0] key;
+    logic [511:0] word_before;
+    logic [511:0] word_after;
+    logic [511:0] mask;
+    if (!ctrl.flip_request) begin
+      ctrl.flip_done <= 1'b0;
+    end else if (!ctrl.flip_done) begin
+      mask = '0;
+      mask[ctrl.flip_bit] = 1'b1;
+      if (ctrl.flip_second_bit >= 0) mask[ctrl.flip_second_bit] = 1'b1;
+      ctrl.flip_words = 0;
+      for (
+          int address = ctrl.flip_address; address < ctrl.flip_address + ctrl.flip_count; address++
+      ) begin
+        key    = {8'(ctrl.flip_ram), 8'(ctrl.flip_copy), 32'(address)};
+        word_before = ram_read(ctrl.flip_ram, ctrl.flip_copy, address);
+        if (ctrl.flip_restore && (!flipped_words.exists(key) || flipped_words[key] !== word_before))
+          continue;
+        ram_flip(ctrl.flip_ram, ctrl.flip_copy, address, ctrl.flip_bit);
+        if (ctrl.flip_second_bit >= 0)
+          ram_flip(ctrl.flip_ram, ctrl.flip_copy, address, ctrl.flip_second_bit);
+        word_after = ram_read(ctrl.flip_ram, ctrl.flip_copy, address);
+        if (word_after !== (word_before ^ mask)) begin
+          ctrl.flip_failures++;
+          $display("[%0t] ERROR: flip in RAM %0d copy %0d address %0d did not take", $time,
+                   ctrl.flip_ram, ctrl.flip_copy, address);
+        end
+        if (ctrl.flip_restore) flipped_words.delete(key);
+        else flipped_words[key] = word_after;
+        ctrl.flip_words++;
+      end
       ctrl.flip_done <= 1'b1;
     end
   end
@@ -113,7 +201,7 @@ module tb_top #(
     forever begin
       @(posedge clk);
       if (ctrl.cycle > max_cycles)
-        $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
+        $fatal(1, "watchdog: test still running word_after %0d cycles", max_cycles);
     end
   end
 
@@ -125,6 +213,7 @@ module tb_top #(
 
     ctrl.rst_n            = 1'b0;
     ctrl.flip_request     = 1'b0;
+    ctrl.flip_failures    = 0;
     ctrl.reset_violations = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "main_path";
@@ -140,6 +229,7 @@ module tb_top #(
         LEVEL_COUNT,
         OID_ROWS
     );
+    env.level_sets = LEVEL_SETS;
     env.loopback = $test$plusargs("loopback");
     env.show_expected = $test$plusargs("show_expected");
     env.show_seen = $test$plusargs("show_seen");

@@ -9,16 +9,17 @@ LDW_TOP_FILES := $(RTL_FILES) $(SVA_FILES) \
   dv/top/tb_top.sv
 LDW_TOP_DEPS := $(wildcard dv/top/*.svh dv/common/*.svh)
 
-# Lint style is held on the RTL by make lint, not on testbench classes
+# Lint style is held on the RTL by make lint, not on testbench classes.
+# Fast-path C++ at -O1 instead of -Os compiles in about two thirds of the CPU time
 TBS += tb_ldw_top tb_ldw_top_wide
 tb_ldw_top_TOP := tb_top
 tb_ldw_top_FILES := $(LDW_TOP_FILES)
-tb_ldw_top_FLAGS := -Wno-lint -Wno-style
+tb_ldw_top_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1
 
 # All 256 instruments, for the sustained-rate target
 tb_ldw_top_wide_TOP := tb_top
 tb_ldw_top_wide_FILES := $(LDW_TOP_FILES)
-tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -GINSTR_COUNT=256 -GBUCKET_COUNT=4096 \
+tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -GINSTR_COUNT=256 -GBUCKET_COUNT=4096 \
   -GLEVEL_COUNT=2048 -GLEVEL_SETS=128 -GOID_ROWS=1024
 
 # The classes are included into the package, so rebuild when they change
@@ -26,7 +27,8 @@ $(BUILD)/tb_ldw_top/tb_ldw_top $(BUILD)/tb_ldw_top_wide/tb_ldw_top_wide: $(LDW_T
 
 TOP_TESTS := main_path random_mix random_mass errors registers add_latency reset_traffic bucket_reuse \
   stale_oid cancel_modify stp_policies stp_chain fok_own commit_mid_sweep mass_cancel_race \
-  reanchor sweep_target commit_load capacity modify_stp
+  reanchor sweep_target commit_load capacity modify_stp ecc_corrected ecc_fault covered_orders \
+  level_full
 
 TESTS += $(TOP_TESTS:%=top_%)
 $(foreach t,$(TOP_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
