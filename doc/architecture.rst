@@ -160,6 +160,38 @@ in the other context's read slot. When a context enters a level it asks for
 the next level, so level changes overlap the sweep. A FOK order runs the same
 pipeline with write-back and records suppressed before it executes.
 
+Server latencies
+----------------
+
+These are the latencies on an idle server, from the cycle that accepts an
+operation to its response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Server and operation
+     - Cycles
+     - Rate
+   * - ``ldw_oid``, every operation
+     - 5
+     - One lookup per cycle, one writing operation per two cycles
+   * - ``ldw_level``, lookup, create, read, write, best, range, set anchor
+     - 8
+     - One operation per cycle over the three ports
+   * - ``ldw_level``, next and delete
+     - 11
+     -
+   * - ``ldw_bucket``, walk read
+     - 1
+     - One read per cycle over the two walk ports
+   * - ``ldw_bucket``, update and purge operations
+     - 2 or more
+     - Insert costs two port accesses, allocation behind a tail three
+
+The level server holds back later operations on the same (instrument, side)
+for a few cycles after a create, delete or re-anchor, and while any of its ECC
+event queues is close to full, so no event is lost.
+
 Budgets
 -------
 

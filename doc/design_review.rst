@@ -71,7 +71,7 @@ First review
      - High
      - Background work sends no record. It rewrites the row invalid, sets
        ``OID_LOST`` and counts as complete.
-     - ``oid_ecc``, ``oid_queue_ecc``
+     - ``oid_ecc``, ``oid_queue_ecc``, ``top_ecc_fault``
    * - 7
      - The level server needs about ten accesses per add or cancel, which is
        all of a one-request-per-cycle server at one message every 8 cycles.
@@ -107,7 +107,7 @@ First review
      - Each bucket keeps the time order of its slots, so the tail reuses a
        hole at once. The purge scan merges neighbouring buckets when free
        buckets run low.
-     - ``top_capacity``, ``purge_compact``
+     - ``top_capacity``, ``top_level_full``, ``purge_compact``
    * - 12
      - A cancel or modify has a bucket and slot but nothing that names its
        level, so it cannot update the level or send its delta.
@@ -158,7 +158,7 @@ Second review
        fail the same way.
      - High
      - A message removes the covered orders it meets before it decides.
-     - ``top_mass_cancel_race``
+     - ``top_covered_orders``, ``top_mass_cancel_race``
    * - 17
      - A re-anchor runs as soon as its instrument is free and overtakes a
        queued message that was valid in its own epoch, which is then rejected

@@ -484,6 +484,129 @@ module tb_level;
     end
   endtask
 
+  // A next on one port, then a write to the same side one to three cycles
+  // later from another port. The write names the level the next returns, the
+  // level it starts from or one further on, or it creates a level or moves the
+  // anchor. The next must answer as if the write came after it.
+  task automatic test_next_delete(int rounds);
+    int writes_seen;
+    env.in_order = 1'b1;
+    env.check_count = env.accept_count;
+    writes_seen = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int instrument;
+      side_e side;
+      int domain;
+      int target;
+      int start_level;
+      int found;
+      int found_level;
+      int next_port;
+      int write_port;
+      int gap;
+      int choice;
+      price_t start;
+      level_req_t next_req;
+      level_req_t write_req;
+      instrument = $urandom_range(INSTR_COUNT - 1);
+      side = side_e'($urandom_range(1));
+      domain = level_model::domain_of(instr_t'(instrument), side);
+
+      // Fill the side, sparse in some rounds and dense in others
+      target = (round % 3 == 0) ? 3 : 12;
+      for (
+          int tries = 0;
+          tries < 40 && env.model.domain_count[domain] < target &&
+           env.model.live_count < LEVEL_COUNT - 16;
+          tries++
+      ) begin
+        int offset;
+        int bank;
+        price_t price;
+        offset = (round % 2 == 0) ? $urandom_range(BAND - 1) : $urandom_range(255);
+        price  = env.model.price_of_offset(domain, offset);
+        if (!env.model.is_occupied(
+                domain, int'(price[10:0])
+            ) && env.model.create_fits(
+                instr_t'(instrument), side, int'(price[10:0]), bank
+            )) begin
+          level_t level;
+          create(instrument, side, price, level);
+        end
+      end
+
+      // Start at a live level most of the time
+      start_level = env.pick_level(domain);
+      if (start_level >= 0 && $urandom_range(3) != 0) start = env.model.pool[start_level].price;
+      else start = env.model.price_of_offset(domain, $urandom_range(BAND - 1));
+      if (!env.model.is_occupied(domain, int'(start[10:0]))) start_level = -1;
+      else start_level = env.model.level_of(domain, int'(start[10:0]));
+      found = env.model.next_offset(domain, side, env.model.offset_of(domain, int'(start[10:0])));
+      found_level = found < 0 ? -1 :
+          env.model.level_of(domain, env.model.bit_of_offset(domain, found));
+      next_req = level_env::make_req(LVL_NEXT, instr_t'(instrument), side, start);
+
+      // Pick the write
+      write_req = level_env::make_req(LVL_BEST, instr_t'(instrument), side);
+      choice = $urandom_range(99);
+      if (choice < 55 && found_level >= 0) begin
+        write_req = delete_req(found_level);
+      end else if (choice < 70 && start_level >= 0) begin
+        write_req = delete_req(start_level);
+      end else if (choice < 78 && found >= 0) begin
+        int beyond;
+        beyond = env.model.next_offset(domain, side, found);
+        if (beyond >= 0) begin
+          write_req =
+              delete_req(env.model.level_of(domain, env.model.bit_of_offset(domain, beyond)));
+        end
+      end else if (choice < 92) begin
+        int bank;
+        int offset;
+        price_t price;
+        // Prefer a price between the start and the answer
+        offset = env.model.offset_of(domain, int'(start[10:0]));
+        if (found >= 0 && found != offset && $urandom_range(3) != 0) begin
+          offset = (side == SIDE_SELL) ? $urandom_range(found, offset) :
+              $urandom_range(offset, found);
+        end else begin
+          offset = $urandom_range(BAND - 1);
+        end
+        price = env.model.price_of_offset(domain, offset);
+        if (!env.model.is_occupied(
+                domain, int'(price[10:0])
+            ) && env.model.create_fits(
+                instr_t'(instrument), side, int'(price[10:0]), bank
+            ) && env.model.live_count < LEVEL_COUNT) begin
+          write_req = create_req(instrument, side, price);
+        end
+      end else begin
+        write_req = level_env::make_req(LVL_SET_ANCHOR, instr_t'(instrument), side,
+                                        env.legal_anchor(domain));
+      end
+      if (write_req.op != LVL_BEST) writes_seen++;
+
+      // Issue the pair
+      next_port = $urandom_range(PORTS - 1);
+      write_port = (next_port + 1 + $urandom_range(1)) % PORTS;
+      gap = 1 + round % 3;
+      @(negedge clk);
+      env.clients[next_port].send(next_req);
+      repeat (gap) @(negedge clk);
+      env.clients[write_port].send(write_req);
+      wait_idle();
+    end
+    if (writes_seen < rounds / 2) env.model.error($sformatf("only %0d writes", writes_seen));
+  endtask
+
+  function automatic level_req_t delete_req(int level);
+    level_req_t req;
+    req = level_env::make_req(LVL_DELETE, instr_t'($urandom()), SIDE_BUY, price_t'($urandom()),
+                              level_t'(level));
+    req.record = env.model.pool[level];
+    return req;
+  endfunction
+
   // ECC: one flip is corrected and reported, two give LVL_FAULT. Events pass
   // through a queue and an output register, so they can trail the response by
   // a few cycles.
@@ -822,6 +945,7 @@ module tb_level;
       "ecc": test_ecc();
       "ecc_burst": test_ecc_burst();
       "reset": test_reset();
+      "next_delete": test_next_delete(1500);
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
     wait_idle();

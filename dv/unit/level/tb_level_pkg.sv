@@ -28,7 +28,9 @@ package tb_level_pkg;
 
   // Reference model of the level server contract. Operations are applied in
   // the order their responses come back, which equals issue order as long as
-  // no two ports work on one (instrument, side) at once. With exact set, the
+  // no two ports work on one (instrument, side) at once. Tests that overlap
+  // ports on one side set in_order in the environment instead, so that
+  // responses are checked in the order the ports accepted them. With exact set, the
   // hash placement (emptier of the two candidate sets, bank 0 on a tie) is
   // tracked so that LVL_FULL is predicted exactly. Without it, only one port
   // may create at a time near full, so a LVL_FULL is accepted whenever the
@@ -422,6 +424,7 @@ package tb_level_pkg;
   typedef struct {
     level_req_t req;
     int         domain;
+    longint     accept_index;
   } request_t;
 
   typedef class level_env;
@@ -474,6 +477,8 @@ package tb_level_pkg;
     task step();
       // The transfer decided at the last falling edge happened at the rising edge since
       if (transfer) begin
+        current.accept_index = env.accept_count;
+        env.accept_count++;
         outstanding.push_back(current);
         accepted++;
         presenting = 1'b0;
@@ -502,9 +507,14 @@ package tb_level_pkg;
 
   class level_env;
     level_model  model;
-    level_client clients    [PORTS];
-    bit          domain_busy[   ];
-    ecc_event_t  ecc_events [    $];
+    level_client clients               [PORTS];
+    bit          domain_busy           [   ];
+    ecc_event_t  ecc_events            [    $];
+    bit          in_order;
+    longint      accept_count;
+    longint      check_count;
+    request_t    held_request[longint];
+    level_rsp_t  held_rsp[longint];
 
     function new(virtual tb_level_if vif, int instr_count, int level_count, int level_sets);
       model = new(instr_count, level_count, level_sets);
@@ -515,8 +525,26 @@ package tb_level_pkg;
     endfunction
 
     function void complete(int port, request_t done, level_rsp_t rsp);
-      model.check(done.req, rsp);
-      if (done.domain >= 0) domain_busy[done.domain] = 1'b0;
+      if (!in_order) begin
+        model.check(done.req, rsp);
+        if (done.domain >= 0) domain_busy[done.domain] = 1'b0;
+        return;
+      end
+
+      // Hold responses until every earlier accept has answered
+      held_request[done.accept_index] = done;
+      held_rsp[done.accept_index] = rsp;
+      while (held_request.exists(
+          check_count
+      )) begin
+        model.check(held_request[check_count].req, held_rsp[check_count]);
+        if (held_request[check_count].domain >= 0) begin
+          domain_busy[held_request[check_count].domain] = 1'b0;
+        end
+        held_request.delete(check_count);
+        held_rsp.delete(check_count);
+        check_count++;
+      end
     endfunction
 
     function bit idle();
@@ -529,6 +557,9 @@ package tb_level_pkg;
     function void reset();
       foreach (clients[p]) clients[p].flush();
       foreach (domain_busy[d]) domain_busy[d] = 1'b0;
+      held_request.delete();
+      held_rsp.delete();
+      check_count = accept_count;
       model.reset();
       ecc_events.delete();
     endfunction
