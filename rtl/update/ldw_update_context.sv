@@ -111,6 +111,10 @@ module ldw_update_context
   logic fault_sent_q, fault_sent_d;
   reject_e check_code_q, check_code_d;
 
+  // Held level delta
+  logic held_valid_q, held_valid_d;
+  delta_t held_delta_q, held_delta_d;
+
   price_t best_price_q, best_price_d;
   level_t best_level_q, best_level_d;
 
@@ -131,6 +135,7 @@ module ldw_update_context
   logic is_add;
   logic is_modify;
   logic halted;
+  logic closed;
   logic market;
   logic can_rest;
   reject_e unknown_code;
@@ -144,6 +149,7 @@ module ldw_update_context
   assign is_add = tok_q.msg.msg_type == MSG_ADD;
   assign is_modify = tok_q.msg.msg_type == MSG_MODIFY;
   assign halted = tok_q.snapshot.state == INST_HALTED;
+  assign closed = tok_q.snapshot.state == INST_CLOSED;
   assign market = is_add && (tok_q.msg.order_type == ORD_MARKET);
   assign can_rest = !is_add || (tok_q.msg.order_type == ORD_LIMIT)
       || (tok_q.msg.order_type == ORD_POST_ONLY);
@@ -237,6 +243,8 @@ module ldw_update_context
     dry_d = dry_q;
     fault_sent_d = fault_sent_q;
     check_code_d = check_code_q;
+    held_valid_d = held_valid_q;
+    held_delta_d = held_delta_q;
     best_price_d = best_price_q;
     best_level_d = best_level_q;
     own_level_d = own_level_q;
@@ -276,6 +284,7 @@ module ldw_update_context
       dry_d = 1'b0;
       fault_sent_d = 1'b0;
       created_d = 1'b0;
+      held_valid_d = 1'b0;
       state_d = ST_FINISH;
 
       if (token.kind == TOKEN_REANCHOR) begin
@@ -293,11 +302,11 @@ module ldw_update_context
         phase.rec = one_record(reject_record(token, token.msg.reject));
       end else begin
         unique case (token.msg.msg_type)
-          MSG_ADD, MSG_MODIFY: begin
+          MSG_ADD: begin
             if (token.snapshot.state == INST_CLOSED) begin
               phase.rec_valid = 1'b1;
               phase.rec = one_record(reject_record(token, RJ_CLOSED));
-            end else if (token.msg.msg_type == MSG_ADD) begin
+            end else begin
               probe_insert_d = 1'b1;
               phase.oid_valid = 1'b1;
               phase.oid =
@@ -309,13 +318,14 @@ module ldw_update_context
               phase.lvl_next = level_request(LVL_LOOKUP, TAG, token.msg.instrument, token.msg.side,
                                              token.msg.price, '0, '0);
               state_d = ST_PROBE;
-            end else begin
-              purpose_d = PURPOSE_MODIFY;
-              phase.oid_valid = 1'b1;
-              phase.oid =
-                  oid_request(OID_LOOKUP, TAG, token.msg.instrument, token.msg.order_id, '0);
-              state_d = ST_TARGET_LOOKUP;
             end
+          end
+          // A modify looks up its order first, so the closed check waits for the target
+          MSG_MODIFY: begin
+            purpose_d = PURPOSE_MODIFY;
+            phase.oid_valid = 1'b1;
+            phase.oid = oid_request(OID_LOOKUP, TAG, token.msg.instrument, token.msg.order_id, '0);
+            state_d = ST_TARGET_LOOKUP;
           end
           MSG_CANCEL: begin
             phase.oid_valid = 1'b1;
@@ -431,8 +441,15 @@ module ldw_update_context
                 phase.lvl = removal.level_req;
                 phase.bkt_valid = 1'b1;
                 phase.bkt = removal.bucket_req;
-                phase.dlt_valid = 1'b1;
-                phase.dlt = level_delta(tok_q, removal.after, removal.emptied);
+                if (tok_q.msg.price == target_rec_q.price) begin
+                  // The order may rest at this level again after the sweep. We hold the
+                  // delta until then, so the level sends one delta with its final totals.
+                  held_valid_d = 1'b1;
+                  held_delta_d = level_delta(tok_q, removal.after, removal.emptied);
+                end else begin
+                  phase.dlt_valid = 1'b1;
+                  phase.dlt = level_delta(tok_q, removal.after, removal.emptied);
+                end
                 record = message_record(REC_ACK_MODIFY, tok_q, order_side_q, 1'b0);
                 record.code = MOD_REQUEUED;
                 phase.rec_valid = 1'b1;
@@ -477,6 +494,18 @@ module ldw_update_context
                   tok_q.msg.instrument, order_side_q, tok_q.msg.price)
               );
               state_d = ST_REST_CREATE;
+            end
+
+            // Covered-order delta out once the check has moved on
+            if (held_valid_q && state_d != ST_CHECK_LEVEL) begin
+              held_valid_d = 1'b0;
+              if (phase.dlt_valid) begin
+                phase.dlt_next_valid = 1'b1;
+                phase.dlt_next = held_delta_q;
+              end else begin
+                phase.dlt_valid = 1'b1;
+                phase.dlt = held_delta_q;
+              end
             end
 
             // An add that ends here gives back its pending entry
@@ -559,6 +588,9 @@ module ldw_update_context
             end else if (purpose_q == PURPOSE_DUPLICATE) begin
               phase.rec_valid = 1'b1;
               phase.rec = one_record(reject_record(tok_q, RJ_DUPLICATE_ID));
+            end else if (closed) begin
+              phase.rec_valid = 1'b1;
+              phase.rec = one_record(reject_record(tok_q, RJ_CLOSED));
             end else if (lvl_rsp_q[0].record.price == tok_q.msg.price
                          && tok_q.msg.quantity <= target_quantity_q) begin
               // In place: keeps priority
@@ -646,8 +678,14 @@ module ldw_update_context
               phase.oid_valid = 1'b1;
               phase.oid = oid_request(OID_DELETE, TAG, tok_q.msg.instrument, victim_attr.order_id,
                                       new_handle);
-              phase.dlt_valid = 1'b1;
-              phase.dlt = level_delta(tok_q, removal.after, removal.emptied);
+
+              // Several covered orders can go from one level, so we send a level's delta
+              // only when the check moves to another level or the message ends.
+              held_valid_d = 1'b1;
+              held_delta_d = level_delta(tok_q, removal.after, removal.emptied);
+              phase.dlt_valid = held_valid_q && !same_level(held_delta_q, held_delta_d);
+              phase.dlt = held_delta_q;
+
               record = resting_record(
                 REC_MASS_CANCEL,
                 tok_q,
@@ -812,6 +850,7 @@ module ldw_update_context
                   placed
                 );
                 phase.dlt = level_delta(tok_q, placed, 1'b0);
+                if (held_valid_q && same_level(held_delta_q, phase.dlt)) held_valid_d = 1'b0;
                 if (!acked_q) begin
                   acked_d = 1'b1;
                   record = message_record(REC_ACK_ADD, tok_q, order_side_q, 1'b0);
@@ -924,6 +963,17 @@ module ldw_update_context
             state_d = ST_FINISH;
           end
 
+          // Held delta out
+          ST_FINISH: begin
+            state_d = ST_RELEASE;
+            if (held_valid_q) begin
+              held_valid_d = 1'b0;
+              phase.dlt_valid = 1'b1;
+              phase.dlt = held_delta_q;
+              state_d = ST_FINISH;
+            end
+          end
+
           default: state_d = ST_RELEASE;
         endcase
       end
@@ -936,9 +986,11 @@ module ldw_update_context
     if (!rst_n) begin
       state_q <= ST_IDLE;
       fault_sent_q <= 1'b0;
+      held_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
       fault_sent_q <= fault_sent_d;
+      held_valid_q <= held_valid_d;
     end
   end
 
@@ -957,6 +1009,7 @@ module ldw_update_context
     moved_out_q <= moved_out_d;
     dry_q <= dry_d;
     check_code_q <= check_code_d;
+    held_delta_q <= held_delta_d;
     best_price_q <= best_price_d;
     best_level_q <= best_level_d;
     own_level_q <= own_level_d;

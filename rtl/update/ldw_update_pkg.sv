@@ -327,6 +327,10 @@ package ldw_update_pkg;
     return delta;
   endfunction
 
+  function automatic logic same_level(delta_t first, delta_t second);
+    return (first.side == second.side) && (first.price == second.price);
+  endfunction
+
   function automatic rec_beat_t one_record(record_t record);
     rec_beat_t beat;
     beat = '0;

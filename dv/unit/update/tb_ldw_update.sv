@@ -20,8 +20,10 @@ module tb_ldw_update;
   int errors;
   int ready_percent;
   string test_name = "update_smoke";
+  bit covered_merge;
 
   initial void'($value$plusargs("test_name=%s", test_name));
+  initial covered_merge = $test$plusargs("covered_merge");
 
   ldw_token_if token_bus ();
   ldw_oid_if oid_bus ();
@@ -738,13 +740,13 @@ module tb_ldw_update;
     parsed_msg_t m;
     m = tok.msg;
     i = m.instrument;
-    if (tok.snapshot.state == INST_CLOSED) begin
-      expect_reject(tok, RJ_CLOSED);
-      return;
-    end
     k = ref_find(i, m.order_id);
     if (k < 0) begin
       expect_reject(tok, RJ_UNKNOWN_ID);
+      return;
+    end
+    if (tok.snapshot.state == INST_CLOSED) begin
+      expect_reject(tok, RJ_CLOSED);
       return;
     end
     o = book[i][k];
@@ -775,9 +777,14 @@ module tb_ldw_update;
     expected_rec[i].push_back(r);
     if (ref_crosses(i, o.side, m.price, 1'b0)) begin
       qty_t left;
-      expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
+      if (o.price != m.price) begin
+        expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
+      end
       left = ref_sweep(tok, o.side, m.quantity, 1'b0);
       if (left != 0) ref_rest(tok, o.id, o.side, m.price, left, o.participant);
+      else if (o.price == m.price) begin
+        expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
+      end
     end else begin
       if (o.price != m.price) begin
         expected_dlt[i].push_back(ref_delta(i, tok.snapshot.epoch, o.side, o.price));
@@ -839,9 +846,10 @@ module tb_ldw_update;
         end else begin
           want = expected_dlt[dlt_bus.delta.instrument].pop_front();
           if (dlt_bus.delta !== want) begin
-            $display("ERROR delta mismatch: got price %0d total %0d count %0d, want %0d %0d %0d",
-                     dlt_bus.delta.price, dlt_bus.delta.total_quantity, dlt_bus.delta.order_count,
-                     want.price, want.total_quantity, want.order_count);
+            $display(
+                "ERROR delta mismatch on instrument %0d: got price %0d total %0d count %0d, want %0d %0d %0d",
+                dlt_bus.delta.instrument, dlt_bus.delta.price, dlt_bus.delta.total_quantity,
+                dlt_bus.delta.order_count, want.price, want.total_quantity, want.order_count);
             errors++;
           end
         end
@@ -1049,6 +1057,10 @@ module tb_ldw_update;
       if (expected_rec[i].size() != 0 || expected_dlt[i].size() != 0) begin
         $display("ERROR instrument %0d still expects %0d records and %0d deltas", i,
                  expected_rec[i].size(), expected_dlt[i].size());
+        foreach (expected_rec[i][n]) begin
+          $display("  record type %0d code %0d order %0d", expected_rec[i][n].rec_type,
+                   expected_rec[i][n].code, expected_rec[i][n].order_id);
+        end
         errors++;
       end
     end
@@ -1223,6 +1235,11 @@ module tb_ldw_update;
     add_wait(8'd7, 64'd704, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd2);
     add_wait(8'd8, 64'd802, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd3);
     add_wait(8'd8, 64'd800, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd2);
+    if (covered_merge) begin
+      add_wait(8'd10, 64'd1003, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd10, 64'd1006, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd3);
+      add_wait(8'd10, 64'd1004, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd2);
+    end
     filters[1] = '{
         valid: 1'b1,
         scope: MC_FIRM,
@@ -1236,6 +1253,8 @@ module tb_ldw_update;
     state_of[8] = INST_HALTED;
     begin
       record_t r;
+      order_id_t covered_ids[2] = '{64'd1003, 64'd1006};
+      qty_t covered_quantities[2] = '{32'd4, 32'd3};
       tok = message(MSG_ADD, 8'd7, 64'd710, SIDE_BUY, ORD_POST_ONLY, 32'd100, 32'd5);
       r = ref_record(REC_MASS_CANCEL, tok, SIDE_SELL, 1'b1);
       r.order_id = 64'd703;
@@ -1258,6 +1277,25 @@ module tb_ldw_update;
       expected_dlt[8].push_back(ref_delta(8'd8, epoch, SIDE_SELL, 32'd100));
       issue(tok);
       drain();
+
+      // Two covered orders at one level give one delta
+      if (covered_merge) begin
+        tok = message(MSG_ADD, 8'd10, 64'd1010, SIDE_BUY, ORD_POST_ONLY, 32'd100, 32'd1);
+        foreach (covered_ids[n]) begin
+          r = ref_record(REC_MASS_CANCEL, tok, SIDE_SELL, 1'b1);
+          r.order_id = covered_ids[n];
+          r.other = 64'd3;
+          r.price = 32'd100;
+          r.quantity = covered_quantities[n];
+          expected_rec[10].push_back(r);
+          book[10].delete(ref_find(8'd10, covered_ids[n]));
+        end
+        expected_dlt[10].push_back(ref_delta(8'd10, epoch, SIDE_SELL, 32'd100));
+
+        // The reference model in issue() adds the post-only reject against 1004
+        issue(tok);
+        drain();
+      end
     end
     filters[1]  = '0;
     state_of[8] = INST_OPEN;

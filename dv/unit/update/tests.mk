@@ -30,3 +30,7 @@ update_smoke_ARGS := +seed=1
 TESTS += update_smoke_seed2
 update_smoke_seed2_TB := tb_ldw_update
 update_smoke_seed2_ARGS := +seed=2
+
+TESTS += update_covered_merge
+update_covered_merge_TB := tb_ldw_update
+update_covered_merge_ARGS := +seed=1 +covered_merge
