@@ -152,3 +152,26 @@ each row gives the old text, the new text and the test that must catch it.
 test. A build error or a time-out is never a kill, while the testbench's own
 cycle watchdog is one. A row leaves the table only if it does not build or
 its line is gone, and later draws only add rows.
+
+Coverage
+--------
+
+``make coverage`` rebuilds every testbench of ``make test`` with Verilator line
+and user coverage (``--coverage-line --coverage-user``, no toggle coverage),
+runs every test with its usual arguments and merges the runs with
+``verilator_coverage``. Only files under ``rtl/`` count, so an RTL line that
+runs in a unit test or in a top-level test counts once. The target fails if
+line or branch coverage is below 90%, if a cover point of
+``dv/coverage/ldw_cover_points.sv`` is missed, or if a test fails that is not a
+known failure. Every exclusion is listed with its reason in
+``dv/coverage/exclusions.txt``: the bound checkers and two lines of the RAM
+simulation model, which are simulation only. Note that a run that ends in
+``$fatal`` writes no coverage data.
+
+The cover points read the records at the ``ldw_top`` output (every STP policy
+in every scope, every order type accepted, every reject code, mass-cancel
+records) and unit signals (a sequence gap, a framing error, eight busy tags,
+re-anchor applied and refused, corrected and uncorrectable ECC events, kick
+chains, stash use, a level created in the second hash bank, the bucket port's
+starvation rule, the purge cap and four skip slots in one bucket). The
+measured figures are in the README.
