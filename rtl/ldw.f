@@ -6,6 +6,7 @@ rtl/common/ldw_ram_secded.sv
 rtl/common/ldw_fifo_flop.sv
 rtl/common/ldw_fifo_banked.sv
 rtl/common/ldw_fifo.sv
+rtl/common/ldw_rr_arbiter.sv
 rtl/common/ldw_pkg.sv
 rtl/common/ldw_msg_if.sv
 rtl/common/ldw_token_if.sv

@@ -1,4 +1,5 @@
 rtl/common/ldw_fifo_checker.sv
+rtl/common/ldw_rr_arbiter_checker.sv
 rtl/common/ldw_fifo_banked_checker.sv
 rtl/level/ldw_level_checker.sv
 rtl/walk/ldw_walk_checker.sv
