@@ -774,9 +774,31 @@ attribute word of an empty slot is ignored, check bits included, but when a
 slot's status word is uncorrectable its validity is unknown, so the ECC result
 of its attribute word is reported as well. When
 background work (deleting order-ID entries, moving entries, mass-cancel
-removal) finds the error, no record is sent. The bad row is written back
-invalid, ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST`` are set when order-ID
-entries may have been lost, and the work continues.
+removal) finds the error, no record is sent, and the work continues.
+
+An error must not spread to later operations, so the word is written back at
+detection, by foreground and background work alike. An order-ID entry or a
+hash-set way that does not decode is written invalid with fresh check bits,
+and the other entries of its row, which decode, are kept. A lost order-ID entry
+sets ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST``. Its instrument cannot be
+known, so only the instrument of the request is fault-halted. The order of a
+lost entry stays in the book, where a sweep or a mass cancel can still reach
+it, but a cancel or modify that names it is rejected with ``UNKNOWN_ID``.
+
+A slot whose status word does not decode is counted as empty by the mass-cancel
+removal and compaction, which write it back empty, and its order, if it held
+one, leaves the book without a record. After such a pass the level's order
+count and total quantity are computed again from the orders that remain, and
+its delta carries those totals. A level left with no order is deleted and its
+buckets, the damaged one included, go back to the free list, because
+allocation writes every word of a bucket again. A mass cancel of the
+instrument is therefore how software recovers the levels of a fault-halted
+instrument.
+
+No error event is dropped between a storage unit and the error log. A server
+whose event buffer is full holds back its own operations until the event is
+taken, so every error is counted, and only the error log itself can overflow
+(``ERRLOG_OVERFLOW``).
 
 Ordering
 --------
