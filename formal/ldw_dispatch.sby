@@ -13,9 +13,10 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang --top ldw_dispatch_formal ldw_pkg.sv ldw_msg_if.sv ldw_table_if.sv ldw_reanchor_if.sv ldw_hazard_if.sv ldw_token_if.sv ldw_rec_if.sv ldw_dispatch.sv ldw_dispatch_formal.sv
+read_slang --top ldw_dispatch_formal -DSYNTHESIS ldw_pkg.sv ldw_ram_1p.sv ldw_msg_if.sv ldw_table_if.sv ldw_reanchor_if.sv ldw_hazard_if.sv ldw_token_if.sv ldw_rec_if.sv ldw_dispatch.sv ldw_dispatch_formal.sv
 prep -top ldw_dispatch_formal
 flatten
+memory_map
 delete -output
 opt -full
 techmap
@@ -30,5 +31,6 @@ opt_clean
 ../rtl/common/ldw_hazard_if.sv
 ../rtl/common/ldw_token_if.sv
 ../rtl/common/ldw_rec_if.sv
+../rtl/common/ldw_ram_1p.sv
 ../rtl/dispatch/ldw_dispatch.sv
 ldw_dispatch_formal.sv

@@ -198,13 +198,25 @@ module ldw_dispatch_formal
     end
   end
 
-  // Reachability
+  // Reachability, including an issue past an older queued slot
+  logic passed_older;
+
+  always_comb begin
+    passed_older = 1'b0;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      if (u_dispatch.queued[j] && !u_dispatch.eligible[j]
+          && u_dispatch.entered_before(j, int'(u_dispatch.issue_index))) begin
+        passed_older = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       cover (held_tag[0] && held_tag[1]);
       cover (hazard_if.grant && held_tag != '0);
       cover (token_accept && held_purge);
-      cover (u_dispatch.issue && u_dispatch.queue_valid[0] && !u_dispatch.eligible[0]);
+      cover (u_dispatch.issue && passed_older);
     end
   end
 

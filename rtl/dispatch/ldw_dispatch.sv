@@ -1,9 +1,9 @@
-// Message dispatch. A message is registered, then snapshotted against the
-// active tables and written into an age-ordered queue. Each cycle the oldest
-// queued entry whose instrument is free gets a free tag and is issued to the
-// update engine. Because eligibility depends only on the instrument and the
-// oldest eligible entry wins, two entries of one instrument never pass each
-// other. Unordered rejects leave as REJECT records without a tag.
+// Message dispatch. A message is registered, snapshotted against the active
+// tables and written once into a free slot of a payload RAM. Each cycle the
+// oldest queued slot whose instrument is free takes a free tag, chosen on small
+// slot headers (queued, instrument, entry order), and its payload is read by
+// slot index into the token. Unordered rejects leave as REJECT records without
+// a tag.
 module ldw_dispatch
   import ldw_pkg::*;
 #(
@@ -22,13 +22,28 @@ module ldw_dispatch
 
   localparam int INDEX_W = $clog2(QUEUE_DEPTH);
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int PAIRS = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
 
+  // A re-anchor keeps its side and anchor in the side and price fields, which
+  // are zero in its message.
   typedef struct packed {
-    token_kind_e   kind;
-    parsed_msg_t   msg;
-    snapshot_t     snapshot;
-    reanchor_cmd_t reanchor;
-  } entry_t;
+    logic        reanchor;
+    msg_type_e   msg_type;
+    order_type_e order_type;
+    side_e       side;
+    policy_e     policy;
+    mc_scope_e   mc_scope;
+    seq_t        seq_num;
+    order_id_t   order_id;
+    price_t      price;
+    qty_t        quantity;
+    part_t       participant;
+    firm_t       firm;
+    stp_key_t    stp_key;
+    logic [15:0] mc_value;
+    reject_e     reject;
+    snapshot_t   snapshot;
+  } payload_t;
 
   // Input register
   logic          in_valid;
@@ -73,7 +88,7 @@ module ldw_dispatch
   logic                    in_to_queue;
   reject_e                 snap_reject;
   snapshot_t               snap;
-  entry_t                  new_entry;
+  payload_t                new_payload;
   logic      [COUNT_W-1:0] queue_count;
 
   assign in_unordered = in_kind == TOKEN_MESSAGE && in_msg.unordered;
@@ -123,11 +138,25 @@ module ldw_dispatch
     live_snap.scope = tables.inst_entry.scope;
     live_snap.part_policy = tables.part_entry.policy;
     snap = held_valid ? held_snap : live_snap;
-    new_entry.kind = in_kind;
-    new_entry.msg = in_msg;
-    new_entry.msg.reject = snap_reject;
-    new_entry.snapshot = snap;
-    new_entry.reanchor = in_reanchor;
+  end
+
+  always_comb begin
+    new_payload.reanchor = in_kind == TOKEN_REANCHOR;
+    new_payload.msg_type = in_msg.msg_type;
+    new_payload.order_type = in_msg.order_type;
+    new_payload.side = new_payload.reanchor ? in_reanchor.side : in_msg.side;
+    new_payload.policy = in_msg.policy;
+    new_payload.mc_scope = in_msg.mc_scope;
+    new_payload.seq_num = in_msg.seq_num;
+    new_payload.order_id = in_msg.order_id;
+    new_payload.price = new_payload.reanchor ? in_reanchor.anchor : in_msg.price;
+    new_payload.quantity = in_msg.quantity;
+    new_payload.participant = in_msg.participant;
+    new_payload.firm = in_msg.firm;
+    new_payload.stp_key = in_msg.stp_key;
+    new_payload.mc_value = in_msg.mc_value;
+    new_payload.reject = snap_reject;
+    new_payload.snapshot = snap;
   end
 
   always_ff @(posedge clk) begin
@@ -266,106 +295,208 @@ module ldw_dispatch
 
   assign hazard.grant = grant_q;
 
-  // Queue and issue
-  logic   [QUEUE_DEPTH-1:0] queue_valid;
-  entry_t [QUEUE_DEPTH-1:0] queue;
-  logic   [QUEUE_DEPTH-1:0] eligible;
-  logic                     issue_found;
-  logic   [    INDEX_W-1:0] issue_index;
-  logic                     issue;
-  logic                     token_valid_q;
-  token_t                   token_q;
-  logic   [    INDEX_W-1:0] insert_index;
+  // Slot headers and entry order. One bit per slot pair (low, high) is set
+  // when the low slot entered first. Bits of free slots are stale and are
+  // masked wherever they are read.
+  logic   [QUEUE_DEPTH-1:0] queued;
+  instr_t [QUEUE_DEPTH-1:0] slot_instrument;
+  gen_t   [QUEUE_DEPTH-1:0] slot_generation;
+  logic   [      PAIRS-1:0] low_first;
 
-  assign insert_index = INDEX_W'(queue_count - COUNT_W'(issue));
+  function automatic int pair_index(int low, int high);
+    return low * (2 * QUEUE_DEPTH - low - 1) / 2 + high - low - 1;
+  endfunction
 
-  instr_t [QUEUE_DEPTH-1:0] queue_instrument;
+  function automatic logic entered_before(int first, int second);
+    if (first < second) return low_first[pair_index(first, second)];
+    return !low_first[pair_index(second, first)];
+  endfunction
 
-  always_comb begin
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      queue_instrument[j] = queue[j].msg.instrument;
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      eligible[j] = queue_valid[j] && !instrument_held(queue_instrument[j]);
-    end
-    issue_found = 1'b0;
-    issue_index = '0;
-    for (int j = QUEUE_DEPTH - 1; j >= 0; j--) begin
-      if (eligible[j]) begin
-        issue_found = 1'b1;
-        issue_index = INDEX_W'(j);
-      end
-    end
-  end
-
-  assign issue = issue_found && tag_available && (!token_valid_q || token.ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_valid <= '0;
-      queue_count <= '0;
-    end else begin
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        if (issue && j >= int'(issue_index)) begin
-          queue_valid[j] <= (j + 1 < QUEUE_DEPTH) ? queue_valid[(j+1)%QUEUE_DEPTH] : 1'b0;
+  function automatic logic [QUEUE_DEPTH-1:0] oldest_of(logic [QUEUE_DEPTH-1:0] mask);
+    logic [QUEUE_DEPTH-1:0] pick;
+    pick = mask;
+    for (int a = 0; a < QUEUE_DEPTH; a++) begin
+      for (int b = 0; b < QUEUE_DEPTH; b++) begin
+        if (b != a && mask[b] && entered_before(b, a)) begin
+          pick[a] = 1'b0;
         end
       end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] index_of(logic [QUEUE_DEPTH-1:0] onehot);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      if (onehot[j]) begin
+        index = index | INDEX_W'(j);
+      end
+    end
+    return index;
+  endfunction
+
+  // Issue choice
+  logic [QUEUE_DEPTH-1:0] eligible;
+  logic [QUEUE_DEPTH-1:0] issue_pick;
+  logic                   issue_found;
+  logic [    INDEX_W-1:0] issue_index;
+  logic                   issue;
+  logic                   token_valid_q;
+  logic [    INDEX_W-1:0] insert_index;
+
+  always_comb begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      eligible[j] = queued[j] && !instrument_held(slot_instrument[j]);
+    end
+    // We take issue_found from the pick, not from eligible, so an issue never
+    // goes to a held instrument even from a state with a broken entry order.
+    // This keeps the hazard proof inductive.
+    issue_pick  = oldest_of(eligible);
+    issue_found = issue_pick != '0;
+    issue_index = index_of(issue_pick);
+  end
+
+  // The payload RAM has one port, so an issue waits out a cycle in which a
+  // message is written. Ingress brings at most one message in four cycles.
+  assign issue = issue_found && tag_available && (!token_valid_q || token.ready) && !in_to_queue;
+
+  always_comb begin
+    insert_index = '0;
+    for (int j = QUEUE_DEPTH - 1; j >= 0; j--) begin
+      if (!queued[j]) begin
+        insert_index = INDEX_W'(j);
+      end
+    end
+  end
+
+  // Slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      queue_count <= '0;
+      low_first <= '0;
+    end else begin
+      if (issue) begin
+        queued[issue_index] <= 1'b0;
+      end
       if (in_to_queue) begin
-        queue_valid[insert_index] <= 1'b1;
+        queued[insert_index] <= 1'b1;
+        for (int low = 0; low < QUEUE_DEPTH; low++) begin
+          for (int high = low + 1; high < QUEUE_DEPTH; high++) begin
+            if (int'(insert_index) == high) begin
+              low_first[pair_index(low, high)] <= 1'b1;
+            end else if (int'(insert_index) == low) begin
+              low_first[pair_index(low, high)] <= 1'b0;
+            end
+          end
+        end
       end
       queue_count <= queue_count + COUNT_W'(in_to_queue) - COUNT_W'(issue);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      if (issue && j >= int'(issue_index) && j + 1 < QUEUE_DEPTH) begin
-        queue[j] <= queue[(j+1)%QUEUE_DEPTH];
-      end
-    end
     if (in_to_queue) begin
-      queue[insert_index] <= new_entry;
+      slot_instrument[insert_index] <= in_msg.instrument;
+      slot_generation[insert_index] <= snap.generation;
     end
   end
+
+  // Payload array
+  logic     [$bits(payload_t)-1:0] payload_read;
+  payload_t                        fresh_payload;
+
+  ldw_ram_1p #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(payload_t))
+  ) u_payload (
+      .clk  (clk),
+      .en   (in_to_queue || issue),
+      .we   (in_to_queue),
+      .addr (in_to_queue ? insert_index : issue_index),
+      .wdata(new_payload),
+      .rdata(payload_read)
+  );
+
+  assign fresh_payload = payload_t'(payload_read);
+
+  // Token. The payload comes straight from the RAM in the cycle after the
+  // issue and from a copy while update holds the token back.
+  logic     token_fresh;
+  tag_t     token_tag;
+  payload_t held_payload;
+  payload_t token_payload;
+  token_t   token_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       token_valid_q <= 1'b0;
+      token_fresh <= 1'b0;
+      token_tag <= '0;
+    end else begin
+      token_fresh <= issue;
+      if (issue) begin
+        token_valid_q <= 1'b1;
+        token_tag <= free_tag;
+      end else if (token.ready) begin
+        token_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_fresh) begin
+      held_payload <= fresh_payload;
+    end
+  end
+
+  assign token_payload = token_fresh ? fresh_payload : held_payload;
+
+  always_comb begin
+    token_word.tag = token_tag;
+    token_word.kind = token_payload.reanchor ? TOKEN_REANCHOR : TOKEN_MESSAGE;
+    token_word.msg.msg_type = token_payload.msg_type;
+    token_word.msg.order_type = token_payload.order_type;
+    token_word.msg.side = token_payload.reanchor ? SIDE_BUY : token_payload.side;
+    token_word.msg.policy = token_payload.policy;
+    token_word.msg.instrument = tag_instrument[token_tag];
+    token_word.msg.mc_scope = token_payload.mc_scope;
+    token_word.msg.seq_num = token_payload.seq_num;
+    token_word.msg.order_id = token_payload.order_id;
+    token_word.msg.price = token_payload.reanchor ? '0 : token_payload.price;
+    token_word.msg.quantity = token_payload.quantity;
+    token_word.msg.participant = token_payload.participant;
+    token_word.msg.firm = token_payload.firm;
+    token_word.msg.stp_key = token_payload.stp_key;
+    token_word.msg.mc_value = token_payload.mc_value;
+    token_word.msg.reject = token_payload.reject;
+    token_word.msg.unordered = 1'b0;
+    token_word.snapshot = token_payload.snapshot;
+    token_word.reanchor.side = token_payload.reanchor ? token_payload.side : SIDE_BUY;
+    token_word.reanchor.anchor = token_payload.reanchor ? token_payload.price : '0;
+  end
+
+  assign token.valid = token_valid_q;
+  assign token.token = token_word;
+
+  // Tag state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       tag_busy <= '0;
       tag_instrument <= '0;
       tag_generation <= '0;
     end else begin
-      if (issue) begin
-        token_valid_q <= 1'b1;
-      end else if (token.ready) begin
-        token_valid_q <= 1'b0;
-      end
       if (token.release_valid) begin
         tag_busy[token.release_tag] <= 1'b0;
       end
       if (issue) begin
         tag_busy[free_tag] <= 1'b1;
-        tag_instrument[free_tag] <= queue[issue_index].msg.instrument;
-        tag_generation[free_tag] <= queue[issue_index].snapshot.generation;
+        tag_instrument[free_tag] <= slot_instrument[issue_index];
+        tag_generation[free_tag] <= slot_generation[issue_index];
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      token_q.tag <= free_tag;
-      token_q.kind <= queue[issue_index].kind;
-      token_q.msg <= queue[issue_index].msg;
-      token_q.snapshot <= queue[issue_index].snapshot;
-      token_q.reanchor <= queue[issue_index].reanchor;
-    end
-  end
-
-  assign token.valid = token_valid_q;
-  assign token.token = token_q;
 
   // Generation watermark. Two pipeline stages of serial compares. The
   // current generation takes part, so a stale result is never younger than
@@ -389,6 +520,20 @@ module ldw_dispatch
   gen_t                   queue_oldest_q;
   gen_t                   tags_oldest;
   gen_t                   oldest_q;
+  logic [QUEUE_DEPTH-1:0] oldest_slot;
+  gen_t                   oldest_slot_generation;
+
+  // The oldest queued slot holds the oldest queued generation, because
+  // generations are taken in entry order.
+  always_comb begin
+    oldest_slot = oldest_of(queued);
+    oldest_slot_generation = '0;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      if (oldest_slot[j]) begin
+        oldest_slot_generation = oldest_slot_generation | slot_generation[j];
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < TAG_COUNT / 2; p++) begin
@@ -413,9 +558,7 @@ module ldw_dispatch
     end else begin
       half_valid_q <= half_valid;
       half_oldest_q <= half_oldest;
-      queue_oldest_q <= queue_valid[0] ? older_of(
-          queue[0].snapshot.generation, generation
-      ) : generation;
+      queue_oldest_q <= (queued != '0) ? older_of(oldest_slot_generation, generation) : generation;
       oldest_q <= (half_valid_q != '0) ? older_of(tags_oldest, queue_oldest_q) : queue_oldest_q;
     end
   end

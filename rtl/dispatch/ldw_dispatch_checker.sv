@@ -4,31 +4,32 @@ module ldw_dispatch_checker
 #(
     parameter int QUEUE_DEPTH = DISPATCH_DEPTH
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  token_valid,
-    input logic                                  token_ready,
-    input token_t                                token,
-    input logic                                  release_valid,
-    input tag_t                                  release_tag,
-    input logic                                  reject_valid,
-    input logic                                  reject_ready,
-    input rec_beat_t                             reject_beat,
-    input logic                                  open_valid,
-    input logic                                  open_ready,
-    input filter_t                               open_filter,
-    input logic                                  grant,
-    input logic                                  grant_req,
-    input instr_t                                grant_instrument,
-    input logic                                  issue,
-    input logic      [  $clog2(QUEUE_DEPTH)-1:0] issue_index,
-    input logic      [          QUEUE_DEPTH-1:0] queue_valid,
-    input instr_t    [          QUEUE_DEPTH-1:0] queue_instrument,
-    input logic      [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
-    input logic      [            TAG_COUNT-1:0] tag_busy,
-    input instr_t    [            TAG_COUNT-1:0] tag_instrument,
-    input logic                                  purge_hold,
-    input instr_t                                purge_instrument
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          token_valid,
+    input logic                                          token_ready,
+    input token_t                                        token,
+    input logic                                          release_valid,
+    input tag_t                                          release_tag,
+    input logic                                          reject_valid,
+    input logic                                          reject_ready,
+    input rec_beat_t                                     reject_beat,
+    input logic                                          open_valid,
+    input logic                                          open_ready,
+    input filter_t                                       open_filter,
+    input logic                                          grant,
+    input logic                                          grant_req,
+    input instr_t                                        grant_instrument,
+    input logic                                          issue,
+    input logic      [          $clog2(QUEUE_DEPTH)-1:0] issue_index,
+    input logic      [                  QUEUE_DEPTH-1:0] queued,
+    input instr_t    [                  QUEUE_DEPTH-1:0] slot_instrument,
+    input logic      [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
+    input logic      [        $clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic      [                    TAG_COUNT-1:0] tag_busy,
+    input instr_t    [                    TAG_COUNT-1:0] tag_instrument,
+    input logic                                          purge_hold,
+    input instr_t                                        purge_instrument
 );
 
   // Handshakes hold
@@ -69,18 +70,28 @@ module ldw_dispatch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       grant |-> purge_instrument == grant_instrument);
 
-  // Queue is packed from entry 0 and never reorders one instrument
+  // Slot accounting
+  function automatic logic first_entered(int first, int second);
+    int low;
+    int high;
+    low  = (first < second) ? first : second;
+    high = (first < second) ? second : first;
+    return low_first[low*(2*QUEUE_DEPTH-low-1)/2+high-low-1] == (first < second);
+  endfunction
+
   always_comb begin
     if (rst_n) begin
+      assert (queue_count == $countones(queued));
+    end
+  end
+
+  // Issue never passes an older slot of its instrument
+  always_comb begin
+    if (rst_n && issue) begin
+      assert (queued[issue_index]);
       for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        assert (queue_valid[j] == (j < int'(queue_count)));
-      end
-      if (issue) begin
-        assert (queue_valid[issue_index]);
-        for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          if (j < int'(issue_index)) begin
-            assert (!(queue_valid[j] && queue_instrument[j] == queue_instrument[issue_index]));
-          end
+        if (j != int'(issue_index) && queued[j] && first_entered(j, int'(issue_index))) begin
+          assert (slot_instrument[j] != slot_instrument[issue_index]);
         end
       end
     end
@@ -109,9 +120,11 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .grant_instrument(hazard.grant_instrument),
     .issue           (issue),
     .issue_index     (issue_index),
-    .queue_valid     (queue_valid),
-    .queue_instrument(queue_instrument),
+    .queued          (queued),
+    .slot_instrument (slot_instrument),
+    .low_first       (low_first),
     .queue_count     (queue_count),
+
     .tag_busy        (tag_busy),
     .tag_instrument  (tag_instrument),
     .purge_hold      (purge_hold),

@@ -90,6 +90,11 @@ module tb_ldw_dispatch;
   logic          purge_busy;
   int            purge_instrument;
   int            purge_hold_left;
+  int            purge_hold_min;
+  int            purge_hold_max;
+  logic          drive_in_reset;
+  longint        token_order         [          $];
+  int            msg_accepts;
 
   // Reference for the snapshot of one message, taken in sequence order
   function automatic void model_accept(input parsed_msg_t m, input logic is_reanchor,
@@ -108,16 +113,19 @@ module tb_ldw_dispatch;
     else order_by_instrument[int'(m.instrument)].push_back(id);
   endfunction
 
-  // Message driver
+  // Message driver. With drive_in_reset the first message is already valid
+  // while reset is asserted, so it can be taken in the first cycle after.
   always @(posedge clk) begin
     if (!rst_n) begin
-      msg_bus.valid <= 1'b0;
+      msg_bus.valid <= drive_in_reset && msg_queue.size() != 0;
+      if (msg_queue.size() != 0) msg_bus.msg <= msg_queue[0];
     end else begin
       if (msg_bus.valid && msg_bus.ready) begin
         parsed_msg_t m;
         m = msg_queue.pop_front();
         model_accept(m, 1'b0, '0, longint'(m.order_id));
         msg_accept_cycle <= cycle;
+        msg_accepts++;
       end
       if (msg_bus.valid && !msg_bus.ready) begin
         msg_bus.valid <= 1'b1;
@@ -190,6 +198,7 @@ module tb_ldw_dispatch;
         id = (k.kind == TOKEN_REANCHOR) ? longint'(k.reanchor.anchor) : longint'(k.msg.order_id);
         tokens_seen++;
         token_cycle = cycle;
+        token_order.push_back(id);
         if (tag_out[k.tag]) begin
           $display("ERROR tag %0d issued twice", k.tag);
           errors++;
@@ -288,7 +297,7 @@ module tb_ldw_dispatch;
         end
         hazard_bus.grant_req <= 1'b0;
         purge_busy = 1'b1;
-        purge_hold_left = $urandom_range(1, 30);
+        purge_hold_left = $urandom_range(purge_hold_min, purge_hold_max);
       end else if (purge_busy) begin
         if (purge_hold_left == 0) begin
           hazard_bus.release_valid <= 1'b1;
@@ -427,6 +436,14 @@ module tb_ldw_dispatch;
     saved_inst[0] = active_inst;
     saved_part[0] = active_part;
     model_generation = '0;
+    msg_queue.delete();
+    expected_by_id.delete();
+    foreach (order_by_instrument[i]) order_by_instrument[i].delete();
+    unordered_expected.delete();
+    foreach (last_epoch_seen[i]) last_epoch_seen[i] = 0;
+    token_order.delete();
+    reanchor_pending = 1'b0;
+    hazard_bus.grant_req = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -450,6 +467,10 @@ module tb_ldw_dispatch;
     commit_wait_max = 0;
     foreach (last_epoch_seen[i]) last_epoch_seen[i] = 0;
     hazard_bus.grant_instrument = '0;
+    purge_hold_min = 1;
+    purge_hold_max = 30;
+    drive_in_reset = 1'b0;
+    msg_accepts = 0;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "dispatch_random";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
     do_reset();
@@ -524,6 +545,122 @@ module tb_ldw_dispatch;
           $display("ERROR commit waited %0d cycles", commit_wait_max);
           errors++;
         end
+      end
+      "dispatch_queue_full": begin
+        // Update takes nothing, so one token waits, the queue fills and one
+        // more message waits in the input register
+        token_ready_percent = 0;
+        hold_max = 0;
+        for (int n = 0; n < DISPATCH_DEPTH + 8; n++) msg_queue.push_back(make_msg(n % 5, MSG_ADD));
+        repeat (100) @(posedge clk);
+        if (msg_accepts != DISPATCH_DEPTH + 2 || tokens_seen != 0) begin
+          $display("ERROR %0d messages taken and %0d tokens with update stalled, expected %0d and 0",
+                   msg_accepts, tokens_seen, DISPATCH_DEPTH + 2);
+          errors++;
+        end
+        token_ready_percent = 100;
+        wait_drain();
+        if (tokens_seen != DISPATCH_DEPTH + 8) begin
+          $display("ERROR %0d tokens after the queue drained", tokens_seen);
+          errors++;
+        end
+      end
+      "dispatch_oldest": begin
+        // The purge holds instrument 0 while eleven of its messages are
+        // queued around messages on the other instruments, which pass them
+        token_ready_percent = 100;
+        hold_max = 2;
+        purge_hold_min = 200;
+        purge_hold_max = 200;
+        purge_instrument = 0;
+        hazard_bus.grant_instrument = '0;
+        hazard_bus.grant_req = 1'b1;
+        wait (purge_busy);
+        for (int n = 0; n < 10; n++) msg_queue.push_back(make_msg(0, MSG_ADD));
+        for (int n = 1; n < INSTRUMENTS; n++) msg_queue.push_back(make_msg(n, MSG_ADD));
+        msg_queue.push_back(make_msg(0, MSG_CANCEL));
+        repeat (150) @(posedge clk);
+        if (!purge_busy || tokens_seen != INSTRUMENTS - 1) begin
+          $display("ERROR %0d tokens while instrument 0 was held, expected %0d", tokens_seen,
+                   INSTRUMENTS - 1);
+          errors++;
+        end
+        wait_drain();
+        begin
+          longint first_id;
+          longint want[$];
+          first_id = longint'(serial) - 10 - INSTRUMENTS;
+          for (int n = 0; n < INSTRUMENTS - 1; n++) want.push_back(first_id + 10 + n);
+          for (int n = 0; n < 10; n++) want.push_back(first_id + n);
+          want.push_back(first_id + 10 + INSTRUMENTS - 1);
+          if (token_order != want) begin
+            $display("ERROR token order %p, expected %p", token_order, want);
+            errors++;
+          end
+        end
+      end
+      "dispatch_commit": begin
+        // Commits land while messages stream in back to back
+        token_ready_percent = 100;
+        hold_max = 3;
+        for (int n = 0; n < 600; n++) msg_queue.push_back(random_msg());
+        for (int n = 0; n < 40; n++) begin
+          repeat ($urandom_range(3, 15)) @(posedge clk);
+          if (!commit_pending) begin
+            random_shadow();
+            commit_wait = 0;
+            commit_pending = 1'b1;
+          end
+        end
+        wait_drain();
+        if (commit_wait_max > 8 || epoch < 8'd20) begin
+          $display("ERROR %0d commits, longest wait %0d cycles", epoch, commit_wait_max);
+          errors++;
+        end
+      end
+      "dispatch_reset": begin
+        // Reset lands with messages queued, tokens out and a purge grant held,
+        // and a message is waiting on the first cycle after it
+        token_ready_percent = 70;
+        hold_max = 20;
+        for (int n = 0; n < 300; n++) msg_queue.push_back(random_msg());
+        repeat (120) @(posedge clk);
+        purge_instrument = 2;
+        hazard_bus.grant_instrument = instr_t'(2);
+        hazard_bus.grant_req = 1'b1;
+        repeat (60) @(posedge clk);
+        drive_in_reset = 1'b1;
+        token_ready_percent = 100;
+        msg_accept_cycle = -1;
+        fork
+          do_reset();
+          begin
+            wait (!rst_n);
+            @(negedge clk);
+            msg_queue.push_back(make_msg(3, MSG_ADD));
+          end
+        join
+        begin
+          int first_cycle;
+          first_cycle = cycle;
+          @(posedge clk);
+          drive_in_reset = 1'b0;
+          #1;
+          if (msg_accept_cycle != first_cycle) begin
+            $display("ERROR message not taken in the first cycle after reset (%0d, %0d)",
+                     msg_accept_cycle, first_cycle);
+            errors++;
+          end
+        end
+        wait_drain();
+        if (token_cycle - msg_accept_cycle != 3) begin
+          $display("ERROR %0d cycles from message to token after reset",
+                   token_cycle - msg_accept_cycle);
+          errors++;
+        end
+        token_ready_percent = 60;
+        for (int n = 0; n < 300; n++) msg_queue.push_back(random_msg());
+        wait_drain();
       end
       default: begin
         $display("ERROR unknown scenario %s", scenario);

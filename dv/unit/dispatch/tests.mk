@@ -10,6 +10,7 @@ tb_ldw_dispatch_FILES := \
   rtl/common/ldw_hazard_if.sv \
   rtl/common/ldw_token_if.sv \
   rtl/common/ldw_rec_if.sv \
+  rtl/common/ldw_ram_1p.sv \
   rtl/dispatch/ldw_dispatch.sv \
   rtl/dispatch/ldw_dispatch_checker.sv \
   dv/unit/dispatch/tb_ldw_dispatch.sv
@@ -17,10 +18,17 @@ tb_ldw_dispatch_FILES := \
 # saved table copies are whole packed tables, which SIDEEFFECT flags wrongly.
 tb_ldw_dispatch_FLAGS := -Wno-lint -Wno-style -Wno-SIDEEFFECT
 
-TESTS += dispatch_latency dispatch_hazard dispatch_random dispatch_random_seed2
+TESTS += dispatch_latency dispatch_hazard dispatch_random dispatch_random_seed2 \
+  dispatch_queue_full dispatch_oldest dispatch_commit dispatch_reset
 dispatch_latency_TB := tb_ldw_dispatch
 dispatch_hazard_TB := tb_ldw_dispatch
 dispatch_random_TB := tb_ldw_dispatch
 dispatch_random_ARGS := +seed=1
 dispatch_random_seed2_TB := tb_ldw_dispatch
 dispatch_random_seed2_ARGS := +seed=2 +scenario=dispatch_random
+dispatch_queue_full_TB := tb_ldw_dispatch
+dispatch_oldest_TB := tb_ldw_dispatch
+dispatch_commit_TB := tb_ldw_dispatch
+dispatch_commit_ARGS := +seed=3
+dispatch_reset_TB := tb_ldw_dispatch
+dispatch_reset_ARGS := +seed=4
