@@ -56,6 +56,20 @@ module ldw_report_checker
     ));
   end
 
+  // Bits the FIFOs do not store are zero
+  for (genvar p = 0; p < 4; p++) begin : g_rec_zero
+    for (genvar r = 0; r < RECORDS_PER_BEAT; r++) begin : g_record
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rec_valid[p] && rec_beat[p].count > 2'(r) |->
+          rec_beat[p].records[r].rec_type[7:4] == '0 && rec_beat[p].records[r].flags[7:3] == '0);
+    end
+  end
+
+  for (genvar p = 0; p < 3; p++) begin : g_dlt_zero
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dlt_valid[p] |-> dlt_delta[p].side[7:1] == '0 && dlt_delta[p].reserved == '0);
+  end
+
 endmodule
 
 bind ldw_report ldw_report_checker u_report_checker (
@@ -63,10 +77,10 @@ bind ldw_report ldw_report_checker u_report_checker (
     .rst_n     (rst_n),
     .rec_valid (rec_valid),
     .rec_ready (rec_ready),
-    .rec_beat  (rec_data),
+    .rec_beat  (rec_beat),
     .dlt_valid (dlt_valid),
     .dlt_ready (dlt_ready),
-    .dlt_delta (dlt_data),
+    .dlt_delta (dlt_delta),
     .rpt_tdata (m_axis_rpt_tdata),
     .rpt_tkeep (m_axis_rpt_tkeep),
     .rpt_tvalid(m_axis_rpt_tvalid),

@@ -1,11 +1,11 @@
 // Merge of several producer streams into one FIFO and an egress register.
-// A round-robin arbiter takes at most one producer beat per cycle straight
-// into the FIFO, so the FIFO order is the acceptance order. Port ready
-// depends on the valids of every port in the same cycle.
+// The round-robin arbiter offers one producer per cycle to the FIFO, so the
+// FIFO order is the acceptance order. Port ready depends on the valids of
+// every port in the same cycle.
 module ldw_report_merge #(
     parameter int    WIDTH = 32,
     parameter int    PORTS = 2,
-    parameter int    DEPTH = 8,
+    parameter int    DEPTH = 2,
     parameter string IMPL  = "FLOP"
 ) (
     input  logic                        clk,
@@ -22,46 +22,27 @@ module ldw_report_merge #(
 
   localparam int PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
-  // Round-robin choice, starting after the last winner
-  logic [PORT_W-1:0] last_grant;
-  logic [PORT_W-1:0] grant;
-  logic              grant_found;
-  logic [PORT_W-1:0] after_grant;
-  logic              after_found;
+  // Producer choice
+  logic              grant_valid;
+  logic [PORT_W-1:0] grant_index;
+  logic [ PORTS-1:0] grant_onehot;
   logic              fifo_ready;
 
-  always_comb begin
-    grant_found = 1'b0;
-    grant = '0;
-    after_found = 1'b0;
-    after_grant = '0;
-    for (int p = PORTS - 1; p >= 0; p--) begin
-      if (in_valid[p]) begin
-        grant_found = 1'b1;
-        grant = PORT_W'(p);
-        if (p > int'(last_grant)) begin
-          after_found = 1'b1;
-          after_grant = PORT_W'(p);
-        end
-      end
-    end
-    if (after_found) begin
-      grant = after_grant;
-    end
-    in_ready = '0;
-    in_ready[grant] = grant_found && fifo_ready;
-  end
+  ldw_rr_arbiter #(
+      .COUNT(PORTS)
+  ) u_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (in_valid),
+      .accept      (push),
+      .grant_valid (grant_valid),
+      .grant_index (grant_index),
+      .grant_onehot(grant_onehot)
+  );
 
-  assign push = grant_found && fifo_ready;
-  assign push_data = in_data[grant];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_grant <= PORT_W'(PORTS - 1);
-    end else if (push) begin
-      last_grant <= grant;
-    end
-  end
+  assign push = grant_valid && fifo_ready;
+  assign push_data = in_data[grant_index];
+  assign in_ready = grant_onehot & {PORTS{fifo_ready}};
 
   // FIFO
   logic             fifo_valid;
@@ -77,7 +58,7 @@ module ldw_report_merge #(
   ) u_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(grant_found),
+      .s_valid(grant_valid),
       .s_ready(fifo_ready),
       .s_data (push_data),
       .m_valid(fifo_valid),

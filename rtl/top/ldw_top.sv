@@ -280,8 +280,7 @@ module ldw_top
       .ecc       (bucket_ecc)
   );
 
-  // Report back end, the delta snoop has no user
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Report back end
   ldw_report u_report (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -303,12 +302,9 @@ module ldw_top
       .m_axis_dlt_tready (m_axis_dlt_tready),
       .rpt_snoop_valid   (rpt_snoop_valid),
       .rpt_snoop_beat    (rpt_snoop_beat),
-      .dlt_snoop_valid   (),
-      .dlt_snoop_delta   (),
       .mc_seen_valid     (mc_seen_valid),
       .mc_seen_generation(mc_seen_generation)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 
 endmodule

@@ -19,8 +19,6 @@ module tb_ldw_report;
   logic                             dlt_tready;
   logic                             rpt_snoop_valid;
   rec_beat_t                        rpt_snoop_beat;
-  logic                             dlt_snoop_valid;
-  delta_t                           dlt_snoop_delta;
   logic      [RECORDS_PER_BEAT-1:0] mc_seen_valid;
   gen_t      [RECORDS_PER_BEAT-1:0] mc_seen_generation;
 
@@ -48,8 +46,6 @@ module tb_ldw_report;
       .m_axis_dlt_tready (dlt_tready),
       .rpt_snoop_valid   (rpt_snoop_valid),
       .rpt_snoop_beat    (rpt_snoop_beat),
-      .dlt_snoop_valid   (dlt_snoop_valid),
-      .dlt_snoop_delta   (dlt_snoop_delta),
       .mc_seen_valid     (mc_seen_valid),
       .mc_seen_generation(mc_seen_generation)
   );
@@ -260,8 +256,8 @@ module tb_ldw_report;
           end
           last_dlt_accept <= accept_cycle[longint'({1'b1, got.price})];
         end
-        if (dlt_tlast !== 1'b1 || !dlt_snoop_valid || dlt_snoop_delta != got) begin
-          $display("ERROR delta tlast or snoop");
+        if (dlt_tlast !== 1'b1) begin
+          $display("ERROR delta tlast low");
           errors++;
         end
         dlt_out <= dlt_out + 1;
@@ -290,6 +286,8 @@ module tb_ldw_report;
             $urandom()
           });
           beat.records[r].order_id = {8'(p), 24'(r), 32'(serial)};
+          beat.records[r].rec_type = 8'($urandom_range(1, 11));
+          beat.records[r].flags = 8'($urandom_range(0, 7));
           if ($urandom_range(0, 3) == 0) beat.records[r].rec_type = REC_MASS_CANCEL;
         end
         if (beat.count == 1) beat.records[1] = record_t'({8{$urandom()}});
@@ -305,6 +303,8 @@ module tb_ldw_report;
       for (int p = 0; p < DLT_PORTS; p++) begin
         delta = delta_t'({$urandom(), $urandom(), $urandom(), $urandom()});
         delta.instrument = 8'(p);
+        delta.side = 8'($urandom_range(0, 1));
+        delta.reserved = '0;
         delta.price = 32'(serial);
         serial++;
         dlt_to_send[p].push_back(delta);

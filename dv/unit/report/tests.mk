@@ -12,6 +12,8 @@ tb_ldw_report_FILES := \
   rtl/common/ldw_fifo.sv \
   rtl/common/ldw_fifo_checker.sv \
   rtl/common/ldw_fifo_banked_checker.sv \
+  rtl/common/ldw_rr_arbiter.sv \
+  rtl/common/ldw_rr_arbiter_checker.sv \
   rtl/report/ldw_report_merge.sv \
   rtl/report/ldw_report.sv \
   rtl/report/ldw_report_checker.sv \
