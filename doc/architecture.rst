@@ -45,7 +45,7 @@ Units
    * - ``ldw_dispatch``
      - Snapshot point, queue, instrument hazards, eight tags, mass-cancel
        generation and filter opening, re-anchor tokens, purge grants
-     - Flops
+     - Payload RAM, slot headers in flops
    * - ``ldw_update``
      - One context per tag that runs add, cancel, modify, mass-cancel
        acknowledgment and re-anchor against the servers
@@ -71,7 +71,7 @@ Units
      - Flops
    * - ``ldw_report``
      - Per-cycle arbitration of producers into the report and delta FIFOs
-     - Two FIFOs
+     - Two FIFOs of two entries in flops
    * - ``ldw_cfg``
      - AXI4-Lite, shadow and active tables, epoch, fault halts, error log,
        counters, interrupt
@@ -112,6 +112,90 @@ order-ID table, reads the best opposite price and looks up its own level in
 parallel, and then either rests the order or hands it to a walk context. A
 price-changing modify does every check that could reject it before it takes
 the order off its level, so a rejected modify leaves the book as it was.
+
+Dispatch
+--------
+
+Dispatch holds up to 16 queued messages in slots. When a message enters, its
+payload (the parsed message with its snapshot, 334 bits) is written once into
+a single-port RAM at a free slot, and it never moves after that. The issue
+choice looks only at small slot headers in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header
+     - Bits
+     - Use
+   * - Queued
+     - 1 per slot
+     - The slot holds a message that has not been issued
+   * - Instrument
+     - 8 per slot
+     - Compared with the instruments of the busy tags, the purge grant and a
+       pending purge request
+   * - Generation
+     - 32 per slot
+     - Snapshot generation, for the tag it is issued to and the watermark
+   * - Entry order
+     - 120 in all
+     - One bit per pair of slots (i, j) with i below j, set when slot i
+       entered first
+
+A slot is eligible when it is queued and its instrument is free. The eligible
+slot that no other eligible slot entered before is issued when a tag is free
+and the token port is empty or being taken. The choice covers every queued
+slot, not only the eight oldest. Two messages on one instrument are always
+eligible together or not at all, so the older one always goes first. For
+example, with the purge holding instrument 0 and ten of its messages queued,
+a later message on instrument 1 is issued at once and the ten follow in order
+once the purge releases instrument 0.
+
+When a message enters slot k, the order bits that pair k with every other
+slot are written so that k is the youngest. Bits that involve a free slot are
+stale and are masked wherever they are read. The same order bits find the
+oldest queued slot, whose generation is the queue's part of the generation
+watermark.
+
+The RAM has one port, so a message write takes the port and an issue waits
+for the next cycle. Ingress delivers at most one message in four cycles, so
+this costs at most one issue cycle in four. The read at issue puts the payload
+on the token port in the next cycle, straight from the RAM. If update does not
+take the token in that cycle, a copy register holds the payload until it
+does. A message written in cycle n is issued in cycle n + 1 at the earliest
+and shown to update in cycle n + 2, as with a shifting queue.
+
+Report
+------
+
+``ldw_report`` merges the four record producers into the report stream and
+the three delta producers into the delta stream. Each stream has an
+``ldw_rr_arbiter`` that offers one producer per cycle to a two-entry flop FIFO,
+followed by an egress register. Two entries are the least that lets a push and
+a pop pass in one cycle, because the FIFO's ready is registered. A deeper FIFO
+would not raise the rate, which is one beat per cycle on each stream. Under
+backpressure the producers hold their beats.
+
+The FIFOs store only the bits the interface can make non-zero. The egress
+restores the rest as zero, and the report checker asserts that every producer
+leaves them zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Stored bits per entry
+     - Left out
+   * - Report
+     - 495
+     - Bits 7:4 of ``rec_type`` and 7:3 of ``flags`` in both records, and the
+       record count, which is kept as one bit
+   * - Delta
+     - 113
+     - The reserved byte and bits 7:1 of ``side``
+
+``MASS_CANCEL`` records are reported to the purge at the FIFO push, which is
+when their order on the stream is fixed.
 
 Storage servers
 ---------------
