@@ -554,8 +554,9 @@ module tb_ldw_dispatch;
         for (int n = 0; n < DISPATCH_DEPTH + 8; n++) msg_queue.push_back(make_msg(n % 5, MSG_ADD));
         repeat (100) @(posedge clk);
         if (msg_accepts != DISPATCH_DEPTH + 2 || tokens_seen != 0) begin
-          $display("ERROR %0d messages taken and %0d tokens with update stalled, expected %0d and 0",
-                   msg_accepts, tokens_seen, DISPATCH_DEPTH + 2);
+          $display(
+              "ERROR %0d messages taken and %0d tokens with update stalled, expected %0d and 0",
+              msg_accepts, tokens_seen, DISPATCH_DEPTH + 2);
           errors++;
         end
         token_ready_percent = 100;
