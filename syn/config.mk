@@ -1,27 +1,36 @@
-# OpenROAD flow configuration for ldw_top on ASAP7
-export DESIGN_NAME = ldw_top
-export DESIGN_NICKNAME = ldw_top
+# OpenROAD flow configuration on ASAP7, for the whole ldw_top (make synth) or
+# for one partition of it (make pnr PART=name)
 export PLATFORM = asap7
 
 LDW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(addprefix $(LDW_ROOT)/,$(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(LDW_ROOT)/rtl/ldw.f))
 export SDC_FILE = $(LDW_ROOT)/syn/constraint.sdc
+
+ifeq ($(LDW_PART_FILE),)
+export DESIGN_NAME = ldw_top
+export DESIGN_NICKNAME = ldw_top
+export VERILOG_FILES = $(addprefix $(LDW_ROOT)/,$(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(LDW_ROOT)/rtl/ldw.f))
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+else
+# A partition arrives elaborated and flat from syn/partition.tcl
+export DESIGN_NAME = ldw_part
+export DESIGN_NICKNAME = ldw_$(LDW_PART)
+export VERILOG_FILES = $(LDW_PART_FILE)
+export SYNTH_HIERARCHICAL = 0
+endif
+export SYNTH_ARGS = -noabc
 
 # The speed script spends over five minutes in ABC on each update context, so
 # we map for area and leave timing to the resizer
 export ABC_AREA = 1
 
-# Reduced sizes for layout, which make synth clears to get the package sizes
-LDW_SIZES ?= INSTR_COUNT 16 PART_COUNT 64 BUCKET_COUNT 256 LEVEL_COUNT 128 LEVEL_SETS 16 OID_ROWS 64
-export VERILOG_TOP_PARAMS = $(LDW_SIZES)
+include $(LDW_ROOT)/syn/sizes.mk
 
-# Every shape that ldw_ram_1p can pick
-FAKERAM_SHAPES := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
-  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
-  fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22
+# make synth clears LDW_SIZES to get the package sizes
+LDW_SIZES ?= $(LDW_PNR_SIZES)
+ifeq ($(LDW_PART_FILE),)
+export VERILOG_TOP_PARAMS = $(LDW_SIZES)
+endif
 export ADDITIONAL_LEFS = $(foreach shape,$(FAKERAM_SHAPES),$(PLATFORM_DIR)/lef/$(shape).lef)
 export ADDITIONAL_LIBS = $(foreach shape,$(FAKERAM_SHAPES),$(PLATFORM_DIR)/lib/NLDM/$(shape).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -1,4 +1,4 @@
-# Sign-off checks of the routed layout
+# Sign-off checks of a routed partition
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -21,6 +21,7 @@ if { $unrouted > 0 } {
 }
 
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set drc_count -1
 if { ![file exists $drc_file] } {
   lappend failures "no router DRC report"
 } else {
@@ -32,14 +33,18 @@ if { ![file exists $drc_file] } {
   }
 }
 
-# Timing
+# Summary, one value per line
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
 puts $summary [format "cells %d" [llength [[ord::get_db_block] getInsts]]]
+puts $summary [format "area_um2 %.1f" [rsz::design_area]]
 puts $summary [format "unrouted_nets %d" $unrouted]
+puts $summary [format "drc_violations %d" $drc_count]
 foreach corner {WC BC} {
   foreach {check min_max} {setup max hold min} {
     set slack [worst_slack -$min_max -corner $corner]
+    set tns [total_negative_slack -$min_max -corner $corner]
     puts $summary [format "%s_ws_%s %.1f" $check $corner $slack]
+    puts $summary [format "%s_tns_%s %.1f" $check $corner $tns]
     if { $slack < 0 } {
       lappend failures [format "%s slack %.1f ps at %s" $check $slack $corner]
     }

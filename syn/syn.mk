@@ -1,27 +1,45 @@
 # Synthesis, layout and gate-level simulation on ASAP7, outside CI
 
 FLOW_HOME ?= /opt/orfs/flow
+include syn/sizes.mk
 SYN_BUILD ?= $(abspath $(or $(BUILD),build))/syn
 SYN_CORES ?= 4
 SYN_DIR := $(abspath syn)
 
-# Routing takes about an hour per 30,000 cells and 18 GB per 60,000, so a
-# larger netlist is stopped before floorplan
-SYN_CELL_LIMIT ?= 40000
+# make pnr lays out one partition at a time, each an instance under ldw_top
+# at the reduced sizes: PART names it. Routing takes about an hour per 30,000
+# cells and 18 GB per 60,000, so a larger partition is stopped before floorplan.
+PARTS := ingress dispatch cfg report oid level bucket purge update walk_context
+PART_PATH_ingress := u_ingress
+PART_PATH_dispatch := u_dispatch
+PART_PATH_cfg := u_cfg
+PART_PATH_report := u_report
+PART_PATH_oid := u_oid
+PART_PATH_level := u_level
+PART_PATH_bucket := u_bucket
+PART_PATH_purge := u_purge
+PART_PATH_update := u_update
+PART_PATH_walk_context := u_walk.u_context0
+PART ?= cfg
+SYN_CELL_LIMIT ?= 60000
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
   DESIGN_CONFIG=$(SYN_DIR)/config.mk NUM_CORES=$(SYN_CORES)
 SYN_FULL := $(SYN_BUILD)/full
-SYN_PNR := $(SYN_BUILD)/pnr
+SYN_PNR := $(SYN_BUILD)/pnr/$(PART)
+SYN_PART_FILE := $(SYN_PNR)/ldw_$(PART).v
 SYN_REPORTS := reports/asap7/ldw_top/base
 SYN_RESULTS := results/asap7/ldw_top/base
+PART_REPORTS := $(SYN_PNR)/reports/asap7/ldw_$(PART)/base
+ORFS_PART = $(ORFS) WORK_HOME=$(SYN_PNR) LDW_PART=$(PART) LDW_PART_FILE=$(SYN_PART_FILE)
 
-GLS_NETLIST ?= $(SYN_PNR)/$(SYN_RESULTS)/1_2_yosys.v
+GLS_BUILD := $(SYN_BUILD)/gls
+GLS_NETLIST ?= $(GLS_BUILD)/$(SYN_RESULTS)/1_2_yosys.v
 GLS_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
   $(shell sed -e 's,//.*,,' -e 's,\#.*,,' rtl/common/fakeram/fakeram_models.f)
 
-.PHONY: synth pnr gls
+.PHONY: synth pnr pnr-synth pnr-table gls
 
 # A summary without PASS means a step did not run to the end
 synth:
@@ -32,22 +50,36 @@ synth:
 	@cat $(SYN_FULL)/$(SYN_REPORTS)/synth_summary.txt
 	@grep -qx PASS $(SYN_FULL)/$(SYN_REPORTS)/synth_summary.txt
 
-pnr:
-	@rm -f $(SYN_PNR)/$(SYN_REPORTS)/pnr_summary.txt
-	$(ORFS) WORK_HOME=$(SYN_PNR) synth
-	@cells=$$(grep ' cells$$' $(SYN_PNR)/$(SYN_REPORTS)/synth_stat.txt | tail -n 1 | awk '{print $$1}'); \
-	echo "pnr: $$cells cells after synthesis, limit $(SYN_CELL_LIMIT)"; \
-	[ -n "$$cells" ] && [ $$cells -le $(SYN_CELL_LIMIT) ]
-	$(ORFS) WORK_HOME=$(SYN_PNR) finish
-	$(ORFS) WORK_HOME=$(SYN_PNR) run \
-	  RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
-	@cat $(SYN_PNR)/$(SYN_REPORTS)/pnr_summary.txt
-	@grep -qx PASS $(SYN_PNR)/$(SYN_REPORTS)/pnr_summary.txt
+# The partition as a flat-port module of its own
+$(SYN_PART_FILE): $(RTL_FILES) syn/partition.tcl FORCE
+	@test -n "$(PART_PATH_$(PART))" || { echo "pnr: unknown partition $(PART), one of $(PARTS)"; exit 1; }
+	@mkdir -p $(SYN_PNR)
+	LDW_PART_PATH='$(PART_PATH_$(PART))' LDW_PART_FILE=$@ LDW_SIZES='$(LDW_PNR_SIZES)' \
+	  LDW_RTL_FILES='$(abspath $(RTL_FILES))' \
+	  LDW_MACRO_LIBS='$(foreach shape,$(FAKERAM_SHAPES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(shape).lib)' \
+	  yosys -q -l $(SYN_PNR)/partition.log -c syn/partition.tcl
 
+pnr-synth: $(SYN_PART_FILE)
+	$(ORFS_PART) synth
+	@cells=$$(grep ' cells$$' $(PART_REPORTS)/synth_stat.txt | tail -n 1 | awk '{print $$1}'); \
+	echo "pnr: partition $(PART) has $$cells cells after synthesis, limit $(SYN_CELL_LIMIT)"; \
+	[ -n "$$cells" ] && [ $$cells -le $(SYN_CELL_LIMIT) ]
+
+pnr: pnr-synth
+	@rm -f $(PART_REPORTS)/pnr_summary.txt
+	$(ORFS_PART) finish
+	$(ORFS_PART) run RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+	@cat $(PART_REPORTS)/pnr_summary.txt
+	@grep -qx PASS $(PART_REPORTS)/pnr_summary.txt
+
+# One line per partition from the sign-off summaries; a missing one fails
+pnr-table:
+	syn/pnr_table.sh $(SYN_BUILD)/pnr $(PARTS)
+
+# The whole ldw_top at the make pnr sizes, synthesized and simulated from X
 gls:
-	$(ORFS) WORK_HOME=$(SYN_PNR) synth
-	@mkdir -p $(SYN_BUILD)/gls
-	iverilog -g2012 -o $(SYN_BUILD)/gls/ldw_gls -s ldw_gls_tb \
+	$(ORFS) WORK_HOME=$(GLS_BUILD) synth
+	iverilog -g2012 -o $(GLS_BUILD)/ldw_gls -s ldw_gls_tb \
 	  $(SYN_DIR)/ldw_gls_tb.sv $(GLS_NETLIST) $(GLS_MODELS)
-	cd $(SYN_BUILD)/gls && timeout 3600 vvp -n ldw_gls | tee gls.log
-	@grep -qx 'PASS gls' $(SYN_BUILD)/gls/gls.log
+	cd $(GLS_BUILD) && timeout 3600 vvp -n ldw_gls | tee gls.log
+	@grep -qx 'PASS gls' $(GLS_BUILD)/gls.log
