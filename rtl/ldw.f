@@ -30,6 +30,9 @@ rtl/level/ldw_level_side.sv
 rtl/level/ldw_level_pool.sv
 rtl/level/ldw_level_ecc.sv
 rtl/level/ldw_level_issue.sv
+rtl/level/ldw_level_ports.sv
+rtl/level/ldw_level_respond.sv
+rtl/level/ldw_level_events.sv
 rtl/level/ldw_level.sv
 rtl/walk/ldw_walk_pkg.sv
 rtl/stp/ldw_stp.sv

@@ -13,9 +13,11 @@ module ldw_level
     /* verilator lint_off VARHIDDEN */
     parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT,
     parameter int LEVEL_COUNT = ldw_pkg::LEVEL_COUNT,
-    parameter int LEVEL_SETS  = ldw_pkg::LEVEL_SETS,
+    parameter int LEVEL_SETS = ldw_pkg::LEVEL_SETS,
     /* verilator lint_on VARHIDDEN */
-    parameter int RSP_DEPTH   = 8
+    parameter int UPD_RSP_DEPTH = 7,
+    parameter int WALK_RSP_DEPTH = 4,
+    parameter int PRG_RSP_DEPTH = 4
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -34,45 +36,10 @@ module ldw_level
   localparam int BITMAP_ADDR_W = SIDE_ADDR_W + WORD_INDEX_W;
   localparam int POOL_ADDR_W = (LEVEL_COUNT > 1) ? $clog2(LEVEL_COUNT) : 1;
   localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1);
-  localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
-  localparam int CLEAR_COUNT = (LEVEL_SETS > SIDE_ROWS) ? LEVEL_SETS : SIDE_ROWS;
-  localparam int CLEAR_W = $clog2(CLEAR_COUNT + 1);
-  localparam int ECC_SOURCES = 6;
-  localparam int ECC_SIDE = 2;
-  localparam int ECC_BITMAP = 3;
-  localparam int ECC_POOL = 4;
-  localparam int ECC_FREE = 5;
-  localparam int ECC_QUEUE_DEPTH = 16;
-
-  // Work carried from stage 4 to the end
-  typedef struct packed {
-    level_status_e status;
-    logic          fault;
-    logic          hit;
-    level_t        level;
-    side_row_t     row;
-    logic          pool_read;
-    logic          search;
-    logic          search_best;
-    logic          search_up;
-    logic          near_found;
-    bit_index_t    near_index;
-    logic          wrap_found;
-    bit_index_t    wrap_index;
-    logic          second_valid;
-    word_index_t   second_word;
-    logic          second_anchor;
-    logic          second_read;
-    logic          found;
-    band_bit_t     found_bit;
-    band_bit_t     offset;
-    price_t        found_price;
-    logic          lookup_read;
-    set_index_t    lookup_set0;
-    set_index_t    lookup_set1;
-    logic          lookup_hit;
-    level_t        lookup_level;
-  } track_t;
+  localparam int RSP_DEPTH_MAX = (UPD_RSP_DEPTH > WALK_RSP_DEPTH) ?
+      ((UPD_RSP_DEPTH > PRG_RSP_DEPTH) ? UPD_RSP_DEPTH : PRG_RSP_DEPTH) :
+      ((WALK_RSP_DEPTH > PRG_RSP_DEPTH) ? WALK_RSP_DEPTH : PRG_RSP_DEPTH);
+  localparam int RSP_COUNT_W = $clog2(RSP_DEPTH_MAX + 1);
 
   // Ports as arrays
   logic       [PORT_COUNT-1:0] req_valid;
@@ -94,22 +61,6 @@ module ldw_level
   assign upd.rsp = rsp_data[PORT_UPD];
   assign walk.rsp = rsp_data[PORT_WALK];
   assign prg.rsp = rsp_data[PORT_PRG];
-
-  // Clear after reset
-  logic [CLEAR_W-1:0] clear_index;
-  logic clearing;
-
-  assign clearing = !clear_done;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_index <= '0;
-      clear_done  <= 1'b0;
-    end else if (clearing) begin
-      clear_index <= clear_index + 1'b1;
-      clear_done  <= clear_index == CLEAR_W'(CLEAR_COUNT - 1);
-    end
-  end
 
   // Free list
   logic alloc_ready;
@@ -148,13 +99,13 @@ module ldw_level
   stage_ops_t stages;
   flights_t flights;
   stage_op_t issue;
-  logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_count;
+  logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_free;
   logic [PORT_COUNT-1:0] rsp_push;
 
   ldw_level_issue #(
       .LEVEL_COUNT(LEVEL_COUNT),
       .SET_W      (SET_W),
-      .RSP_DEPTH  (RSP_DEPTH)
+      .RSP_COUNT_W(RSP_COUNT_W)
   ) u_issue (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -163,7 +114,7 @@ module ldw_level
       .req           (req),
       .req_ready     (req_ready),
       .flights       (flights),
-      .rsp_count     (rsp_count),
+      .rsp_free      (rsp_free),
       .rsp_push      (rsp_push),
       .alloc_ready   (alloc_ready),
       .alloc_level   (alloc_level),
@@ -300,25 +251,6 @@ module ldw_level
       .corrected    (pool_corrected),
       .uncorrectable(pool_uncorrectable)
   );
-
-  // RAM rows, only the low instrument bits address a reduced array
-  logic [  SIDE_ADDR_W-1:0] row_addr1;
-  logic [  SIDE_ADDR_W-1:0] row_addr3;
-  logic [  SIDE_ADDR_W-1:0] row_addr4;
-  logic [  SIDE_ADDR_W-1:0] row_addr5;
-  logic [  SIDE_ADDR_W-1:0] row_addr9;
-  logic [BITMAP_ADDR_W-1:0] word_addr1;
-  logic [BITMAP_ADDR_W-1:0] word_addr3;
-  logic [BITMAP_ADDR_W-1:0] word_addr4;
-
-  assign row_addr1  = {stages[1].op.instrument[INSTR_ADDR_W-1:0], stages[1].op.side};
-  assign row_addr3  = {stages[3].op.instrument[INSTR_ADDR_W-1:0], stages[3].op.side};
-  assign row_addr4  = {stages[4].op.instrument[INSTR_ADDR_W-1:0], stages[4].op.side};
-  assign row_addr5  = {stages[5].op.instrument[INSTR_ADDR_W-1:0], stages[5].op.side};
-  assign row_addr9  = {stages[9].op.instrument[INSTR_ADDR_W-1:0], stages[9].op.side};
-  assign word_addr1 = {row_addr1, stages[1].op.price[BAND_W-1:BIT_INDEX_W]};
-  assign word_addr3 = {row_addr3, stages[3].op.price[BAND_W-1:BIT_INDEX_W]};
-  assign word_addr4 = {row_addr4, stages[4].op.price[BAND_W-1:BIT_INDEX_W]};
 
   track_t track[LAST_STAGE:4];
   logic pick_found5;
@@ -656,73 +588,44 @@ module ldw_level
       track[9].status == LVL_OK;
 
   // RAM ports
-  always_comb begin
-    for (int b = 0; b < LEVEL_BANKS; b++) begin
-      hash_en[b] = 1'b0;
-      hash_we[b] = 1'b0;
-      hash_addr[b] = '0;
-      hash_wdata[b] = hash_row4;
-      if (clearing) begin
-        hash_en[b] = (CLEAR_W + 1)'(clear_index) < (CLEAR_W + 1)'(LEVEL_SETS);
-        hash_we[b] = 1'b1;
-        hash_addr[b] = SET_W'(clear_index);
-        hash_wdata[b] = '0;
-      end else if (hash_write4 && hash_bank4 == b[0]) begin
-        hash_en[b]   = 1'b1;
-        hash_we[b]   = 1'b1;
-        hash_addr[b] = SET_W'(b == 0 ? stages[4].op.set0 : stages[4].op.set1);
-      end else if (stages[1].valid && uses_hash_key(stages[1].op.op)) begin
-        hash_en[b]   = 1'b1;
-        hash_addr[b] = SET_W'(b == 0 ? stages[1].op.set0 : stages[1].op.set1);
-      end else if (track6.lookup_read) begin
-        hash_en[b]   = 1'b1;
-        hash_addr[b] = SET_W'(b == 0 ? lookup_set0 : lookup_set1);
-      end
-    end
-  end
-
-  always_comb begin
-    side_en = 1'b0;
-    side_we = 1'b0;
-    side_addr = '0;
-    side_wdata = '0;
-    if (clearing) begin
-      side_en   = (CLEAR_W + 1)'(clear_index) < (CLEAR_W + 1)'(SIDE_ROWS);
-      side_we   = 1'b1;
-      side_addr = SIDE_ADDR_W'(clear_index);
-    end else if (side_write9) begin
-      side_en = 1'b1;
-      side_we = 1'b1;
-      side_addr = row_addr9;
-      side_wdata = row9;
-    end else if (side_write4) begin
-      side_en = 1'b1;
-      side_we = 1'b1;
-      side_addr = row_addr4;
-      side_wdata = track[4].row;
-    end else if (stages[1].valid && uses_side(stages[1].op.op)) begin
-      side_en   = 1'b1;
-      side_addr = row_addr1;
-    end
-  end
-
-  always_comb begin
-    bitmap_en = 1'b0;
-    bitmap_we = 1'b0;
-    bitmap_addr = '0;
-    bitmap_wdata = word4;
-    if (bitmap_write4) begin
-      bitmap_en   = 1'b1;
-      bitmap_we   = 1'b1;
-      bitmap_addr = word_addr4;
-    end else if (second_read3) begin
-      bitmap_en   = 1'b1;
-      bitmap_addr = {row_addr3, second_word3};
-    end else if (stages[1].valid && stages[1].op.op inside {LVL_CREATE, LVL_DELETE, LVL_NEXT}) begin
-      bitmap_en   = 1'b1;
-      bitmap_addr = word_addr1;
-    end
-  end
+  ldw_level_ports #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .LEVEL_SETS (LEVEL_SETS)
+  ) u_ports (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_done  (clear_done),
+      .read_stage  (stages[1]),
+      .second_stage(stages[3]),
+      .write_stage (stages[4]),
+      .delete_stage(stages[9]),
+      .hash_write  (hash_write4),
+      .hash_bank   (hash_bank4),
+      .hash_row    (hash_row4),
+      .lookup_read (track6.lookup_read),
+      .lookup_set0 (lookup_set0),
+      .lookup_set1 (lookup_set1),
+      .side_write  (side_write4),
+      .side_row    (track[4].row),
+      .delete_write(side_write9),
+      .delete_row  (row9),
+      .bitmap_write(bitmap_write4),
+      .bitmap_word (word4),
+      .second_read (second_read3),
+      .second_word (second_word3),
+      .hash_en     (hash_en),
+      .hash_we     (hash_we),
+      .hash_addr   (hash_addr),
+      .hash_wdata  (hash_wdata),
+      .side_en     (side_en),
+      .side_we     (side_we),
+      .side_addr   (side_addr),
+      .side_wdata  (side_wdata),
+      .bitmap_en   (bitmap_en),
+      .bitmap_we   (bitmap_we),
+      .bitmap_addr (bitmap_addr),
+      .bitmap_wdata(bitmap_wdata)
+  );
 
   assign pool_en = pool_en4;
   assign pool_we = pool_we4;
@@ -730,203 +633,58 @@ module ldw_level
   assign pool_wdata = pool_record4;
 
   // Responses
-  level_rsp_t short_rsp;
-  level_rsp_t long_rsp;
-  logic short_done;
-  logic long_done;
-  level_rec_t pool_record6;
-  logic lookup_match6;
-
-  assign short_done = stages[SHORT_DONE_STAGE].valid && !is_long(stages[SHORT_DONE_STAGE].op.op);
-  assign long_done = stages[LONG_DONE_STAGE].valid && is_long(stages[LONG_DONE_STAGE].op.op);
-  assign pool_record6 = track6.pool_read ? pool_rdata : '0;
-  assign lookup_match6 = pool_record6.valid && pool_record6.price == stages[6].op.price;
-
-  always_comb begin
-    short_rsp = '0;
-    short_rsp.tag = stages[6].op.tag;
-    short_rsp.status = track6.status;
-    short_rsp.level = track6.level;
-    short_rsp.anchor = track6.row.anchor;
-    case (stages[6].op.op)
-      LVL_LOOKUP: begin
-        if (track6.status == LVL_OK && !lookup_match6) begin
-          short_rsp.status = LVL_NOT_FOUND;
-        end
-        if (short_rsp.status == LVL_OK) begin
-          short_rsp.record = pool_record6;
-        end else begin
-          short_rsp.level = '0;
-        end
-      end
-      LVL_READ: short_rsp.record = pool_record6;
-      LVL_BEST: short_rsp.price = track6.row.best_price;
-      LVL_RANGE: begin
-        if (stages[6].op.side == SIDE_SELL) begin
-          short_rsp.low  = track6.row.best_price;
-          short_rsp.high = track6.row.worst_price;
-        end else begin
-          short_rsp.low  = track6.row.worst_price;
-          short_rsp.high = track6.row.best_price;
-        end
-      end
-      default:  ;
-    endcase
-    if (track6.fault) begin
-      short_rsp.status = LVL_FAULT;
-    end
-  end
-
-  always_comb begin
-    long_rsp = '0;
-    long_rsp.tag = stages[9].op.tag;
-    long_rsp.status = track[9].status;
-    long_rsp.level = stages[9].op.level;
-    long_rsp.anchor = track[9].row.anchor;
-    if (stages[9].op.op == LVL_NEXT && track[9].status == LVL_OK) begin
-      if (!track[9].found) begin
-        long_rsp.status = LVL_NOT_FOUND;
-        long_rsp.level  = '0;
-      end else begin
-        long_rsp.status = track[9].lookup_hit ? LVL_OK : LVL_FAULT;
-        long_rsp.price  = track[9].found_price;
-        long_rsp.level  = track[9].lookup_level;
-      end
-    end
-    if (track[9].fault) begin
-      long_rsp.status = LVL_FAULT;
-    end
-  end
-
-  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_rsp
-    logic       push;
-    level_rsp_t data;
-    // Response credits keep the FIFO from filling, so ready is always high here
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic       ready;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign push = (long_done && stages[LONG_DONE_STAGE].op.port == PORT_W'(p)) ||
-        (short_done && stages[SHORT_DONE_STAGE].op.port == PORT_W'(p));
-    assign data = (long_done && stages[LONG_DONE_STAGE].op.port == PORT_W'(p)) ? long_rsp :
-        short_rsp;
-    assign rsp_push[p] = push;
-
-    ldw_fifo #(
-        .WIDTH($bits(level_rsp_t)),
-        .DEPTH(RSP_DEPTH),
-        .IMPL ("FLOP")
-    ) u_rsp (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(push),
-        .s_ready(ready),
-        .s_data (data),
-        .m_valid(rsp_valid[p]),
-        .m_ready(rsp_ready[p]),
-        .m_data (rsp_data[p]),
-        .count  (rsp_count[p])
-    );
-  end
+  ldw_level_respond #(
+      .UPD_DEPTH (UPD_RSP_DEPTH),
+      .WALK_DEPTH(WALK_RSP_DEPTH),
+      .PRG_DEPTH (PRG_RSP_DEPTH)
+  ) u_respond (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .short_stage(stages[SHORT_DONE_STAGE]),
+      .short_track(track6),
+      .pool_rdata (pool_rdata),
+      .long_stage (stages[LONG_DONE_STAGE]),
+      .long_track (track[LONG_DONE_STAGE]),
+      .rsp_valid  (rsp_valid),
+      .rsp_data   (rsp_data),
+      .rsp_ready  (rsp_ready),
+      .rsp_push   (rsp_push),
+      .rsp_free   (rsp_free)
+  );
 
   // ECC events
-  logic [ECC_SOURCES-1:0] event_valid;
-  ecc_event_t [ECC_SOURCES-1:0] event_data;
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [7:0] events_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic word1_read3;
-  logic hash_read3;
 
-  function automatic ecc_event_t make_event(logic uncorrectable, logic [RAM_ID_W-1:0] ram_id,
-                                            logic [RAM_ADDR_W-1:0] address, instr_t instrument);
-    return
-    '{
-        uncorrectable: uncorrectable,
-        ram_id: ram_id,
-        address: address,
-        instrument_valid: 1'b1,
-        instrument: instrument
-    }
-    ;
-  endfunction
-
-  assign hash_read3  = s3.valid && uses_hash_key(op3.op);
-  assign word1_read3 = s3.valid && reads_word3;
-
-  always_comb begin
-    event_valid = '0;
-    event_data  = '0;
-    for (int b = 0; b < LEVEL_BANKS; b++) begin
-      if (hash_read3) begin
-        event_valid[b] = hash_corrected[b] || hash_uncorrectable[b];
-        event_data[b] = make_event(
-          hash_uncorrectable[b],
-          RAM_LEVEL_HASH,
-          RAM_ADDR_W'({
-            b[0], SET_W'(b == 0 ? op3.set0 : op3.set1)
-          }),
-          op3.instrument
-        );
-      end else if (track[8].lookup_read) begin
-        event_valid[b] = hash_corrected[b] || hash_uncorrectable[b];
-        event_data[b] = make_event(
-          hash_uncorrectable[b],
-          RAM_LEVEL_HASH,
-          RAM_ADDR_W'({
-            b[0], SET_W'(b == 0 ? track[8].lookup_set0 : track[8].lookup_set1)
-          }),
-          stages[8].op.instrument
-        );
-      end
-    end
-    if (s3.valid && uses_side(op3.op)) begin
-      event_valid[ECC_SIDE] = side_corrected || side_uncorrectable;
-      event_data[ECC_SIDE] =
-          make_event(side_uncorrectable, RAM_LEVEL_SIDE, RAM_ADDR_W'(row_addr3), op3.instrument);
-    end
-    if (word1_read3) begin
-      event_valid[ECC_BITMAP] = side_rdata.summary[word_index3] &&
-          (bitmap_corrected || bitmap_uncorrectable);
-      event_data[ECC_BITMAP] = make_event(bitmap_uncorrectable, RAM_LEVEL_BITMAP,
-                                          RAM_ADDR_W'(word_addr3), op3.instrument);
-    end else if (stages[5].valid && track[5].second_read) begin
-      event_valid[ECC_BITMAP] = bitmap_corrected || bitmap_uncorrectable;
-      event_data[ECC_BITMAP] = make_event(
-        bitmap_uncorrectable,
-        RAM_LEVEL_BITMAP,
-        RAM_ADDR_W'({
-          row_addr5, track[5].second_word
-        }),
-        stages[5].op.instrument
-      );
-    end
-    if (stages[6].valid && track[6].pool_read) begin
-      event_valid[ECC_POOL] = pool_corrected || pool_uncorrectable;
-      event_data[ECC_POOL] = make_event(pool_uncorrectable, RAM_LEVEL_POOL,
-                                        RAM_ADDR_W'(track[6].level), stages[6].op.instrument);
-    end
-    event_valid[ECC_FREE] = free_event_valid;
-    event_data[ECC_FREE]  = free_event;
-  end
-
-  // The latest event of an operation comes from its stage 8 hash read, and
-  // the free list adds at most a refill of its short queue after the last
-  // allocation, so LAST_STAGE entries of slack keep every queue from filling.
-  ldw_level_ecc #(
-      .SOURCE_COUNT(ECC_SOURCES),
-      .QUEUE_DEPTH (ECC_QUEUE_DEPTH),
-      .HOLD_SLACK  (LAST_STAGE)
-  ) u_ecc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .source_valid (event_valid),
-      .source_event (event_data),
-      .hold         (ecc_hold),
-      .out_valid    (ecc.valid),
-      .out_event    (ecc.ecc),
-      .dropped_count(events_dropped)
+  ldw_level_events #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .SET_W      (SET_W)
+  ) u_events (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .read_stage          (s3),
+      .word_live           (side_rdata.summary[word_index3]),
+      .second_stage        (stages[5]),
+      .second_track        (track[5]),
+      .pool_stage          (stages[6]),
+      .pool_track          (track[6]),
+      .lookup_stage        (stages[8]),
+      .lookup_track        (track[8]),
+      .hash_corrected      (hash_corrected),
+      .hash_uncorrectable  (hash_uncorrectable),
+      .side_corrected      (side_corrected),
+      .side_uncorrectable  (side_uncorrectable),
+      .bitmap_corrected    (bitmap_corrected),
+      .bitmap_uncorrectable(bitmap_uncorrectable),
+      .pool_corrected      (pool_corrected),
+      .pool_uncorrectable  (pool_uncorrectable),
+      .free_event_valid    (free_event_valid),
+      .free_event          (free_event),
+      .hold                (ecc_hold),
+      .ecc                 (ecc),
+      .events_dropped      (events_dropped)
   );
 
 endmodule

@@ -5,11 +5,10 @@ module ldw_level_checker
 #(
     // Size parameters keep the names of the full sizes in ldw_pkg
     /* verilator lint_off VARHIDDEN */
-    parameter int LEVEL_COUNT = ldw_pkg::LEVEL_COUNT,
+    parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
-    parameter int RSP_DEPTH = 8,
-    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
-    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
+    parameter  int RSP_COUNT_W  = 4,
+    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -21,7 +20,7 @@ module ldw_level_checker
     input level_rsp_t [  PORT_COUNT-1:0]                  rsp_data,
     input logic       [  PORT_COUNT-1:0]                  rsp_ready,
     input logic       [  PORT_COUNT-1:0]                  rsp_push,
-    input logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_count,
+    input logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_free,
     input logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] in_flight,
     input stage_ops_t                                     stages,
     input logic                                           hash_write4,
@@ -66,13 +65,10 @@ module ldw_level_checker
     ));
 
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (RSP_COUNT_W + 1)'(in_flight[p]) + (RSP_COUNT_W + 1)'(rsp_count[p]) <=
-        (RSP_COUNT_W + 1)'(RSP_DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n) in_flight[p] <= rsp_free[p]);
 
     a_push_has_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rsp_push[p] |-> rsp_count[p] != RSP_COUNT_W'(RSP_DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_push[p] |-> rsp_free[p] != '0);
   end
 
   // Pending rows: no younger operation may be inside the window in which an
@@ -156,7 +152,7 @@ endmodule
 
 bind ldw_level ldw_level_checker #(
     .LEVEL_COUNT(LEVEL_COUNT),
-    .RSP_DEPTH  (RSP_DEPTH)
+    .RSP_COUNT_W(RSP_COUNT_W)
 ) u_level_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -168,7 +164,7 @@ bind ldw_level ldw_level_checker #(
     .rsp_data      (rsp_data),
     .rsp_ready     (rsp_ready),
     .rsp_push      (rsp_push),
-    .rsp_count     (rsp_count),
+    .rsp_free      (rsp_free),
     .in_flight     (u_issue.in_flight),
     .stages        (stages),
     .hash_write4   (hash_write4),

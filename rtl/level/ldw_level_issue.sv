@@ -15,9 +15,8 @@ module ldw_level_issue
     parameter int LEVEL_COUNT = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     parameter int SET_W = 12,
-    parameter int RSP_DEPTH = 8,
-    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
-    localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1)
+    parameter int RSP_COUNT_W = 4,
+    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -26,7 +25,7 @@ module ldw_level_issue
     input  level_req_t [  PORT_COUNT-1:0]                  req,
     output logic       [  PORT_COUNT-1:0]                  req_ready,
     input  flights_t                                       flights,
-    input  logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_count,
+    input  logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_free,
     input  logic       [  PORT_COUNT-1:0]                  rsp_push,
     input  logic                                           alloc_ready,
     input  level_t                                         alloc_level,
@@ -230,8 +229,7 @@ module ldw_level_issue
       end
 
       // Response credit
-      if ((RSP_COUNT_W + 1)'(in_flight[p]) + (RSP_COUNT_W + 1)'(rsp_count[p]) >=
-          (RSP_COUNT_W + 1)'(RSP_DEPTH)) begin
+      if (in_flight[p] >= rsp_free[p]) begin
         blocked = 1'b1;
       end
 

@@ -90,6 +90,54 @@ package ldw_level_pkg;
 
   typedef flight_t [LAST_STAGE:1] flights_t;
 
+  // Work carried from stage 4 to the end
+  typedef struct packed {
+    level_status_e status;
+    logic          fault;
+    logic          hit;
+    level_t        level;
+    side_row_t     row;
+    logic          pool_read;
+    logic          search;
+    logic          search_best;
+    logic          search_up;
+    logic          near_found;
+    bit_index_t    near_index;
+    logic          wrap_found;
+    bit_index_t    wrap_index;
+    logic          second_valid;
+    word_index_t   second_word;
+    logic          second_anchor;
+    logic          second_read;
+    logic          found;
+    band_bit_t     found_bit;
+    band_bit_t     offset;
+    price_t        found_price;
+    logic          lookup_read;
+    set_index_t    lookup_set0;
+    set_index_t    lookup_set1;
+    logic          lookup_hit;
+    level_t        lookup_level;
+  } track_t;
+
+  // Response as queued. Only one of record, price and low/high is ever
+  // non-zero in a response, so they share one payload field.
+  typedef enum logic [1:0] {
+    PAYLOAD_NONE,
+    PAYLOAD_RECORD,
+    PAYLOAD_PRICE,
+    PAYLOAD_RANGE
+  } payload_e;
+
+  typedef struct packed {
+    tag_t          tag;
+    level_status_e status;
+    level_t        level;
+    price_t        anchor;
+    payload_e      kind;
+    level_rec_t    payload;
+  } rsp_entry_t;
+
   // Operation classes
   function automatic logic uses_side(level_op_e op);
     return !(op inside {LVL_READ, LVL_WRITE});
@@ -114,6 +162,48 @@ package ldw_level_pkg;
       LVL_DELETE: return 9;
       default: return 0;
     endcase
+  endfunction
+
+  // Which response field an operation fills
+  function automatic payload_e payload_kind(level_op_e op);
+    case (op)
+      LVL_LOOKUP, LVL_READ: return PAYLOAD_RECORD;
+      LVL_BEST, LVL_NEXT: return PAYLOAD_PRICE;
+      LVL_RANGE: return PAYLOAD_RANGE;
+      default: return PAYLOAD_NONE;
+    endcase
+  endfunction
+
+  function automatic rsp_entry_t pack_response(level_rsp_t rsp, level_op_e op);
+    rsp_entry_t entry;
+    entry.tag = rsp.tag;
+    entry.status = rsp.status;
+    entry.level = rsp.level;
+    entry.anchor = rsp.anchor;
+    entry.kind = payload_kind(op);
+    case (entry.kind)
+      PAYLOAD_RECORD: entry.payload = rsp.record;
+      PAYLOAD_PRICE: entry.payload = $bits(level_rec_t)'(rsp.price);
+      PAYLOAD_RANGE: entry.payload = $bits(level_rec_t)'({rsp.low, rsp.high});
+      default: entry.payload = '0;
+    endcase
+    return entry;
+  endfunction
+
+  function automatic level_rsp_t unpack_response(rsp_entry_t entry);
+    level_rsp_t rsp;
+    rsp = '0;
+    rsp.tag = entry.tag;
+    rsp.status = entry.status;
+    rsp.level = entry.level;
+    rsp.anchor = entry.anchor;
+    case (entry.kind)
+      PAYLOAD_RECORD: rsp.record = entry.payload;
+      PAYLOAD_PRICE: rsp.price = entry.payload[PRICE_W-1:0];
+      PAYLOAD_RANGE: {rsp.low, rsp.high} = entry.payload[2*PRICE_W-1:0];
+      default: ;
+    endcase
+    return rsp;
   endfunction
 
 endpackage

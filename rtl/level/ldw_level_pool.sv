@@ -49,7 +49,7 @@ module ldw_level_pool
   logic stack_en;
   logic stack_we;
   logic [STACK_ADDR_W-1:0] stack_addr;
-  level_t stack_rdata;
+  logic [STACK_ADDR_W-1:0] stack_index;
   logic stack_corrected;
   logic stack_uncorrectable;
 
@@ -92,9 +92,11 @@ module ldw_level_pool
   assign stack_we   = push_valid;
   assign stack_addr = push_valid ? STACK_ADDR_W'(stack_count) : STACK_ADDR_W'(stack_count - 1'b1);
 
+  // Freed indices are always below LEVEL_COUNT, so a reduced pool keeps only
+  // the index bits in its stack
   ldw_ram_secded #(
       .DEPTH(LEVEL_COUNT),
-      .DATA_WIDTH(LEVEL_W),
+      .DATA_WIDTH(STACK_ADDR_W),
       .REGISTER_OUTPUT(1'b1)
   ) u_stack (
       .clk          (clk),
@@ -102,8 +104,8 @@ module ldw_level_pool
       .en           (stack_en),
       .we           (stack_we),
       .addr         (stack_addr),
-      .wdata        (push_level),
-      .rdata        (stack_rdata),
+      .wdata        (STACK_ADDR_W'(push_level)),
+      .rdata        (stack_index),
       .corrected    (stack_corrected),
       .uncorrectable(stack_uncorrectable)
   );
@@ -121,7 +123,7 @@ module ldw_level_pool
       .rst_n  (rst_n),
       .s_valid(queue_push),
       .s_ready(queue_ready),
-      .s_data (stack_rdata),
+      .s_data (level_t'(stack_index)),
       .m_valid(queue_valid),
       .m_ready(alloc_take && !fresh_available),
       .m_data (queue_level),

@@ -768,7 +768,7 @@ module tb_level;
       end
 
       // Start word read two cycles ago, now at stage 3
-      if (u_dut.word1_read3) begin
+      if (u_dut.u_events.word_read3) begin
         bit dirty;
         int address;
         dirty   = start_word_dirty.pop_front();

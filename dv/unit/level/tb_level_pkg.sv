@@ -3,6 +3,7 @@ package tb_level_pkg;
   import ldw_pkg::*;
 
   localparam int PORTS = 3;
+  localparam int PORT_UPD = 0;
   localparam int WAYS = 8;
   localparam int BAND = 2048;
   localparam int KEY_BITS = 20;
@@ -250,7 +251,7 @@ package tb_level_pkg;
     endfunction
 
     // Check one response and apply the operation
-    function void check(level_req_t req, level_rsp_t rsp);
+    function void check(level_req_t req, level_rsp_t rsp, int port);
       int domain;
       int band_bit;
       string what;
@@ -285,7 +286,8 @@ package tb_level_pkg;
               error($sformatf("%s: level %0d, expected %0d", what, rsp.level, level));
             if (rsp.record != pool[level]) error($sformatf("%s: record differs", what));
           end
-          if (rsp.anchor != anchor[domain])
+          // Only the update port carries the anchor
+          if (port == PORT_UPD && rsp.anchor != anchor[domain])
             error($sformatf("%s: anchor %0d, expected %0d", what, rsp.anchor, anchor[domain]));
         end
         LVL_CREATE: check_create(what, req, rsp);
@@ -515,6 +517,7 @@ package tb_level_pkg;
     longint      check_count;
     request_t    held_request[longint];
     level_rsp_t  held_rsp[longint];
+    int          held_port[longint];
 
     function new(virtual tb_level_if vif, int instr_count, int level_count, int level_sets);
       model = new(instr_count, level_count, level_sets);
@@ -526,7 +529,7 @@ package tb_level_pkg;
 
     function void complete(int port, request_t done, level_rsp_t rsp);
       if (!in_order) begin
-        model.check(done.req, rsp);
+        model.check(done.req, rsp, port);
         if (done.domain >= 0) domain_busy[done.domain] = 1'b0;
         return;
       end
@@ -534,15 +537,17 @@ package tb_level_pkg;
       // Hold responses until every earlier accept has answered
       held_request[done.accept_index] = done;
       held_rsp[done.accept_index] = rsp;
+      held_port[done.accept_index] = port;
       while (held_request.exists(
           check_count
       )) begin
-        model.check(held_request[check_count].req, held_rsp[check_count]);
+        model.check(held_request[check_count].req, held_rsp[check_count], held_port[check_count]);
         if (held_request[check_count].domain >= 0) begin
           domain_busy[held_request[check_count].domain] = 1'b0;
         end
         held_request.delete(check_count);
         held_rsp.delete(check_count);
+        held_port.delete(check_count);
         check_count++;
       end
     endfunction
@@ -558,6 +563,7 @@ package tb_level_pkg;
       foreach (clients[p]) clients[p].flush();
       foreach (domain_busy[d]) domain_busy[d] = 1'b0;
       held_request.delete();
+      held_port.delete();
       held_rsp.delete();
       check_count = accept_count;
       model.reset();

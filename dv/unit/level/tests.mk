@@ -24,6 +24,9 @@ LEVEL_RTL_FILES := \
   rtl/level/ldw_level_pool.sv \
   rtl/level/ldw_level_ecc.sv \
   rtl/level/ldw_level_issue.sv \
+  rtl/level/ldw_level_ports.sv \
+  rtl/level/ldw_level_respond.sv \
+  rtl/level/ldw_level_events.sv \
   rtl/level/ldw_level.sv \
   rtl/level/ldw_level_checker.sv
 
