@@ -14,7 +14,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top ldw_bucket_formal -DSYNTHESIS ldw_pkg.sv ldw_secded_pkg.sv ldw_secded_enc.sv ldw_secded_dec.sv ldw_ram_1p.sv ldw_ram_secded.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_ecc_if.sv ldw_bucket_if.sv ldw_bucket_walk_if.sv ldw_bucket_arbiter.sv ldw_bucket_pending.sv ldw_bucket_freelist.sv ldw_bucket_ecc.sv ldw_bucket.sv ldw_bucket_formal.sv
+read_slang --top ldw_bucket_formal -DSYNTHESIS ldw_pkg.sv ldw_secded_pkg.sv ldw_secded_enc.sv ldw_secded_dec.sv ldw_ram_1p.sv ldw_ram_secded.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_ecc_if.sv ldw_bucket_if.sv ldw_bucket_walk_if.sv ldw_bucket_arbiter.sv ldw_bucket_pending.sv ldw_bucket_freelist.sv ldw_bucket_ecc.sv ldw_bucket_walk_request.sv ldw_bucket_client_request.sv ldw_bucket_respond.sv ldw_bucket.sv ldw_bucket_formal.sv
 prep -top ldw_bucket_formal
 flatten
 cutpoint ldw_bucket_formal/w:u_bucket.ecc_room
@@ -45,5 +45,8 @@ opt_clean
 ../rtl/bucket/ldw_bucket_pending.sv
 ../rtl/bucket/ldw_bucket_freelist.sv
 ../rtl/bucket/ldw_bucket_ecc.sv
+../rtl/bucket/ldw_bucket_walk_request.sv
+../rtl/bucket/ldw_bucket_client_request.sv
+../rtl/bucket/ldw_bucket_respond.sv
 ../rtl/bucket/ldw_bucket.sv
 ldw_bucket_formal.sv

@@ -61,6 +61,9 @@ rtl/bucket/ldw_bucket_arbiter.sv
 rtl/bucket/ldw_bucket_freelist.sv
 rtl/bucket/ldw_bucket_pending.sv
 rtl/bucket/ldw_bucket_ecc.sv
+rtl/bucket/ldw_bucket_walk_request.sv
+rtl/bucket/ldw_bucket_client_request.sv
+rtl/bucket/ldw_bucket_respond.sv
 rtl/bucket/ldw_bucket.sv
 rtl/ingress/ldw_ingress.sv
 rtl/dispatch/ldw_dispatch.sv

@@ -27,8 +27,7 @@ module ldw_bucket
 );
 
   localparam int ADDR_W = (BUCKET_COUNT > 1) ? $clog2(BUCKET_COUNT) : 1;
-  localparam int RESPONSE_DEPTH = 3;
-  localparam int RESPONSE_COUNT_W = $clog2(RESPONSE_DEPTH + 1);
+  localparam int RESPONSE_DEPTH = 2;
   localparam int PENDING_DEPTH = 4;
   localparam int PREFETCH_DEPTH = 4;
   localparam int ECC_DEPTH = 4;
@@ -70,119 +69,108 @@ module ldw_bucket
     bucket_t        alloc_bucket;
   } stage_t;
 
-  // New bucket: slot 0 newest, the empty slots ahead of it in time order
-  function automatic logic [SLOT_COUNT-1:0][SLOT_W-1:0] alloc_order();
-    logic [SLOT_COUNT-1:0][SLOT_W-1:0] order;
-    for (int i = 0; i < SLOT_COUNT - 1; i++) begin
-      order[i] = slot_t'(i + 1);
-    end
-    order[SLOT_COUNT-1] = '0;
-    return order;
-  endfunction
-
-  localparam bucket_enable_t ALLOC_WRITE = '{link: 1'b1, attr: SLOT_COUNT'(1), status: '1};
-  localparam bucket_enable_t LINK_ONLY = '{link: 1'b1, attr: '0, status: '0};
-
   // Port views
-  logic             [      WALK_COUNT-1:0] walk_valid;
-  bucket_walk_req_t [      WALK_COUNT-1:0] walk_req;
-  logic             [      WALK_COUNT-1:0] walk_ready;
-  logic             [         CLIENTS-1:0] client_valid;
-  bucket_req_t      [         CLIENTS-1:0] client_req;
-  logic             [         CLIENTS-1:0] client_ready;
+  logic             [   WALK_COUNT-1:0]             walk_valid;
+  bucket_walk_req_t [   WALK_COUNT-1:0]             walk_req;
+  logic             [   WALK_COUNT-1:0]             walk_ready;
+  logic             [      CLIENTS-1:0]             client_valid;
+  bucket_req_t      [      CLIENTS-1:0]             client_req;
+  logic             [      CLIENTS-1:0]             client_ready;
 
   // Per-source accesses
-  access_t          [      WALK_COUNT-1:0] walk_access;
-  logic             [      WALK_COUNT-1:0] walk_is_read;
-  logic             [      WALK_COUNT-1:0] walk_is_splice;
-  logic             [      WALK_COUNT-1:0] walk_eligible;
-  access_t          [         CLIENTS-1:0] client_access;
-  logic             [         CLIENTS-1:0] client_eligible;
-  logic             [         CLIENTS-1:0] client_rmw;
-  logic             [         CLIENTS-1:0] client_chain;
-  logic             [         CLIENTS-1:0] client_alloc;
-  logic             [         CLIENTS-1:0] client_full;
-  logic             [         CLIENTS-1:0] client_bad_op;
-  logic             [         CLIENTS-1:0] client_is_splice;
-  logic             [         CLIENTS-1:0] client_credit;
-  bucket_link_t     [         CLIENTS-1:0] client_new_link;
-  slot_status_t     [         CLIENTS-1:0] client_new_status;
-  access_t                                 writeback_access;
-  access_t                                 prefetch_access;
-  access_t                                 access;
+  access_t          [   WALK_COUNT-1:0]             walk_access;
+  logic             [   WALK_COUNT-1:0]             walk_is_read;
+  logic             [   WALK_COUNT-1:0]             walk_is_splice;
+  logic             [   WALK_COUNT-1:0]             walk_eligible;
+  access_t          [      CLIENTS-1:0]             client_access;
+  logic             [      CLIENTS-1:0]             client_eligible;
+  logic             [      CLIENTS-1:0]             client_rmw;
+  logic             [      CLIENTS-1:0]             client_chain;
+  logic             [      CLIENTS-1:0]             client_alloc;
+  logic             [      CLIENTS-1:0]             client_full;
+  logic             [      CLIENTS-1:0]             client_bad_op;
+  logic             [      CLIENTS-1:0]             client_is_splice;
+  logic             [      CLIENTS-1:0]             client_credit;
+  bucket_link_t     [      CLIENTS-1:0]             client_new_link;
+  slot_status_t     [      CLIENTS-1:0]             client_new_status;
+  access_t                                          writeback_access;
+  access_t                                          prefetch_access;
+  access_t                                          access;
 
   // Arbitration
-  logic             [      WALK_COUNT-1:0] walk_write_ready;
-  logic             [      WALK_COUNT-1:0] walk_read_ready;
-  logic             [      WALK_COUNT-1:0] walk_write_grant;
-  logic             [      WALK_COUNT-1:0] walk_read_grant;
-  logic                                    upd_grant;
-  logic                                    prg_grant;
-  logic             [         CLIENTS-1:0] client_grant;
-  logic                                    writeback_grant;
-  logic                                    prefetch_grant;
-  logic                                    prg_window_open;
-  logic                                    prg_access;
+  logic             [   WALK_COUNT-1:0]             walk_write_ready;
+  logic             [   WALK_COUNT-1:0]             walk_read_ready;
+  logic             [   WALK_COUNT-1:0]             walk_write_grant;
+  logic             [   WALK_COUNT-1:0]             walk_read_grant;
+  logic                                             upd_grant;
+  logic                                             prg_grant;
+  logic             [      CLIENTS-1:0]             client_grant;
+  logic                                             writeback_grant;
+  logic                                             prefetch_grant;
+  logic                                             prg_window_open;
+  logic                                             prg_access;
 
   // Pending rows
-  bucket_t          [          CHECKS-1:0] check_bucket;
-  logic             [          CHECKS-1:0] check_hit;
-  logic                                    pending_empty;
-  logic                                    pending_room_one;
-  logic                                    pending_room_two;
-  logic                                    writeback_valid;
-  logic                                    writeback_prg;
-  logic                                    writeback_new;
-  bucket_t                                 writeback_bucket;
-  bucket_enable_t                          writeback_enable;
-  bucket_word_t                            writeback_word;
-  logic                                    pending_alloc;
-  logic                                    pending_chain;
-  logic                                    pending_prg;
-  slot_attr_t                              pending_attr;
-  slot_status_t                            pending_status;
-  bucket_link_t                            pending_new_link;
+  bucket_t          [       CHECKS-1:0]             check_bucket;
+  logic             [       CHECKS-1:0]             check_hit;
+  logic                                             pending_empty;
+  logic                                             pending_room_one;
+  logic                                             pending_room_two;
+  logic                                             writeback_valid;
+  logic                                             writeback_prg;
+  logic                                             writeback_new;
+  bucket_t                                          writeback_bucket;
+  bucket_enable_t                                   writeback_enable;
+  bucket_word_t                                     writeback_word;
+  logic                                             pending_alloc;
+  logic                                             pending_chain;
+  logic                                             pending_prg;
+  bucket_t                                          pending_bucket;
+  slot_attr_t                                       pending_attr;
+  slot_status_t                                     pending_status;
+  bucket_link_t                                     pending_new_link;
 
   // Free list
-  logic                                    prefetch_request;
-  logic                                    prefetch_urgent;
-  bucket_t                                 prefetch_bucket;
-  logic                                    splice_ready;
-  logic                                    splice_grant;
-  bucket_t                                 splice_head;
-  logic             [   CHAIN_COUNT_W-1:0] splice_count;
-  bucket_link_t                            splice_link;
-  logic                                    alloc_available;
-  logic                                    alloc_exhausted;
-  bucket_t                                 alloc_bucket;
-  logic                                    alloc_pop;
-  logic                                    alloc_busy;
+  logic                                             prefetch_request;
+  logic                                             prefetch_urgent;
+  bucket_t                                          prefetch_bucket;
+  logic                                             splice_ready;
+  logic                                             splice_grant;
+  bucket_t                                          splice_head;
+  logic             [CHAIN_COUNT_W-1:0]             splice_count;
+  bucket_link_t                                     splice_link;
+  logic                                             alloc_available;
+  logic                                             alloc_exhausted;
+  bucket_t                                          alloc_bucket;
+  logic                                             alloc_pop;
+  logic                                             alloc_busy;
 
   // RAM side
-  logic             [          ADDR_W-1:0] ram_addr;
-  bucket_link_t                            link_rdata;
-  slot_attr_t       [      SLOT_COUNT-1:0] attr_rdata;
-  slot_status_t     [      SLOT_COUNT-1:0] status_rdata;
-  bucket_enable_t                          raw_corrected;
-  bucket_enable_t                          raw_uncorrectable;
-  bucket_enable_t                          read_corrected;
-  bucket_enable_t                          read_uncorrectable;
-  bucket_word_t                            read_word;
-  logic             [      SLOT_COUNT-1:0] slot_empty;
+  logic             [       ADDR_W-1:0]             ram_addr;
+  bucket_enable_t                                   ram_en;
+  logic             [       ADDR_W-1:0]             link_addr;
+  logic             [   SLOT_COUNT-1:0][ADDR_W-1:0] attr_addr;
+  logic             [   SLOT_COUNT-1:0][ADDR_W-1:0] status_addr;
+  bucket_link_t                                     link_rdata;
+  slot_attr_t       [   SLOT_COUNT-1:0]             attr_rdata;
+  slot_status_t     [   SLOT_COUNT-1:0]             status_rdata;
+  bucket_enable_t                                   raw_corrected;
+  bucket_enable_t                                   raw_uncorrectable;
+  bucket_enable_t                                   read_corrected;
+  bucket_enable_t                                   read_uncorrectable;
+  bucket_word_t                                     read_word;
+  logic             [   SLOT_COUNT-1:0]             slot_empty;
 
   // Read stage and answers
-  stage_t                                  stage;
-  stage_t                                  stage_next;
-  logic                                    ecc_room;
-  logic             [         CLIENTS-1:0] response_push;
-  logic             [         CLIENTS-1:0] response_push_ready;
-  bucket_rsp_t                             response;
-  logic             [         CLIENTS-1:0] response_valid;
-  logic             [         CLIENTS-1:0] response_ready;
-  bucket_rsp_t      [         CLIENTS-1:0] response_data;
-  logic             [RESPONSE_COUNT_W-1:0] response_count      [CLIENTS];
-  logic                                    live_write;
-  logic                                    port_open;
+  stage_t                                           stage;
+  stage_t                                           stage_next;
+  logic                                             ecc_room;
+  logic             [      CLIENTS-1:0]             response_push;
+  logic             [      CLIENTS-1:0]             response_valid;
+  logic             [      CLIENTS-1:0]             response_ready;
+  bucket_rsp_t      [      CLIENTS-1:0]             response_data;
+  logic                                             live_write;
+  logic                                             port_open;
 
   assign walk_valid[0] = walk0.req_valid;
   assign walk_valid[1] = walk1.req_valid;
@@ -214,38 +202,22 @@ module ldw_bucket
 
   // Walk requests
   for (genvar p = 0; p < WALK_COUNT; p++) begin : g_walk_request
-    always_comb begin
-      walk_access[p] = '0;
-      walk_access[p].address = walk_req[p].bucket;
-      walk_is_read[p] = 1'b0;
-      walk_is_splice[p] = 1'b0;
-      unique case (walk_req[p].op)
-        BW_READ: begin
-          walk_is_read[p] = 1'b1;
-          walk_access[p].read = '1;
-        end
-        BW_WRITE: begin
-          walk_access[p].write = walk_req[p].enable;
-          walk_access[p].word  = walk_req[p].word;
-        end
-        BW_FREE_CHAIN: begin
-          walk_is_splice[p] = 1'b1;
-          walk_access[p].address = walk_req[p].tail;
-          walk_access[p].write = LINK_ONLY;
-          walk_access[p].word.link = splice_link;
-        end
-        default: begin
-        end
-      endcase
-
-      walk_eligible[p] = port_open && !check_hit[p];
-      if (walk_is_read[p]) begin
-        walk_eligible[p] = walk_eligible[p] && ecc_room;
-      end
-      if (walk_is_splice[p]) begin
-        walk_eligible[p] = port_open && splice_ready && pending_empty;
-      end
-    end
+    ldw_bucket_walk_request u_request (
+        .req          (walk_req[p]),
+        .port_open    (port_open),
+        .check_hit    (check_hit[p]),
+        .ecc_room     (ecc_room),
+        .pending_empty(pending_empty),
+        .splice_ready (splice_ready),
+        .splice_link  (splice_link),
+        .address      (walk_access[p].address),
+        .read         (walk_access[p].read),
+        .write        (walk_access[p].write),
+        .word         (walk_access[p].word),
+        .is_read      (walk_is_read[p]),
+        .is_splice    (walk_is_splice[p]),
+        .eligible     (walk_eligible[p])
+    );
 
     assign check_bucket[p] = walk_access[p].address;
     assign walk_ready[p]   = walk_is_read[p] ? walk_read_ready[p] : walk_write_ready[p];
@@ -253,85 +225,38 @@ module ldw_bucket
 
   // Update and purge requests
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client_request
-    always_comb begin
-      client_new_link[c] = '{
-          has_next: 1'b0,
-          next: '0,
-          level: client_req[c].level,
-          order: alloc_order()
-      };
-      client_new_status[c] = '{valid: 1'b1, quantity: client_req[c].word.status[0].quantity};
-
-      client_access[c] = '0;
-      client_access[c].address = client_req[c].bucket;
-      client_rmw[c] = 1'b0;
-      client_chain[c] = 1'b0;
-      client_alloc[c] = 1'b0;
-      client_full[c] = 1'b0;
-      client_bad_op[c] = 1'b0;
-      client_is_splice[c] = 1'b0;
-      client_eligible[c] = port_open && client_credit[c];
-
-      unique case (client_req[c].op)
-        BKT_READ: begin
-          client_access[c].read = '1;
-          client_eligible[c] = client_eligible[c] && !check_hit[WALK_COUNT+c] && ecc_room;
-        end
-        BKT_WRITE: begin
-          client_access[c].write = client_req[c].enable;
-          client_access[c].word = client_req[c].word;
-          client_eligible[c] = client_eligible[c] && !check_hit[WALK_COUNT+c];
-        end
-        BKT_INSERT: begin
-          client_access[c].read.link = 1'b1;
-          client_rmw[c] = 1'b1;
-          client_eligible[c] = client_eligible[c] && !check_hit[WALK_COUNT+c] && ecc_room &&
-              pending_room_one;
-        end
-        BKT_ALLOC: begin
-          if (alloc_exhausted) begin
-            client_full[c] = 1'b1;
-          end else if (client_req[c].prev_valid) begin
-            client_access[c].address = client_req[c].prev;
-            client_access[c].read.link = 1'b1;
-            client_rmw[c] = 1'b1;
-            client_chain[c] = 1'b1;
-            client_alloc[c] = 1'b1;
-            client_eligible[c] = client_eligible[c] && alloc_available && !alloc_busy &&
-                !check_hit[WALK_COUNT+c] && ecc_room && pending_room_two;
-          end else begin
-            client_access[c].address = alloc_bucket;
-            client_access[c].write = ALLOC_WRITE;
-            client_access[c].word.link = client_new_link[c];
-            client_access[c].word.attr[0] = client_req[c].word.attr[0];
-            client_access[c].word.status[0] = client_new_status[c];
-            client_alloc[c] = 1'b1;
-            client_eligible[c] = client_eligible[c] && alloc_available && !alloc_busy;
-          end
-        end
-        BKT_FREE_CHAIN: begin
-          client_access[c].address = client_req[c].tail;
-          client_access[c].write = LINK_ONLY;
-          client_access[c].word.link = splice_link;
-          client_is_splice[c] = 1'b1;
-          client_eligible[c] = client_eligible[c] && splice_ready && pending_empty;
-        end
-        default: begin
-          client_bad_op[c] = 1'b1;
-        end
-      endcase
-
-      if (c == CLIENT_PRG) begin
-        client_eligible[c] = client_eligible[c] && prg_window_open;
-      end
-    end
+    ldw_bucket_client_request u_request (
+        .req             (client_req[c]),
+        .port_open       (port_open),
+        .credit          (client_credit[c]),
+        .window_open     (c == CLIENT_PRG ? prg_window_open : 1'b1),
+        .check_hit       (check_hit[WALK_COUNT+c]),
+        .ecc_room        (ecc_room),
+        .pending_room_one(pending_room_one),
+        .pending_room_two(pending_room_two),
+        .pending_empty   (pending_empty),
+        .splice_ready    (splice_ready),
+        .splice_link     (splice_link),
+        .alloc_available (alloc_available),
+        .alloc_exhausted (alloc_exhausted),
+        .alloc_busy      (alloc_busy),
+        .alloc_bucket    (alloc_bucket),
+        .address         (client_access[c].address),
+        .read            (client_access[c].read),
+        .write           (client_access[c].write),
+        .word            (client_access[c].word),
+        .eligible        (client_eligible[c]),
+        .rmw             (client_rmw[c]),
+        .chain           (client_chain[c]),
+        .alloc           (client_alloc[c]),
+        .full            (client_full[c]),
+        .bad_op          (client_bad_op[c]),
+        .is_splice       (client_is_splice[c]),
+        .new_link        (client_new_link[c]),
+        .new_status      (client_new_status[c])
+    );
 
     assign check_bucket[WALK_COUNT+c] = client_access[c].address;
-
-    // One answer slot per accepted request, counting the one in the read stage
-    assign client_credit[c] = RESPONSE_COUNT_W'(response_count[c]) +
-        RESPONSE_COUNT_W'(stage.valid && stage.source == (c == CLIENT_UPD ? SOURCE_UPD : SOURCE_PRG))
-        < RESPONSE_COUNT_W'(RESPONSE_DEPTH);
   end
 
   // At most one allocation between its grant and its queue pop
@@ -426,12 +351,14 @@ module ldw_bucket
     pending_alloc = 1'b0;
     pending_chain = 1'b0;
     pending_prg = prg_grant;
+    pending_bucket = client_access[CLIENT_UPD].address;
     pending_attr = '0;
     pending_status = '0;
     pending_new_link = '0;
     for (int c = 0; c < CLIENTS; c++) begin
       if (client_grant[c]) begin
         pending_alloc = client_rmw[c];
+        pending_bucket = client_access[c].address;
         pending_chain = client_chain[c];
         pending_new_link = client_new_link[c];
         if (client_chain[c]) begin
@@ -459,7 +386,7 @@ module ldw_bucket
       .alloc_valid     (pending_alloc),
       .alloc_chain     (pending_chain),
       .alloc_prg       (pending_prg),
-      .alloc_bucket    (access.address),
+      .alloc_bucket    (pending_bucket),
       .alloc_slot      (upd_grant ? client_req[CLIENT_UPD].slot : client_req[CLIENT_PRG].slot),
       .alloc_attr      (pending_attr),
       .alloc_status    (pending_status),
@@ -503,8 +430,17 @@ module ldw_bucket
       .free_count            (free_count)
   );
 
-  // RAMs
+  // RAMs. Each RAM gets its own copy of the address, held at zero while that
+  // RAM is idle. The gate keeps the copies apart through synthesis, so no
+  // address net reaches the macros of all nine RAMs.
   assign ram_addr = access.address[ADDR_W-1:0];
+  assign ram_en = access.read | access.write;
+  assign link_addr = ram_en.link ? ram_addr : '0;
+
+  for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_slot_addr
+    assign attr_addr[s]   = ram_en.attr[s] ? ram_addr : '0;
+    assign status_addr[s] = ram_en.status[s] ? ram_addr : '0;
+  end
 
   ldw_ram_secded #(
       .DEPTH          (BUCKET_COUNT),
@@ -513,9 +449,9 @@ module ldw_bucket
   ) u_link_ram (
       .clk          (clk),
       .rst_n        (rst_n),
-      .en           (access.read.link || access.write.link),
+      .en           (ram_en.link),
       .we           (access.write.link),
-      .addr         (ram_addr),
+      .addr         (link_addr),
       .wdata        (access.word.link),
       .rdata        (link_rdata),
       .corrected    (raw_corrected.link),
@@ -530,9 +466,9 @@ module ldw_bucket
     ) u_attr_ram (
         .clk          (clk),
         .rst_n        (rst_n),
-        .en           (access.read.attr[s] || access.write.attr[s]),
+        .en           (ram_en.attr[s]),
         .we           (access.write.attr[s]),
-        .addr         (ram_addr),
+        .addr         (attr_addr[s]),
         .wdata        (access.word.attr[s]),
         .rdata        (attr_rdata[s]),
         .corrected    (raw_corrected.attr[s]),
@@ -546,9 +482,9 @@ module ldw_bucket
     ) u_status_ram (
         .clk          (clk),
         .rst_n        (rst_n),
-        .en           (access.read.status[s] || access.write.status[s]),
+        .en           (ram_en.status[s]),
         .we           (access.write.status[s]),
-        .addr         (ram_addr),
+        .addr         (status_addr[s]),
         .wdata        (access.word.status[s]),
         .rdata        (status_rdata[s]),
         .corrected    (raw_corrected.status[s]),
@@ -639,28 +575,6 @@ module ldw_bucket
       };
 
   // Update and purge answers
-  always_comb begin
-    response.tag = stage.tag;
-    response.bucket = stage.bucket;
-    response.slot = stage.slot;
-    response.word = read_word;
-    response.corrected = read_corrected;
-    response.uncorrectable = read_uncorrectable;
-    if (stage.bad_op || read_uncorrectable != '0) begin
-      response.status = BKT_FAULT;
-    end else if (stage.full) begin
-      response.status = BKT_FULL;
-    end else begin
-      response.status = BKT_OK;
-      if (stage.alloc) begin
-        response.bucket = stage.alloc_bucket;
-        response.slot   = '0;
-      end
-    end
-  end
-
-  assign alloc_pop = stage.valid && stage.alloc && !raw_uncorrectable.link;
-
   assign response_push[CLIENT_UPD] = stage.valid && stage.source == SOURCE_UPD;
   assign response_push[CLIENT_PRG] = stage.valid && stage.source == SOURCE_PRG;
   assign response_ready[CLIENT_UPD] = upd.rsp_ready;
@@ -670,23 +584,30 @@ module ldw_bucket
   assign upd.rsp = response_data[CLIENT_UPD];
   assign prg.rsp = response_data[CLIENT_PRG];
 
-  for (genvar c = 0; c < CLIENTS; c++) begin : g_response
-    ldw_fifo #(
-        .WIDTH($bits(bucket_rsp_t)),
-        .DEPTH(RESPONSE_DEPTH),
-        .IMPL ("FLOP")
-    ) u_response_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(response_push[c]),
-        .s_ready(response_push_ready[c]),
-        .s_data (response),
-        .m_valid(response_valid[c]),
-        .m_ready(response_ready[c]),
-        .m_data (response_data[c]),
-        .count  (response_count[c])
-    );
-  end
+  ldw_bucket_respond #(
+      .CLIENTS(CLIENTS),
+      .DEPTH  (RESPONSE_DEPTH)
+  ) u_respond (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .push              (response_push),
+      .tag               (stage.tag),
+      .bucket            (stage.bucket),
+      .slot              (stage.slot),
+      .bad_op            (stage.bad_op),
+      .full              (stage.full),
+      .alloc             (stage.alloc),
+      .alloc_bucket      (stage.alloc_bucket),
+      .read_word         (read_word),
+      .read_corrected    (read_corrected),
+      .read_uncorrectable(read_uncorrectable),
+      .credit            (client_credit),
+      .rsp_valid         (response_valid),
+      .rsp_ready         (response_ready),
+      .rsp_data          (response_data)
+  );
+
+  assign alloc_pop = stage.valid && stage.alloc && !raw_uncorrectable.link;
 
   // ECC events
   ldw_bucket_ecc #(
@@ -715,7 +636,7 @@ module ldw_bucket
   end
 
   // Read by the bound checker only
-  logic unused_response_ready;
-  assign unused_response_ready = ^{response_push_ready, prg_access, live_write};
+  logic unused_checker_inputs;
+  assign unused_checker_inputs = ^{prg_access, live_write};
 
 endmodule

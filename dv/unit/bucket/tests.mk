@@ -20,6 +20,9 @@ BUCKET_RTL_FILES := \
   rtl/bucket/ldw_bucket_freelist.sv \
   rtl/bucket/ldw_bucket_pending.sv \
   rtl/bucket/ldw_bucket_ecc.sv \
+  rtl/bucket/ldw_bucket_walk_request.sv \
+  rtl/bucket/ldw_bucket_client_request.sv \
+  rtl/bucket/ldw_bucket_respond.sv \
   rtl/bucket/ldw_bucket.sv \
   rtl/bucket/ldw_bucket_checker.sv
 

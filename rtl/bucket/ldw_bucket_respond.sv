@@ -1,0 +1,84 @@
+// Update and purge answers of the bucket store. The read stage forms one
+// answer per cycle and queues it for its client. A client is granted only
+// while its queue will have room when the answer arrives, counting the answer
+// in the read stage and the one leaving the queue in the same cycle, so two
+// entries keep a client that always takes its answers at one access a cycle.
+module ldw_bucket_respond
+  import ldw_pkg::*;
+#(
+    parameter int CLIENTS = 2,
+    parameter int DEPTH   = 2
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic           [CLIENTS-1:0] push,
+    input  tag_t                         tag,
+    input  bucket_t                      bucket,
+    input  slot_t                        slot,
+    input  logic                         bad_op,
+    input  logic                         full,
+    input  logic                         alloc,
+    input  bucket_t                      alloc_bucket,
+    input  bucket_word_t                 read_word,
+    input  bucket_enable_t               read_corrected,
+    input  bucket_enable_t               read_uncorrectable,
+    output logic           [CLIENTS-1:0] credit,
+    output logic           [CLIENTS-1:0] rsp_valid,
+    input  logic           [CLIENTS-1:0] rsp_ready,
+    output bucket_rsp_t    [CLIENTS-1:0] rsp_data
+);
+
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  bucket_rsp_t response;
+
+  always_comb begin
+    response.tag = tag;
+    response.bucket = bucket;
+    response.slot = slot;
+    response.word = read_word;
+    response.corrected = read_corrected;
+    response.uncorrectable = read_uncorrectable;
+    if (bad_op || read_uncorrectable != '0) begin
+      response.status = BKT_FAULT;
+    end else if (full) begin
+      response.status = BKT_FULL;
+    end else begin
+      response.status = BKT_OK;
+      if (alloc) begin
+        response.bucket = alloc_bucket;
+        response.slot   = '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    logic [COUNT_W-1:0] count;
+    logic pop;
+    // Credits keep the queue from filling, so ready is always high here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic push_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ldw_fifo #(
+        .WIDTH($bits(bucket_rsp_t)),
+        .DEPTH(DEPTH),
+        .IMPL ("FLOP")
+    ) u_response_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(push[c]),
+        .s_ready(push_ready),
+        .s_data (response),
+        .m_valid(rsp_valid[c]),
+        .m_ready(rsp_ready[c]),
+        .m_data (rsp_data[c]),
+        .count  (count)
+    );
+
+    assign pop = rsp_valid[c] && rsp_ready[c];
+    assign credit[c] = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push[c]) <
+        (COUNT_W + 1)'(DEPTH) + (COUNT_W + 1)'(pop);
+  end
+
+endmodule
