@@ -138,6 +138,44 @@ banks of 8-way sets with independent hashes, and a create goes to the emptier
 of the two candidate sets. With one bank a full pool would overflow a set
 about four times in five.
 
+Inside ``ldw_level`` every operation goes down one fixed pipeline.
+``ldw_level_issue`` picks one port head per cycle, ``ldw_level_ports`` drives
+the hash, side and bitmap RAMs in the stages each operation owns,
+``ldw_level_events`` turns the ECC flags of every read into events, and
+``ldw_level_respond`` queues the answers per port. An answer fills at most one
+of record, price and low/high, so the queue keeps them in one shared field
+with a two-bit kind and rebuilds the full response on the way out. The anchor
+is kept only for the update port, because walk and purge never read it. The
+issue stage counts the operations in flight against each queue's free
+entries, and an entry that leaves in the same cycle counts as free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer queue
+     - Entries
+     - Reason
+   * - Update
+     - 7
+     - A short operation holds its entry for six cycles, so seven keep one
+       operation a cycle going
+   * - Walk
+     - 4
+     - A walk context asks for a level only when it enters one, while the
+       bucket reads of the sweep run on their own port
+   * - Purge
+     - 4
+     - The purge removes orders at no more than one bucket access in four
+       cycles, so its record reads need not run at one per cycle
+   * - ECC events, per RAM
+     - 10
+     - Nine for the events of operations already issued when the hold rises,
+       and one so that a lone event does not hold the issue stage
+
+Each RAM of the level server already has its own address mux, and at full
+size the widest (the level records) spreads over about 40 macros, so no
+address net there needs a copy.
+
 The bucket store has one port shared by nine RAMs: the link word, four slot
 attribute words and four slot status words of one bucket. Walk write-backs
 come first, then walk reads (round robin), then update, then purge, which gets
@@ -145,6 +183,22 @@ at most one access in four cycles. A request from update or purge that has
 waited 16 cycles wins one access over walk reads, because a steady stream of
 long sweeps would otherwise hold a purge, and with it an instrument, for as
 long as the sweeps last.
+
+``ldw_bucket_walk_request`` and ``ldw_bucket_client_request`` decode each
+port's request into a store access together with the checks it must pass, and
+``ldw_bucket_respond`` forms the update and purge answers and queues them. An
+answer queue has two entries. A client is granted only while its queue will
+have room when the answer arrives, counting the answer in the read stage and
+one leaving in the same cycle, so a client that always takes its answers can
+still be granted every cycle.
+
+The shared access reaches about 200 macro address pins at full size. To keep
+that off one net, each of the nine RAMs gets its own copy of the address,
+held at zero while that RAM is idle. A plain copy would be merged again by
+synthesis, while the gate makes every copy a different function. The
+pending-row table takes its bucket from the granted client's request instead
+of the shared access, so an update request does not pass through the walk and
+write-back selection on its way there.
 
 Walk
 ----
