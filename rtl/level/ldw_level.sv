@@ -99,6 +99,8 @@ module ldw_level
   stage_ops_t stages;
   flights_t flights;
   stage_op_t issue;
+  level_rec_t issue_record;
+  level_rec_t record_stages[3:1];
   logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_free;
   logic [PORT_COUNT-1:0] rsp_push;
 
@@ -122,7 +124,8 @@ module ldw_level
       .high_water    (high_water),
       .ecc_hold      (ecc_hold),
       .alloc_take    (alloc_take),
-      .issue         (issue)
+      .issue         (issue),
+      .issue_record  (issue_record)
   );
 
   always_comb begin
@@ -143,6 +146,9 @@ module ldw_level
   // Data moves on every cycle, only the valid bits are reset
   always_ff @(posedge clk) begin
     stages[1] <= issue;
+    record_stages[1] <= issue_record;
+    record_stages[2] <= record_stages[1];
+    record_stages[3] <= record_stages[2];
     for (int k = 2; k <= LAST_STAGE; k++) begin
       stages[k] <= stages[k-1];
     end
@@ -447,7 +453,7 @@ module ldw_level
   level_rec_t created_record3;
 
   always_comb begin
-    created_record3 = op3.record;
+    created_record3 = record_stages[3];
     created_record3.valid = 1'b1;
   end
 
@@ -481,7 +487,7 @@ module ldw_level
     if (create_ok3) begin
       pool_record4 <= created_record3;
     end else if (op3.op == LVL_WRITE) begin
-      pool_record4 <= op3.record;
+      pool_record4 <= record_stages[3];
     end
     push_level4 <= track3.level;
   end

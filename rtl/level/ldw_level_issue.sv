@@ -33,7 +33,8 @@ module ldw_level_issue
     input  logic       [POOL_COUNT_W-1:0]                  high_water,
     input  logic                                           ecc_hold,
     output logic                                           alloc_take,
-    output stage_op_t                                      issue
+    output stage_op_t                                      issue,
+    output level_rec_t                                     issue_record
 );
 
   localparam int RESERVE_W = LAST_STAGE;
@@ -152,7 +153,6 @@ module ldw_level_issue
             side: side,
             price: price,
             level: head_req[p].level,
-            record: head_req[p].record,
             set0: set0,
             set1: set1
         };
@@ -267,6 +267,7 @@ module ldw_level_issue
   logic      chosen_create;
 
   assign chosen = head_op[grant_port];
+  assign issue_record = head_req[grant_port].record;
   assign chosen_create = grant != '0 && chosen.op == LVL_CREATE;
   assign alloc_take = chosen_create && alloc_ready;
 

@@ -50,7 +50,8 @@ package ldw_level_pkg;
     price_t   anchor;
   } side_row_t;
 
-  // Request after the issue stage has picked its key fields
+  // Request after the issue stage has picked its key fields. The record
+  // travels apart from it, because only stage 3 reads it.
   typedef struct packed {
     level_op_e         op;
     logic [PORT_W-1:0] port;
@@ -59,7 +60,6 @@ package ldw_level_pkg;
     side_e             side;
     price_t            price;
     level_t            level;
-    level_rec_t        record;
     set_index_t        set0;
     set_index_t        set1;
   } level_op_t;
