@@ -30,6 +30,9 @@ rtl/level/ldw_level_side.sv
 rtl/level/ldw_level_pool.sv
 rtl/level/ldw_level_ecc.sv
 rtl/level/ldw_level_issue.sv
+rtl/level/ldw_level_ports.sv
+rtl/level/ldw_level_respond.sv
+rtl/level/ldw_level_events.sv
 rtl/level/ldw_level.sv
 rtl/walk/ldw_walk_pkg.sv
 rtl/stp/ldw_stp.sv
@@ -58,6 +61,9 @@ rtl/bucket/ldw_bucket_arbiter.sv
 rtl/bucket/ldw_bucket_freelist.sv
 rtl/bucket/ldw_bucket_pending.sv
 rtl/bucket/ldw_bucket_ecc.sv
+rtl/bucket/ldw_bucket_walk_request.sv
+rtl/bucket/ldw_bucket_client_request.sv
+rtl/bucket/ldw_bucket_respond.sv
 rtl/bucket/ldw_bucket.sv
 rtl/ingress/ldw_ingress.sv
 rtl/dispatch/ldw_dispatch.sv
