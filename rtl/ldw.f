@@ -48,6 +48,7 @@ rtl/oid/ldw_oid_pending.sv
 rtl/oid/ldw_oid_stash.sv
 rtl/oid/ldw_oid_kick.sv
 rtl/oid/ldw_oid_decide.sv
+rtl/oid/ldw_oid_events.sv
 rtl/oid/ldw_oid.sv
 rtl/purge/ldw_purge_pkg.sv
 rtl/purge/ldw_purge_filters.sv

@@ -37,148 +37,142 @@ module ldw_oid
   localparam int CANDIDATES = 4;
 
   // Client ports
-  logic                                                      upd_head_valid;
-  oid_req_t                                                  upd_head_req;
-  oid_rows_t                                                 upd_head_rows;
-  logic                                                      upd_head_credit;
-  logic                                                      upd_issue;
-  logic                                                      upd_rsp_push;
-  logic                                                      prg_head_valid;
-  oid_req_t                                                  prg_head_req;
-  oid_rows_t                                                 prg_head_rows;
-  logic                                                      prg_head_credit;
-  logic                                                      prg_issue;
-  logic                                                      prg_rsp_push;
-  oid_rsp_t                                                  rsp_data;
+  logic                                                            upd_head_valid;
+  oid_req_t                                                        upd_head_req;
+  oid_rows_t                                                       upd_head_rows;
+  logic                                                            upd_head_credit;
+  logic                                                            upd_issue;
+  logic                                                            upd_rsp_push;
+  logic                                                            prg_head_valid;
+  oid_req_t                                                        prg_head_req;
+  oid_rows_t                                                       prg_head_rows;
+  logic                                                            prg_head_credit;
+  logic                                                            prg_issue;
+  logic                                                            prg_rsp_push;
+  oid_rsp_t                                                        rsp_data;
 
   // Delete queue
-  logic                                                      delq_head_valid;
-  oid_key_t                                                  delq_head_key;
-  handle_t                                                   delq_head_handle;
-  oid_rows_t                                                 delq_head_rows;
-  logic                                                      delq_issue;
-  logic        [       INSTR_COUNT-1:0]                      delq_queued;
-  logic        [        SLOT_COUNT-1:0]                      delq_drained_valid;
-  instr_t      [        SLOT_COUNT-1:0]                      delq_drained_instrument;
-  logic                                                      delq_event_valid;
-  ecc_event_t                                                delq_event;
-  logic                                                      delq_lost;
+  logic                                                            delq_head_valid;
+  oid_key_t                                                        delq_head_key;
+  handle_t                                                         delq_head_handle;
+  oid_rows_t                                                       delq_head_rows;
+  logic                                                            delq_issue;
+  logic              [       INSTR_COUNT-1:0]                      delq_queued;
+  logic              [        SLOT_COUNT-1:0]                      delq_drained_valid;
+  instr_t            [        SLOT_COUNT-1:0]                      delq_drained_instrument;
+  logic                                                            delq_event_valid;
+  oid_queue_damage_t                                               delq_event;
+  logic                                                            delq_event_room;
+  logic                                                            delq_lost;
 
   // Pending counts
-  logic        [   PENDING_SOURCES-1:0]                      pending_add_valid;
-  instr_t      [   PENDING_SOURCES-1:0]                      pending_add_instrument;
-  logic                                                      pending_done_valid;
-  logic        [       INSTR_COUNT-1:0]                      busy;
+  logic              [   PENDING_SOURCES-1:0]                      pending_add_valid;
+  instr_t            [   PENDING_SOURCES-1:0]                      pending_add_instrument;
+  logic                                                            pending_done_valid;
+  logic              [       INSTR_COUNT-1:0]                      busy;
   // Read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [       INSTR_COUNT-1:0][PENDING_COUNT_W-1:0] pending_count;
+  logic              [       INSTR_COUNT-1:0][PENDING_COUNT_W-1:0] pending_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stash
-  logic        [         OID_STASH-1:0]                      stash_hit;
-  oid_entry_t  [         OID_STASH-1:0]                      stash_entries;
-  oid_rows_t   [         OID_STASH-1:0]                      stash_rows;
-  logic                                                      stash_write_valid;
-  logic        [     STASH_INDEX_W-1:0]                      stash_write_index;
-  oid_entry_t                                                stash_write_entry;
-  oid_rows_t                                                 stash_write_rows;
-  logic                                                      stash_fail_valid;
-  logic        [          OID_WAYS-1:0]                      freed_valid;
-  logic                                                      stash_move_valid;
-  logic        [     STASH_INDEX_W-1:0]                      stash_move_index;
-  logic        [       STASH_INDEX_W:0]                      stash_free_count;
-  logic        [     STASH_INDEX_W-1:0]                      stash_first_free;
+  logic              [         OID_STASH-1:0]                      stash_hit;
+  oid_entry_t        [         OID_STASH-1:0]                      stash_entries;
+  oid_rows_t         [         OID_STASH-1:0]                      stash_rows;
+  logic                                                            stash_write_valid;
+  logic              [     STASH_INDEX_W-1:0]                      stash_write_index;
+  oid_entry_t                                                      stash_write_entry;
+  oid_rows_t                                                       stash_write_rows;
+  logic                                                            stash_fail_valid;
+  logic              [          OID_WAYS-1:0]                      freed_valid;
+  logic                                                            stash_move_valid;
+  logic              [     STASH_INDEX_W-1:0]                      stash_move_index;
+  logic              [       STASH_INDEX_W:0]                      stash_free_count;
+  logic              [     STASH_INDEX_W-1:0]                      stash_first_free;
 
   // Kick engine
-  logic                                                      victim_hit;
-  oid_entry_t                                                victim;
-  logic                                                      kick_request_valid;
-  oid_rows_t                                                 kick_request_rows;
-  logic                                                      kick_request_from_way;
-  logic        [      KICK_COUNT_W-1:0]                      kick_request_kicks;
-  logic                                                      kick_issue;
-  logic                                                      kick_step_done;
-  logic                                                      kick_capture_valid;
-  oid_entry_t                                                kick_capture_entry;
-  logic                                                      kick_capture_from_way;
-  logic        [      KICK_COUNT_W-1:0]                      kick_capture_kicks;
-  logic                                                      kick_end_valid;
-  logic                                                      kick_handle_valid;
+  logic                                                            victim_hit;
+  oid_entry_t                                                      victim;
+  logic                                                            kick_request_valid;
+  oid_rows_t                                                       kick_request_rows;
+  logic                                                            kick_request_from_way;
+  logic              [      KICK_COUNT_W-1:0]                      kick_request_kicks;
+  logic                                                            kick_issue;
+  logic                                                            kick_step_done;
+  logic                                                            kick_capture_valid;
+  oid_entry_t                                                      kick_capture_entry;
+  logic                                                            kick_capture_from_way;
+  logic              [      KICK_COUNT_W-1:0]                      kick_capture_kicks;
+  logic                                                            kick_end_valid;
+  logic                                                            kick_handle_valid;
 
   // Entry RAMs
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_write_en;
-  oid_entry_t  [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_write_data;
-  oid_entry_t  [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_read_data;
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_corrected;
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_uncorrectable;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_write_en;
+  oid_entry_t        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_write_data;
+  oid_entry_t        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_read_data;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_corrected;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_uncorrectable;
 
   // Issue
-  logic        [        CANDIDATES-1:0]                      candidate_ready;
-  logic        [        CANDIDATES-1:0]                      grant;
-  logic        [$clog2(CANDIDATES)-1:0]                      rr_pointer;
-  logic                                                      issue_open;
-  logic                                                      issue_valid;
-  oid_work_t                                                 issue_work;
-  logic                                                      upd_waits;
-  logic                                                      prg_waits;
+  logic              [        CANDIDATES-1:0]                      candidate_ready;
+  logic              [        CANDIDATES-1:0]                      grant;
+  logic              [$clog2(CANDIDATES)-1:0]                      rr_pointer;
+  logic                                                            issue_open;
+  logic                                                            issue_valid;
+  oid_work_t                                                       issue_work;
+  logic                                                            upd_waits;
+  logic                                                            prg_waits;
 
   // Pipeline stages
-  logic                                                      r_valid;
-  oid_work_t                                                 r_work;
-  logic                                                      c_valid;
-  oid_work_t                                                 c_work;
-  logic                                                      d_valid;
-  oid_work_t                                                 d_work;
+  logic                                                            r_valid;
+  oid_work_t                                                       r_work;
+  logic                                                            c_valid;
+  oid_work_t                                                       c_work;
+  logic                                                            d_valid;
+  oid_work_t                                                       d_work;
 
   // Compare stage results
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] c_hit_row;
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] c_free;
-  logic        [         OID_STASH-1:0]                      c_hit_stash;
-  logic                                                      c_hit_victim;
-  logic                                                      c_found;
-  handle_t                                                   c_found_handle;
-  logic                                                      c_place_ok;
-  logic                                                      c_place_way;
-  logic        [     ENTRY_INDEX_W-1:0]                      c_place_entry;
-  logic                                                      c_evict_way;
-  oid_entry_t                                                c_evict_data;
-  logic                                                      c_writes;
-  logic        [                   2:0]                      evict_counter;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] c_hit_row;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] c_free;
+  logic              [         OID_STASH-1:0]                      c_hit_stash;
+  logic                                                            c_hit_victim;
+  logic                                                            c_found;
+  handle_t                                                         c_found_handle;
+  logic                                                            c_place_ok;
+  logic                                                            c_place_way;
+  logic              [     ENTRY_INDEX_W-1:0]                      c_place_entry;
+  logic                                                            c_evict_way;
+  oid_entry_t                                                      c_evict_data;
+  logic                                                            c_writes;
+  logic              [                   2:0]                      evict_counter;
 
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] d_hit_row;
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] d_corrected;
-  logic        [          OID_WAYS-1:0][    OID_ENTRIES-1:0] d_uncorrectable;
-  logic        [         OID_STASH-1:0]                      d_hit_stash;
-  logic                                                      d_hit_victim;
-  logic                                                      d_found;
-  handle_t                                                   d_found_handle;
-  logic                                                      d_place_ok;
-  logic                                                      d_place_way;
-  logic        [     ENTRY_INDEX_W-1:0]                      d_place_entry;
-  logic                                                      d_evict_way;
-  logic        [     ENTRY_INDEX_W-1:0]                      d_evict_entry;
-  oid_entry_t                                                d_evict_data;
-  logic                                                      d_writes;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] d_hit_row;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] d_corrected;
+  logic              [          OID_WAYS-1:0][    OID_ENTRIES-1:0] d_uncorrectable;
+  logic              [         OID_STASH-1:0]                      d_hit_stash;
+  logic                                                            d_hit_victim;
+  logic                                                            d_found;
+  handle_t                                                         d_found_handle;
+  logic                                                            d_place_ok;
+  logic                                                            d_place_way;
+  logic              [     ENTRY_INDEX_W-1:0]                      d_place_entry;
+  logic                                                            d_evict_way;
+  logic              [     ENTRY_INDEX_W-1:0]                      d_evict_entry;
+  oid_entry_t                                                      d_evict_data;
+  logic                                                            d_writes;
 
   // Decide stage outputs
-  oid_status_e                                               d_status;
-  handle_t                                                   d_rsp_handle;
-  logic                                                      d_lost;
-  logic                                                      d_event_valid;
-  ecc_event_t                                                d_event;
-  logic                                                      table_lost;
+  oid_status_e                                                     d_status;
+  handle_t                                                         d_rsp_handle;
+  logic                                                            d_lost;
+  logic                                                            table_lost;
 
-  // ECC event merge, buffer state is left to the checker
-  logic                                                      main_event_out_valid;
-  ecc_event_t                                                main_event_out;
-  logic                                                      delq_event_out_valid;
-  ecc_event_t                                                delq_event_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                      main_event_ready;
-  logic                                                      delq_event_ready;
-  logic        [     EVENT_COUNT_W-1:0]                      main_event_count;
-  logic        [     EVENT_COUNT_W-1:0]                      delq_event_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ECC events
+  logic                                                            table_event_valid;
+  oid_table_damage_t                                               table_event;
+  logic              [     EVENT_COUNT_W-1:0]                      table_event_count;
+  logic              [     EVENT_COUNT_W-1:0]                      queue_event_count;
+  logic                                                            event_room;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -235,6 +229,7 @@ module ldw_oid
       .drained_instrument(delq_drained_instrument),
       .event_valid       (delq_event_valid),
       .event_data        (delq_event),
+      .event_room        (delq_event_room),
       .lost              (delq_lost)
   );
 
@@ -339,8 +334,11 @@ module ldw_oid
   endfunction
 
   // Issue stalls while the decide stage writes, because the entry RAMs are
-  // single-port and every issue reads all eight of them
-  assign issue_open = clear_done && !(d_valid && d_writes);
+  // single-port and every issue reads all eight of them. It also stalls
+  // while the operations in flight could fill the event buffer.
+  assign event_room = 32'(table_event_count) + 32'(r_valid) + 32'(c_valid) + 32'(d_valid) <
+      EVENT_DEPTH;
+  assign issue_open = clear_done && event_room && !(d_valid && d_writes);
 
   assign upd_waits = waits_for_instrument(upd_head_req.op, upd_head_req.instrument, busy);
   assign prg_waits = waits_for_instrument(prg_head_req.op, prg_head_req.instrument, busy);
@@ -533,7 +531,9 @@ module ldw_oid
     c_writes = 1'b0;
     case (c_work.source)
       WORK_UPD, WORK_PRG: begin
-        if (!any_unc) begin
+        if (any_unc) begin
+          c_writes = 1'b1;
+        end else begin
           case (c_work.op)
             OID_INSERT: c_writes = !c_found;
             OID_SET_HANDLE: c_writes = row_hit;
@@ -572,7 +572,6 @@ module ldw_oid
       .valid             (d_valid),
       .work              (d_work),
       .hit_row           (d_hit_row),
-      .corrected         (d_corrected),
       .uncorrectable     (d_uncorrectable),
       .hit_stash         (d_hit_stash),
       .hit_victim        (d_hit_victim),
@@ -605,9 +604,7 @@ module ldw_oid
       .kick_handle_valid (kick_handle_valid),
       .status            (d_status),
       .rsp_handle        (d_rsp_handle),
-      .lost              (d_lost),
-      .event_valid       (d_event_valid),
-      .event_data        (d_event)
+      .lost              (d_lost)
   );
 
   assign upd_rsp_push = d_valid && d_work.source == WORK_UPD;
@@ -641,42 +638,32 @@ module ldw_oid
       (d_work.source == WORK_UPD || d_work.source == WORK_PRG || d_work.source == WORK_DELQ);
 
   // ---------------------------------------------------------------------------
-  // ECC events, one per cycle to the error log. An event that finds its
-  // buffer full is dropped.
+  // ECC events
 
-  ldw_fifo #(
-      .WIDTH($bits(ecc_event_t)),
-      .DEPTH(EVENT_DEPTH),
-      .IMPL ("FLOP")
-  ) u_main_events (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(d_event_valid),
-      .s_ready(main_event_ready),
-      .s_data (d_event),
-      .m_valid(main_event_out_valid),
-      .m_ready(1'b1),
-      .m_data (main_event_out),
-      .count  (main_event_count)
+  assign table_event_valid = d_valid && (d_corrected != '0 || d_uncorrectable != '0);
+  assign table_event = '{
+          instrument: d_work.key.instrument,
+          rows: d_work.rows,
+          corrected: d_corrected,
+          uncorrectable: d_uncorrectable
+      };
+
+  // A queued row reaches the buffer the cycle after its pop, so a pop needs
+  // room for two
+  assign delq_event_room = 32'(queue_event_count) + 2 <= EVENT_DEPTH;
+
+  ldw_oid_events #(
+      .DEPTH(EVENT_DEPTH)
+  ) u_events (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .table_valid (table_event_valid),
+      .table_damage(table_event),
+      .table_count (table_event_count),
+      .queue_valid (delq_event_valid),
+      .queue_damage(delq_event),
+      .queue_count (queue_event_count),
+      .ecc         (ecc)
   );
-
-  ldw_fifo #(
-      .WIDTH($bits(ecc_event_t)),
-      .DEPTH(EVENT_DEPTH),
-      .IMPL ("FLOP")
-  ) u_delq_events (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(delq_event_valid),
-      .s_ready(delq_event_ready),
-      .s_data (delq_event),
-      .m_valid(delq_event_out_valid),
-      .m_ready(!main_event_out_valid),
-      .m_data (delq_event_out),
-      .count  (delq_event_count)
-  );
-
-  assign ecc.valid = main_event_out_valid || delq_event_out_valid;
-  assign ecc.ecc   = main_event_out_valid ? main_event_out : delq_event_out;
 
 endmodule

@@ -11,7 +11,6 @@ module ldw_oid_decide
     input  oid_work_t                                        work,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] hit_row,
-    input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] corrected,
     input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] uncorrectable,
     input  logic        [    OID_STASH-1:0]                  hit_stash,
     input  logic                                             hit_victim,
@@ -47,14 +46,11 @@ module ldw_oid_decide
     // Result
     output oid_status_e                                      status,
     output handle_t                                          rsp_handle,
-    output logic                                             lost,
-    output logic                                             event_valid,
-    output ecc_event_t                                       event_data
+    output logic                                             lost
 );
 
   logic                           foreground;
   logic                           any_unc;
-  logic                           any_corr;
   logic                           direct_stash_ok;
   logic                           handle_match;
   logic                           row_found;
@@ -67,7 +63,6 @@ module ldw_oid_decide
 
   assign foreground = work.source == WORK_UPD || work.source == WORK_PRG;
   assign any_unc = uncorrectable != '0;
-  assign any_corr = corrected != '0;
   assign handle_match = found_handle == work.handle;
 
   // A chain in progress keeps one stash entry for its last victim
@@ -245,36 +240,20 @@ module ldw_oid_decide
           end
         endcase
 
-        // Background work rewrites damaged entries invalid with fresh check
-        // bits and carries on, so nothing waits on a lost entry
-        if (!foreground && any_unc) begin
-          lost = 1'b1;
-          for (int w = 0; w < OID_WAYS; w++) begin
-            for (int e = 0; e < OID_ENTRIES; e++) begin
-              if (uncorrectable[w][e] && !ram_write_en[w][e]) begin
-                ram_write_en[w][e] = 1'b1;
-                ram_write_data[w][e] = '0;
-                freed_valid[w] = 1'b1;
-              end
+      end
+
+      // Damaged entries are rewritten invalid with fresh check bits at once,
+      // by every source, so a later operation on the rows never meets them
+      if (any_unc) begin
+        lost = 1'b1;
+        for (int w = 0; w < OID_WAYS; w++) begin
+          for (int e = 0; e < OID_ENTRIES; e++) begin
+            if (uncorrectable[w][e] && !ram_write_en[w][e]) begin
+              ram_write_en[w][e] = 1'b1;
+              ram_write_data[w][e] = '0;
+              freed_valid[w] = 1'b1;
             end
           end
-        end
-      end
-    end
-  end
-
-  // One event per operation, the first damaged entry
-  always_comb begin
-    event_valid = valid && (any_unc || any_corr);
-    event_data = '0;
-    event_data.uncorrectable = any_unc;
-    event_data.ram_id = RAM_OID_ENTRY;
-    event_data.instrument_valid = 1'b1;
-    event_data.instrument = work.key.instrument;
-    for (int w = OID_WAYS - 1; w >= 0; w--) begin
-      for (int e = OID_ENTRIES - 1; e >= 0; e--) begin
-        if (any_unc ? uncorrectable[w][e] : corrected[w][e]) begin
-          event_data.address = RAM_ADDR_W'({ENTRY_INDEX_W'(e), work.rows[w]});
         end
       end
     end

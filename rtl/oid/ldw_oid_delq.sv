@@ -29,9 +29,10 @@ module ldw_oid_delq
     output logic                 [INSTR_COUNT-1:0] queued,
     output logic                 [ SLOT_COUNT-1:0] drained_valid,
     output instr_t               [ SLOT_COUNT-1:0] drained_instrument,
-    // Errors found in queued rows
+    // Errors found in queued rows, reported while the event buffer has room
     output logic                                   event_valid,
-    output ecc_event_t                             event_data,
+    output oid_queue_damage_t                      event_data,
+    input  logic                                   event_room,
     output logic                                   lost
 );
 
@@ -152,7 +153,7 @@ module ldw_oid_delq
   // Stage A holds the decoded row while its rows are hashed
   assign b_after_issue = head_issue ? (b_pending & ~b_first) : b_pending;
   assign a_move = a_valid && b_after_issue == '0;
-  assign pop = pop_valid && (!a_valid || a_move);
+  assign pop = pop_valid && (!a_valid || a_move) && event_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -275,18 +276,15 @@ module ldw_oid_delq
 
   assign queued = marker_valid;
 
-  // One event per damaged row, the worst entry first
+  // Damaged deletes of the row, one event each
   always_comb begin
     event_valid = a_new && (a_corrected != '0 || a_uncorrectable != '0);
     event_data = '0;
-    event_data.ram_id = RAM_OID_DELETE;
     event_data.address = RAM_ADDR_W'(a_seq[QUEUE_SEQ_W-2:0]);
-    event_data.uncorrectable = a_uncorrectable != '0;
-    for (int s = SLOT_COUNT - 1; s >= 0; s--) begin
-      if (a_corrected[s] && a_uncorrectable == '0) begin
-        event_data.instrument_valid = 1'b1;
-        event_data.instrument = a_delete[s].instrument;
-      end
+    event_data.corrected = a_corrected;
+    event_data.uncorrectable = a_uncorrectable;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      event_data.instrument[s] = a_delete[s].instrument;
     end
   end
 

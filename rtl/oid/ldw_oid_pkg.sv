@@ -45,6 +45,22 @@ package ldw_oid_pkg;
     logic [KICK_COUNT_W-1:0]  kicks;
   } oid_work_t;
 
+  // Damaged words of one table operation
+  typedef struct packed {
+    instr_t                               instrument;
+    oid_rows_t                            rows;
+    logic [OID_WAYS-1:0][OID_ENTRIES-1:0] corrected;
+    logic [OID_WAYS-1:0][OID_ENTRIES-1:0] uncorrectable;
+  } oid_table_damage_t;
+
+  // Damaged deletes of one queued row
+  typedef struct packed {
+    logic [RAM_ADDR_W-1:0]   address;
+    instr_t [SLOT_COUNT-1:0] instrument;
+    logic [SLOT_COUNT-1:0]   corrected;
+    logic [SLOT_COUNT-1:0]   uncorrectable;
+  } oid_queue_damage_t;
+
   // Mask of key bits folded into one row bit of one way. The masks are a fixed
   // pseudo-random matrix, so each row bit is a single XOR tree over about half
   // of the key and the two ways are independent.

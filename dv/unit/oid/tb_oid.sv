@@ -586,16 +586,10 @@ module tb_oid;
     wait_idle();
     expect_event(1'b0, keys[0].instrument, "single flip");
 
-    // Foreground uncorrectable: fault response, nothing written
+    // Background uncorrectable: the queued delete rewrites the row invalid
     void'(locate(keys[1], way, entry, row_index));
     flip_bit(way, entry, row_index, 3);
     flip_bit(way, entry, row_index, 40);
-    env.send(PORT_PRG, OID_LOOKUP, keys[1], '0, 1'b1);
-    wait_idle();
-    expect_event(1'b1, keys[1].instrument, "double flip, lookup");
-    if (bus.oid_lost) env.error("oid_lost set by a foreground fault");
-
-    // Background uncorrectable: the queued delete rewrites the row invalid
     h = env.model.handle_of(keys[1]);
     row = '0;
     row[1] = '{
@@ -611,6 +605,18 @@ module tb_oid;
     env.send(PORT_UPD, OID_LOOKUP, keys[1], '0);
     wait_idle();
     if (env.events.size() != 0) env.error("row still damaged after the rewrite");
+
+    // Foreground uncorrectable: fault response, and the entry is lost
+    void'(locate(keys[4], way, entry, row_index));
+    flip_bit(way, entry, row_index, 3);
+    flip_bit(way, entry, row_index, 40);
+    env.send(PORT_PRG, OID_LOOKUP, keys[4], '0, 1'b1);
+    wait_idle();
+    expect_event(1'b1, keys[4].instrument, "double flip, lookup");
+    env.model.table_.delete(keys[4]);
+    env.send(PORT_UPD, OID_LOOKUP, keys[4], '0);
+    wait_idle();
+    if (env.events.size() != 0) env.error("row still damaged after the lookup");
 
     // A queued delete of one key loses a damaged neighbour in the same row
     twin = keys[2] ^ kernel_vector();
@@ -676,6 +682,205 @@ module tb_oid;
       group.push_back(damaged.key);
       check_all_keys(group);
     end
+    check_all_keys(keys);
+  endtask
+
+  // A damaged entry found by a lookup is rewritten invalid at once, so keys
+  // of other instruments on the same rows keep working
+  task automatic test_ecc_contain();
+    oid_key_t keys[$];
+    oid_key_t damaged;
+    oid_key_t neighbour;
+    oid_key_t newcomer;
+    oid_key_t d;
+    int way;
+    int entry;
+    int row_index;
+
+    for (int i = 0; i < 16; i++) begin
+      keys.push_back(random_key(INSTR_COUNT));
+      env.send(PORT_UPD, OID_INSERT, keys[i], '0);
+    end
+    damaged = keys[0];
+    do d = kernel_vector(); while (d.instrument == '0);
+    neighbour = damaged ^ d;
+    do d = kernel_vector(); while (d.instrument == '0 || (damaged ^ d) == neighbour);
+    newcomer = damaged ^ d;
+    env.send(PORT_UPD, OID_INSERT, neighbour, '0);
+    wait_idle();
+
+    void'(locate(damaged, way, entry, row_index));
+    flip_bit(way, entry, row_index, 4);
+    flip_bit(way, entry, row_index, 33);
+    env.send(PORT_PRG, OID_LOOKUP, damaged, '0, 1'b1);
+    wait_idle();
+    expect_event(1'b1, damaged.instrument, "damaged entry, lookup");
+    if (!bus.oid_lost) env.error("oid_lost not set by a foreground loss");
+    if (stored_entry(way, entry, row_index).valid) env.error("damaged entry not rewritten invalid");
+    env.model.table_.delete(damaged);
+
+    // Same rows, other instruments
+    env.send(PORT_UPD, OID_LOOKUP, neighbour, '0);
+    env.send(PORT_PRG, OID_INSERT, newcomer, '0);
+    wait_idle();
+    env.send(PORT_UPD, OID_LOOKUP, newcomer, '0);
+    env.send(PORT_PRG, OID_SET_HANDLE, neighbour, random_handle());
+    env.send(PORT_UPD, OID_LOOKUP, damaged, '0);
+    wait_idle();
+    if (env.events.size() != 0) env.error("rows still damaged after the lookup");
+    keys.push_back(neighbour);
+    keys.push_back(newcomer);
+    check_all_keys(keys);
+    if (env.events.size() != 0) env.error("ECC events after the rewrite");
+  endtask
+
+  // Error log of the register map, fed by the server's events and its loss
+  // rising edge as in the configuration block
+  logic errlog_overflow;
+  logic lost_seen;
+  logic [AXIL_DATA_W-1:0] errlog_read_data;
+
+  always @(posedge clk) lost_seen <= bus.oid_lost;
+
+  ldw_cfg_errlog #(
+      .ECC_PORTS(1)
+  ) u_errlog (
+      .clk          (clk),
+      .rst_n        (bus.rst_n),
+      .ecc_valid    (ecc.valid),
+      .ecc_event    (ecc.ecc),
+      .sequence_gap (1'b0),
+      .gap_sequence ('0),
+      .framing_error(1'b0),
+      .loss_event   (bus.oid_lost && !lost_seen),
+      .overflow     (errlog_overflow),
+      .write_enable (1'b0),
+      .write_address('0),
+      .write_hit    (),
+      .write_error  (),
+      .read_address (16'h0040),
+      .read_hit     (),
+      .read_data    (errlog_read_data)
+  );
+
+  int overflow_cycles;
+
+  always @(posedge clk) begin
+    if (!bus.rst_n) overflow_cycles <= 0;
+    else if (errlog_overflow) overflow_cycles <= overflow_cycles + 1;
+  end
+
+  // Cycles in which a waiting operation was held for event buffer room
+  int held_cycles;
+
+  always @(posedge clk) begin
+    if (bus.clear_done && !u_dut.event_room && (u_dut.upd_head_valid || u_dut.prg_head_valid)) begin
+      held_cycles++;
+    end
+  end
+
+  // Rows of the keys, none shared with another picked key in either way
+  function automatic bit rows_apart(oid_key_t key, oid_key_t picked[$]);
+    foreach (picked[i]) begin
+      for (int w = 0; w < OID_WAYS; w++) begin
+        if (rows_of(key) [w] == rows_of(picked[i]) [w]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Damages every word of a key's rows, single flips on odd entries. Keys
+  // in the uncorrectable words leave the model.
+  task automatic damage_rows(oid_key_t key, int ways, int entries, output int uncorrectable,
+                             output int corrected);
+    oid_rows_t rows;
+    rows = rows_of(key);
+    uncorrectable = 0;
+    corrected = 0;
+    for (int w = 0; w < ways; w++) begin
+      for (int e = 0; e < entries; e++) begin
+        flip_bit(w, e, int'(rows[w]), 7);
+        if (e % 2 == 0) begin
+          oid_entry_t stored;
+          stored = stored_entry(w, e, int'(rows[w]));
+          if (stored.valid) env.model.table_.delete(stored.key);
+          flip_bit(w, e, int'(rows[w]), 21);
+          uncorrectable++;
+        end else begin
+          corrected++;
+        end
+      end
+    end
+  endtask
+
+  // Bursts of damaged reads back to back on both ports. Every damaged word
+  // is one event and one count, and the log overflows only past its 16
+  // entries.
+  task automatic test_ecc_burst();
+    oid_key_t keys[$];
+    oid_key_t picked[$];
+    int expected_errors;
+    int seen_errors;
+    int burst_sizes[3];
+    int start;
+
+    for (int i = 0; i < 48; i++) begin
+      keys.push_back(random_key(INSTR_COUNT));
+      env.send(i % 2, OID_INSERT, keys[i], '0);
+    end
+    wait_idle();
+    foreach (keys[i]) begin
+      if (picked.size() < 11 && rows_apart(keys[i], picked)) picked.push_back(keys[i]);
+    end
+    if (picked.size() < 11) $fatal(1, "FAIL %s: not enough keys on separate rows", test_name);
+
+    // One key, then two, every word of their rows damaged, then eight keys
+    // with their way-0 rows damaged
+    burst_sizes = '{1, 2, 8};
+    start = 0;
+    seen_errors = 0;
+    expected_errors = 0;
+    held_cycles = 0;
+    for (int b = 0; b < 3; b++) begin
+      for (int k = start; k < start + burst_sizes[b]; k++) begin
+        int uncorrectable;
+        int corrected;
+        if (b < 2) damage_rows(picked[k], OID_WAYS, OID_ENTRIES, uncorrectable, corrected);
+        else damage_rows(picked[k], 1, OID_ENTRIES, uncorrectable, corrected);
+        expected_errors += uncorrectable + corrected;
+      end
+      for (int k = start; k < start + burst_sizes[b]; k++) begin
+        env.send(k % 2, OID_LOOKUP, picked[k], '0, 1'b1);
+      end
+      wait_idle();
+      foreach (env.events[i]) begin
+        if (env.events[i].ram_id != RAM_OID_ENTRY) env.error("event from another RAM");
+      end
+      seen_errors += env.events.size();
+      env.events.delete();
+      if (seen_errors != expected_errors) begin
+        env.error($sformatf(
+                  "burst %0d: %0d events, %0d damaged words", b, seen_errors, expected_errors));
+      end
+
+      // The loss adds one log entry of its own
+      if (b == 0) begin
+        if (errlog_read_data != AXIL_DATA_W'(expected_errors + 1)) begin
+          env.error(
+              $sformatf(
+              "error log holds %0d entries, expected %0d", errlog_read_data, expected_errors + 1));
+        end
+        if (overflow_cycles != 0) env.error("error log overflow below 16 entries");
+      end else begin
+        if (errlog_read_data != 32'd16) env.error("error log not full after a burst");
+        if (overflow_cycles == 0) env.error("no error log overflow past 16 entries");
+      end
+      start += burst_sizes[b];
+    end
+    $display(
+        "ecc_burst: %0d events for %0d damaged words, log overflow for %0d cycles, %0d cycles held",
+        seen_errors, expected_errors, overflow_cycles, held_cycles);
+    if (held_cycles == 0) env.error("no operation was held for event buffer room");
     check_all_keys(keys);
   endtask
 
@@ -902,6 +1107,8 @@ module tb_oid;
       end
       "reset": test_reset();
       "queue_ecc": test_queue_ecc();
+      "ecc_contain": test_ecc_contain();
+      "ecc_burst": test_ecc_burst();
       "rate": test_rate();
       default: $fatal(1, "FAIL unknown test %s", scenario);
     endcase

@@ -25,10 +25,12 @@ OID_RTL_FILES := \
   rtl/oid/ldw_oid_stash.sv \
   rtl/oid/ldw_oid_kick.sv \
   rtl/oid/ldw_oid_decide.sv \
+  rtl/oid/ldw_oid_events.sv \
   rtl/oid/ldw_oid.sv \
   rtl/oid/ldw_oid_checker.sv
 
 OID_TB_FILES := $(OID_RTL_FILES) \
+  rtl/cfg/ldw_cfg_errlog.sv \
   dv/unit/oid/oid_tb_if.sv \
   dv/unit/oid/oid_tb_pkg.sv \
   dv/unit/oid/tb_oid.sv
@@ -47,7 +49,7 @@ tb_oid_full_TOP := tb_oid
 tb_oid_full_FILES := $(OID_TB_FILES)
 tb_oid_full_FLAGS := $(OID_TB_FLAGS) -GOID_ROWS=16384 -GINSTR_COUNT=256
 
-OID_TESTS := basic random collide ecc queue_ecc reset rate
+OID_TESTS := basic random collide ecc queue_ecc reset rate ecc_contain ecc_burst
 
 TESTS += $(OID_TESTS:%=oid_%) oid_random_seed2 oid_random_seed3 oid_capacity oid_fill
 $(foreach t,$(OID_TESTS),$(eval oid_$(t)_TB := tb_oid))
