@@ -73,6 +73,8 @@ module ldw_purge_level
   // Bucket under work
   bucket_t                                        current;
   bucket_word_t                                   word;
+  slot_mask_t                                     damaged;
+  slot_mask_t                                     attr_bad;
   logic                                           pinned;
   logic                                           link_bad;
   slot_mask_t                                     covered;
@@ -96,8 +98,11 @@ module ldw_purge_level
   logic         [CHAIN_COUNT_W-1:0]               bucket_count;
   logic         [LEVEL_COUNT_W-1:0]               removed_count;
   logic         [LEVEL_TOTAL_W-1:0]               removed_total;
+  logic         [LEVEL_COUNT_W-1:0]               kept_count;
+  logic         [LEVEL_TOTAL_W-1:0]               kept_total;
   logic                                           changed;
   logic                                           chain_fault;
+  logic                                           chain_cut;
   epoch_t                                         delta_epoch;
 
   // Hand-off progress
@@ -122,6 +127,7 @@ module ldw_purge_level
   logic         [LEVEL_TOTAL_W-1:0]               total_new;
   logic                                           level_delete;
   logic                                           level_write;
+  logic                                           delta_due;
   logic                                           level_finish;
   logic                                           bkt_fire;
   logic                                           lvl_fire;
@@ -174,7 +180,7 @@ module ldw_purge_level
       end
     end
     for (int s = 0; s < SLOT_COUNT; s++) begin
-      slot_hit[s] = !pinned && word.status[s].valid && hit[s] != '0;
+      slot_hit[s] = !pinned && word.status[s].valid && !damaged[s] && hit[s] != '0;
       slot_filter[s] = '0;
       for (int f = FILTER_COUNT - 1; f >= 0; f--) begin
         if (hit[s][f] && (hit[s] & older[f]) == '0) slot_filter[s] = FILTER_W'(f);
@@ -195,8 +201,9 @@ module ldw_purge_level
     logic        unlink;
     logic        merge;
 
+    // A status word that does not decode counts as an empty slot
     for (int s = 0; s < SLOT_COUNT; s++) begin
-      valid_mask[s] = word.status[s].valid;
+      valid_mask[s] = word.status[s].valid && !damaged[s];
     end
     live = valid_mask & ~covered;
     live_count = slot_popcount(live);
@@ -207,8 +214,10 @@ module ldw_purge_level
     plan_d.is_tail = current == record.tail;
     plan_d.prev_valid = prev_valid;
     plan_d.prev = prev;
-    plan_d.covered = covered;
+    plan_d.cleared = covered | damaged;
+    plan_d.deleted = covered | (damaged & ~attr_bad);
     plan_d.live = live;
+    plan_d.live_count = live_count;
     plan_d.record_slot = time_ordered(word.link.order, covered);
     plan_d.record_count = slot_popcount(covered);
     plan_d.move_from = time_ordered(word.link.order, live);
@@ -221,7 +230,7 @@ module ldw_purge_level
       plan_d.action = ACT_UNLINK;
     end else if (merge) begin
       plan_d.action = ACT_MERGE;
-    end else if (covered != '0) begin
+    end else if (plan_d.cleared != '0) begin
       plan_d.action = ACT_WRITE;
     end else begin
       plan_d.action = ACT_KEEP;
@@ -271,6 +280,10 @@ module ldw_purge_level
         + (QTY_W + 2)'(covered[1] ? word.status[1].quantity : '0))
         + ((QTY_W + 2)'(covered[2] ? word.status[2].quantity : '0)
         + (QTY_W + 2)'(covered[3] ? word.status[3].quantity : '0));
+    plan_d.live_quantity = ((QTY_W + 2)'(live[0] ? word.status[0].quantity : '0)
+        + (QTY_W + 2)'(live[1] ? word.status[1].quantity : '0))
+        + ((QTY_W + 2)'(live[2] ? word.status[2].quantity : '0)
+        + (QTY_W + 2)'(live[3] ? word.status[3].quantity : '0));
     plan_d.last_filter = '0;
     for (int k = 0; k < SLOT_COUNT; k++) begin
       if (slot_count_t'(k) < plan_d.record_count) begin
@@ -354,11 +367,17 @@ module ldw_purge_level
     end else if (state == S_APPLY && apply_done) begin
       current <= next;
     end
-    // A bucket with an uncorrectable word is left as it is, and a bad link
-    // also ends the walk, since background work sends no record for it
+    // A damaged status word makes its slot empty. A bucket with a bad link,
+    // or a bad attribute word under a valid status, is left as it is, and a
+    // bad link also ends the walk.
     if (state == S_WAIT_BUCKET && bkt.rsp_valid) begin
+      logic [SLOT_COUNT-1:0] stored_valid;
+      for (int s = 0; s < SLOT_COUNT; s++) stored_valid[s] = bkt.rsp.word.status[s].valid;
       word <= bkt.rsp.word;
-      pinned <= bkt.rsp.uncorrectable != '0;
+      damaged <= bkt.rsp.uncorrectable.status;
+      attr_bad <= bkt.rsp.uncorrectable.attr;
+      pinned <= bkt.rsp.uncorrectable.link
+          || (bkt.rsp.uncorrectable.attr & stored_valid & ~bkt.rsp.uncorrectable.status) != '0;
       link_bad <= bkt.rsp.uncorrectable.link;
     end
     if (state == S_CLASSIFY) begin
@@ -382,11 +401,13 @@ module ldw_purge_level
       bucket_count <= lvl_rsp.record.bucket_count;
       changed <= 1'b0;
       chain_fault <= 1'b0;
+      chain_cut <= 1'b0;
       delta_epoch <= '0;
     end else if (state == S_PLAN) begin
       more <= !link_bad && word.link.has_next && !plan_d.is_tail;
       next <= word.link.next;
       chain_fault <= chain_fault || pinned;
+      chain_cut <= chain_cut || link_bad;
       if (plan_d.record_count != '0) delta_epoch <= filters[plan_d.last_filter].epoch;
       if (plan_d.action != ACT_KEEP) changed <= 1'b1;
       unique case (plan_d.action)
@@ -426,15 +447,26 @@ module ldw_purge_level
     if (state == S_WAIT_LEVEL) begin
       removed_count <= '0;
       removed_total <= '0;
+      kept_count <= '0;
+      kept_total <= '0;
     end else if (apply_done) begin
       removed_count <= removed_count + LEVEL_COUNT_W'(plan.record_count);
       removed_total <= removed_total + LEVEL_TOTAL_W'(plan.removed_quantity);
+      kept_count <= kept_count + LEVEL_COUNT_W'(plan.live_count);
+      kept_total <= kept_total + LEVEL_TOTAL_W'(plan.live_quantity);
     end
   end
 
+  // Totals come from the orders the walk kept, so slots lost to a damaged
+  // status word drop out. Only a cut chain falls back to the record.
   always_ff @(posedge clk) begin
-    count_new <= record.order_count - removed_count;
-    total_new <= record.total_quantity - removed_total;
+    if (chain_cut) begin
+      count_new <= record.order_count - removed_count;
+      total_new <= record.total_quantity - removed_total;
+    end else begin
+      count_new <= kept_count;
+      total_new <= kept_total;
+    end
   end
 
   // Hand-off counters
@@ -507,10 +539,12 @@ module ldw_purge_level
   end
 
   // Order-ID deletes, one row per bucket
-  assign del.valid = state == S_APPLY && plan.covered != '0 && !del_sent;
+  // A damaged slot whose attributes decode is deleted too. The server
+  // ignores it unless an entry still holds this exact handle.
+  assign del.valid = state == S_APPLY && plan.deleted != '0 && !del_sent;
   always_comb begin
     for (int s = 0; s < SLOT_COUNT; s++) begin
-      del.row[s].valid = plan.covered[s];
+      del.row[s].valid = plan.deleted[s];
       del.row[s].instrument = level_instrument;
       del.row[s].order_id = word.attr[s].order_id;
       del.row[s].handle = '{valid: 1'b1, bucket: plan.bucket, slot: SLOT_W'(s)};
@@ -543,7 +577,7 @@ module ldw_purge_level
         if (plan.action == ACT_WRITE) begin
           bkt.req.op = BKT_WRITE;
           bkt.req.bucket = plan.bucket;
-          bkt.req.enable.status = plan.covered;
+          bkt.req.enable.status = plan.cleared;
         end else if (bkt_sent == '0 && plan.prev_valid) begin
           bkt.req.op = BKT_WRITE;
           bkt.req.bucket = plan.prev;
@@ -592,11 +626,13 @@ module ldw_purge_level
   assign oid.rsp_ready = 1'b1;
 
   assign apply_done = state == S_APPLY && rec_sent == rec_beats
-      && (del_sent || plan.covered == '0) && bkt_sent == bkt_ops
+      && (del_sent || plan.deleted == '0) && bkt_sent == bkt_ops
       && (plan.action != ACT_MERGE || oid_sent == plan.move_count);
 
   // Level record and delta
-  assign level_delete = removed_count != '0 && count_new == '0 && !chain_fault;
+  assign delta_due = removed_count != '0 || count_new != record.order_count
+      || total_new != record.total_quantity;
+  assign level_delete = delta_due && count_new == '0 && !chain_fault;
   assign level_write = !level_delete && changed;
 
   always_comb begin
@@ -628,7 +664,7 @@ module ldw_purge_level
     endcase
   end
 
-  assign dlt.valid = state == S_LEVEL && removed_count != '0 && !dlt_sent;
+  assign dlt.valid = state == S_LEVEL && delta_due && !dlt_sent;
   always_comb begin
     dlt.delta = '0;
     dlt.delta.side = 8'(record.side);
@@ -642,7 +678,7 @@ module ldw_purge_level
   end
 
   assign level_finish = state == S_LEVEL && (level_sent || !(level_delete || level_write))
-      && (free_sent || !level_delete) && (dlt_sent || removed_count == '0);
+      && (free_sent || !level_delete) && (dlt_sent || !delta_due);
 
   // Only the payload of a level re-read and of a bucket read is used
   logic unused_rsp;

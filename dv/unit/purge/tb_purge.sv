@@ -16,6 +16,7 @@ module tb_purge;
     slot_attr_t attr;
     qty_t       quantity;
     bucket_t    bucket;
+    slot_t      slot;
   } order_t;
 
   typedef struct {
@@ -218,15 +219,16 @@ module tb_purge;
     end
   end
 
-  // Uncorrectable status word on one bucket, which the purge must leave alone
-  bit              bad_valid;
-  bucket_t         bad_bucket;
-  bucket_t         first_head;
+  // Uncorrectable status words on one bucket, until written or freed
+  bit                               bad_valid;
+  bucket_t                          bad_bucket;
+  logic            [SLOT_COUNT-1:0] bad_slots;
+  bucket_t                          first_head;
 
   // Bucket server, one purge access in four cycles
-  bucket_pending_t bucket_queue[$];
-  int              bucket_gap;
-  int              merges;
+  bucket_pending_t                  bucket_queue[$];
+  int                               bucket_gap;
+  int                               merges;
 
   task automatic free_chain(bucket_t head, bucket_t tail, int count);
     bucket_t b;
@@ -234,6 +236,7 @@ module tb_purge;
     for (int i = 0; i < count; i++) begin
       if (bucket_free[b]) fail($sformatf("bucket %0d freed twice", b));
       bucket_free[b] = 1;
+      if (bad_valid && b == bad_bucket) bad_slots = '0;
       if (i == count - 1) begin
         if (b != tail) fail($sformatf("chain free ends at %0d, not at tail %0d", b, tail));
       end else begin
@@ -269,7 +272,7 @@ module tb_purge;
           BKT_READ: begin
             if (bucket_free[req.bucket]) fail($sformatf("read of free bucket %0d", req.bucket));
             rsp.word = bucket_mem[req.bucket];
-            if (bad_valid && req.bucket == bad_bucket) rsp.uncorrectable.status = 4'b0001;
+            if (bad_valid && req.bucket == bad_bucket) rsp.uncorrectable.status = bad_slots;
           end
           BKT_WRITE: begin
             if (bucket_free[req.bucket]) fail($sformatf("write of free bucket %0d", req.bucket));
@@ -279,6 +282,7 @@ module tb_purge;
               if (req.enable.attr[s]) bucket_mem[req.bucket].attr[s] = req.word.attr[s];
               if (req.enable.status[s]) bucket_mem[req.bucket].status[s] = req.word.status[s];
             end
+            if (bad_valid && req.bucket == bad_bucket) bad_slots &= ~req.enable.status;
           end
           BKT_FREE_CHAIN: free_chain(req.bucket, req.tail, int'(req.count));
           default: fail($sformatf("unexpected bucket op %0d", req.op));
@@ -292,9 +296,12 @@ module tb_purge;
     end
   end
 
-  // Order-ID server: handle moves and queued deletes
-  oid_pending_t oid_queue    [$];
-  int           handle_moves;
+  // Order-ID server: handle moves and queued deletes. A delete from a damaged
+  // slot may name an order that is not there, which the server ignores.
+  oid_pending_t                  oid_queue       [$];
+  int                            handle_moves;
+  int                            damaged_deletes;
+  logic         [SLOT_COUNT-1:0] bad_damaged;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -325,7 +332,12 @@ module tb_purge;
         for (int s = 0; s < SLOT_COUNT; s++) begin
           oid_delete_t entry;
           entry = del_bus.row[s];
-          if (entry.valid) begin
+          if (entry.valid && bad_valid && entry.handle.bucket == bad_bucket
+              && bad_damaged[entry.handle.slot] && !oid_table.exists(
+                  oid_key(entry.instrument, entry.order_id)
+              )) begin
+            damaged_deletes++;
+          end else if (entry.valid) begin
             if (!oid_table.exists(
                     oid_key(entry.instrument, entry.order_id)
                 ) || oid_table[oid_key(
@@ -383,6 +395,7 @@ module tb_purge;
   order_t     left_orders [TB_LEVEL_COUNT] [$];
   record_t    want_records[    order_id_t];
   order_id_t  want_order  [TB_LEVEL_COUNT] [$];
+  order_id_t  dropped     [             $];
   filter_t    opened      [             $];
   int         injected    [         gen_t];
 
@@ -459,7 +472,8 @@ module tb_purge;
           s = word.link.order[p];
           if (word.status[s].valid) begin
             start_orders[index].push_back('{id: word.attr[s].order_id, attr: word.attr[s],
-                                          quantity: word.status[s].quantity, bucket: buckets[c]});
+                                          quantity: word.status[s].quantity, bucket: buckets[c],
+                                          slot: s});
             oid_table[oid_key(record.instrument, word.attr[s].order_id)] = '{
                 valid: 1'b1, bucket: buckets[c], slot: s};
             record.order_count++;
@@ -481,6 +495,7 @@ module tb_purge;
   // Expected removals: every covered order once, named by its oldest filter
   task automatic expect_removals();
     want_records.delete();
+    dropped.delete();
     for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
       start_level[l] = level_mem[l];
       left_orders[l].delete();
@@ -499,7 +514,9 @@ module tb_purge;
             if (pick < 0 || gen_older(opened[f].generation, opened[pick].generation)) pick = f;
           end
         end
-        if (pick < 0 || (bad_valid && o.bucket == bad_bucket)) begin
+        if (bad_valid && o.bucket == bad_bucket && bad_slots[o.slot]) begin
+          dropped.push_back(o.id);
+        end else if (pick < 0) begin
           left_orders[l].push_back(o);
         end else begin
           record_t r;
@@ -664,12 +681,17 @@ module tb_purge;
     for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
       int                         index;
       bit                         touched;
+      bit                         lost_here;
       delta_t                     last;
       logic   [LEVEL_TOTAL_W-1:0] total;
       index   = 0;
       touched = 0;
       total   = '0;
       foreach (left_orders[l][i]) total += LEVEL_TOTAL_W'(left_orders[l][i].quantity);
+      lost_here = 0;
+      foreach (start_orders[l][i]) begin
+        foreach (dropped[k]) lost_here |= start_orders[l][i].id == dropped[k];
+      end
       foreach (got_deltas[d]) begin
         if (start_orders[l].size() != 0 && got_deltas[d].price == start_level[l].price
             && got_deltas[d].instrument == start_level[l].instrument) begin
@@ -678,8 +700,12 @@ module tb_purge;
         end
       end
       if (start_orders[l].size() == 0) continue;
-      if (want_order[l].size() != 0 && !touched) fail($sformatf("no delta for level %0d", l));
-      if (want_order[l].size() == 0 && touched) fail($sformatf("delta for untouched level %0d", l));
+      if ((want_order[l].size() != 0 || lost_here) && !touched) begin
+        fail($sformatf("no delta for level %0d", l));
+      end
+      if (want_order[l].size() == 0 && !lost_here && touched) begin
+        fail($sformatf("delta for untouched level %0d", l));
+      end
       if (touched && (last.order_count != 16'(left_orders[l].size()) || last.total_quantity != total
           || last.side != 8'(start_level[l].side))) begin
         fail($sformatf(
@@ -770,11 +796,26 @@ module tb_purge;
         fail($sformatf("order-ID entry of order %0d left", id));
       end
     end
+    foreach (dropped[k]) begin
+      for (int i = 0; i < TB_INSTR_COUNT; i++) begin
+        if (oid_table.exists(oid_key(instr_t'(i), dropped[k]))) begin
+          fail($sformatf("order-ID entry of damaged order %0d left", dropped[k]));
+        end
+      end
+    end
   endtask
+
+  function automatic int valid_levels();
+    int count;
+    count = 0;
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) count += int'(level_mem[l].valid);
+    return count;
+  endfunction
 
   initial begin
     int buckets_before;
     int buckets_after;
+    int levels_of_zero;
     if (!$value$plusargs("test=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("test_name=%s", test_name)) test_name = {"purge_", scenario};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -791,6 +832,10 @@ module tb_purge;
     hazard.oldest_generation = '0;
     rst_n = 1'b0;
     build_book();
+    levels_of_zero = 0;
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      levels_of_zero += int'(level_mem[l].valid && level_mem[l].instrument == '0);
+    end
     buckets_before = 0;
     for (int b = 0; b < TB_BUCKET_COUNT; b++) buckets_before += int'(!bucket_free[b]);
     if ($test$plusargs("DUMP")) for (int l = 0; l < TB_LEVEL_COUNT; l++) dump_level(l);
@@ -819,8 +864,10 @@ module tb_purge;
         force_low = 1;
       end
       "ecc": begin
-        bad_valid  = 1;
-        bad_bucket = first_head;
+        bad_valid   = 1;
+        bad_bucket  = first_head;
+        bad_slots   = 4'b0101;
+        bad_damaged = bad_slots;
         open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
       "reuse": begin
@@ -884,6 +931,16 @@ module tb_purge;
 
     buckets_after = 0;
     for (int b = 0; b < TB_BUCKET_COUNT; b++) buckets_after += int'(!bucket_free[b]);
+
+    // Every level of the cancelled instrument goes, the damaged one too
+    if (scenario == "ecc") begin
+      if (valid_levels() != LEVELS_USED - levels_of_zero) begin
+        fail($sformatf(
+             "%0d levels after the purge, want %0d", valid_levels(), LEVELS_USED - levels_of_zero));
+      end
+      if (bad_slots != '0) fail("damaged status words left in place");
+      if (dropped.size() == 0) fail("no order in a damaged slot");
+    end
     if ((scenario == "compact" || scenario == "compact_only") && (merges == 0 || handle_moves == 0))
       fail("no bucket was merged");
     if (!(scenario == "compact" || scenario == "compact_only") && merges != 0)
