@@ -54,6 +54,7 @@ rtl/purge/ldw_purge_pkg.sv
 rtl/purge/ldw_purge_filters.sv
 rtl/purge/ldw_purge_scan.sv
 rtl/purge/ldw_purge_level.sv
+rtl/purge/ldw_purge_holes.sv
 rtl/purge/ldw_purge.sv
 rtl/bucket/ldw_bucket_arbiter.sv
 rtl/bucket/ldw_bucket_freelist.sv

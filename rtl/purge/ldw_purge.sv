@@ -1,7 +1,7 @@
 // Mass-cancel purge. We keep the open filters, scan the level pool while a
-// filter is joined or buckets run low, and remove covered orders one level at
-// a time under the instrument's hazard. MASS_DONE follows a filter's full turn
-// of the scan.
+// filter is joined or while buckets run low and some instrument has new holes,
+// and remove covered orders one level at a time under the instrument's
+// hazard. MASS_DONE follows a filter's full turn of the scan.
 module ldw_purge
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -31,40 +31,56 @@ module ldw_purge
 
     input logic [SEEN_LANES-1:0] seen_valid,
     input gen_t [SEEN_LANES-1:0] seen_generation,
-    input logic [    BUCKET_W:0] free_count
+    input logic [    BUCKET_W:0] free_count,
+
+    // Bucket requests of update and the walks, of which only the operation,
+    // instrument and status fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                              upd_bucket_valid,
+    input bucket_req_t                       upd_bucket_req,
+    input logic             [WALK_COUNT-1:0] walk_bucket_valid,
+    input bucket_walk_req_t [WALK_COUNT-1:0] walk_bucket_req
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  filter_mask_t                joined;
-  filter_mask_t                retire;
-  filter_mask_t                finished;
-  filter_age_t                 older;
-  level_t                      scan_position;
-  logic                        level_done;
-  level_t                      level_done_index;
-  filter_mask_t                level_done_mask;
-  logic                        done_valid;
-  logic                        done_ready;
-  record_t                     done_record;
-  logic         [FILTER_W-1:0] done_slot;
-  logic                        compact;
-  logic                        scan_run;
-  logic                        scan_req_valid;
-  level_req_t                  scan_req;
-  logic                        scan_rsp_valid;
-  logic                        scan_outstanding;
-  logic                        head_valid;
-  scan_entry_t                 head;
-  logic                        head_pop;
-  logic                        worker_idle;
-  logic                        worker_lvl_valid;
-  level_req_t                  worker_lvl_req;
-  logic                        worker_rsp_valid;
-  logic                        worker_rec_valid;
-  logic                        worker_rec_ready;
-  rec_beat_t                   worker_rec_beat;
-  logic                        done_owns;
-  logic                        done_present;
-  logic                        worker_present;
+  localparam int HOLE_PORTS = 2 + WALK_COUNT;
+
+  filter_mask_t                   joined;
+  filter_mask_t                   retire;
+  filter_mask_t                   finished;
+  filter_age_t                    older;
+  level_t                         scan_position;
+  logic                           level_done;
+  level_t                         level_done_index;
+  filter_mask_t                   level_done_mask;
+  logic                           done_valid;
+  logic                           done_ready;
+  record_t                        done_record;
+  logic         [   FILTER_W-1:0] done_slot;
+  logic                           compact;
+  logic                           scan_run;
+  logic                           scan_req_valid;
+  level_req_t                     scan_req;
+  logic                           scan_rsp_valid;
+  logic                           scan_outstanding;
+  logic                           head_valid;
+  scan_entry_t                    head;
+  logic                           head_pop;
+  logic                           worker_idle;
+  logic                           worker_lvl_valid;
+  level_req_t                     worker_lvl_req;
+  logic                           worker_rsp_valid;
+  logic                           worker_rec_valid;
+  logic                           worker_rec_ready;
+  rec_beat_t                      worker_rec_beat;
+  logic                           done_owns;
+  logic                           done_present;
+  logic                           worker_present;
+  logic         [ HOLE_PORTS-1:0] hole_valid;
+  instr_t       [ HOLE_PORTS-1:0] hole_instrument;
+  logic                           turn_done;
+  logic         [INSTR_COUNT-1:0] may_merge;
+  logic                           head_may_merge;
 
   ldw_purge_filters #(
       .LEVEL_COUNT(LEVEL_COUNT),
@@ -103,7 +119,45 @@ module ldw_purge
     end
   end
 
-  assign scan_run = (joined != '0 || compact) && worker_idle;
+  // Holes left by every bucket client, the purge's own removals included
+  always_comb begin
+    hole_valid[0] = upd_bucket_valid && upd_bucket_req.op == BKT_WRITE &&
+        clears_status(upd_bucket_req.enable, upd_bucket_req.word);
+    hole_instrument[0] = upd_bucket_req.instrument;
+    hole_valid[1] = bkt.req_valid && bkt.req_ready && bkt.req.op == BKT_WRITE &&
+        clears_status(bkt.req.enable, bkt.req.word);
+    hole_instrument[1] = bkt.req.instrument;
+
+    // A sweep that frees buckets can bring two part-filled ones together
+    // without clearing a slot of either, so every sweep write counts
+    for (int w = 0; w < WALK_COUNT; w++) begin
+      hole_valid[2+w] = walk_bucket_valid[w] && walk_bucket_req[w].op != BW_READ;
+      hole_instrument[2+w] = walk_bucket_req[w].instrument;
+    end
+  end
+
+  assign turn_done = head_pop && head_valid && head.index == level_t'(LEVEL_COUNT - 1);
+
+  ldw_purge_holes #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .PORTS      (HOLE_PORTS)
+  ) u_holes (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hole_valid     (hole_valid),
+      .hole_instrument(hole_instrument),
+      .turn_done      (turn_done),
+      .may_merge      (may_merge)
+  );
+
+  always_comb begin
+    head_may_merge = 1'b0;
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      if (32'(head.record.instrument) == i) head_may_merge = may_merge[i];
+    end
+  end
+
+  assign scan_run = (joined != '0 || (compact && may_merge != '0)) && worker_idle;
 
   ldw_purge_scan #(
       .LEVEL_COUNT(LEVEL_COUNT),
@@ -144,6 +198,7 @@ module ldw_purge
       .joined          (joined),
       .older           (older),
       .compact         (compact),
+      .may_merge       (head_may_merge),
       .idle            (worker_idle),
       .level_done      (level_done),
       .level_done_index(level_done_index),
@@ -190,8 +245,8 @@ module ldw_purge
     end
   end
 
-  // Instrument count sizes nothing here, finished feeds the checker
+  // Finished feeds the checker
   logic unused_purge;
-  assign unused_purge = ^{finished, done_slot, INSTR_COUNT};
+  assign unused_purge = ^{finished, done_slot};
 
 endmodule

@@ -13,10 +13,11 @@ module ldw_purge_level
     input  scan_entry_t head,
     output logic        head_pop,
 
-    input filter_t      filters[FILTER_COUNT],
+    input filter_t      filters  [FILTER_COUNT],
     input filter_mask_t joined,
     input filter_age_t  older,
     input logic         compact,
+    input logic         may_merge,
 
     output logic         idle,
     output logic         level_done,
@@ -144,7 +145,7 @@ module ldw_purge_level
       end
     end
     purge_need = purge_need && head.record.valid;
-    compact_need = compact && head.record.valid && head.record.bucket_count > 1
+    compact_need = compact && may_merge && head.record.valid && head.record.bucket_count > 1
         && head.record.order_count <= {head.record.bucket_count - 1'b1, 2'b00};
   end
 

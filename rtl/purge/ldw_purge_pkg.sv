@@ -57,6 +57,19 @@ package ldw_purge_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Whether a bucket write leaves a hole. Whole words come in and only the
+  // status enables and valid bits are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic clears_status(bucket_enable_t enable, bucket_word_t word);
+    logic clears;
+    clears = 1'b0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (enable.status[s] && !word.status[s].valid) clears = 1'b1;
+    end
+    return clears;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic slot_count_t slot_popcount(slot_mask_t mask);
     slot_count_t count;
     count = '0;

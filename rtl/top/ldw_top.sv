@@ -215,25 +215,40 @@ module ldw_top
       .filters(filters)
   );
 
+  // Bucket writes the purge watches for holes
+  logic                              upd_bucket_fire;
+  logic             [WALK_COUNT-1:0] walk_bucket_fire;
+  bucket_walk_req_t [WALK_COUNT-1:0] walk_bucket_req;
+
+  assign upd_bucket_fire = bucket_upd.req_valid && bucket_upd.req_ready;
+  assign walk_bucket_fire[0] = bucket_walk0.req_valid && bucket_walk0.req_ready;
+  assign walk_bucket_fire[1] = bucket_walk1.req_valid && bucket_walk1.req_ready;
+  assign walk_bucket_req[0] = bucket_walk0.req;
+  assign walk_bucket_req[1] = bucket_walk1.req;
+
   ldw_purge #(
       .INSTR_COUNT (INSTR_COUNT),
       .LEVEL_COUNT (LEVEL_COUNT),
       .BUCKET_COUNT(BUCKET_COUNT),
       .SEEN_LANES  (SEEN_LANES)
   ) u_purge (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .hazard         (hazard),
-      .filters        (filters),
-      .lvl            (level_prg),
-      .bkt            (bucket_prg),
-      .oid            (oid_prg),
-      .del            (oid_prg_del),
-      .rec            (purge_rec),
-      .dlt            (purge_dlt),
-      .seen_valid     (mc_seen_valid),
-      .seen_generation(mc_seen_generation),
-      .free_count     (free_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hazard           (hazard),
+      .filters          (filters),
+      .lvl              (level_prg),
+      .bkt              (bucket_prg),
+      .oid              (oid_prg),
+      .del              (oid_prg_del),
+      .rec              (purge_rec),
+      .dlt              (purge_dlt),
+      .seen_valid       (mc_seen_valid),
+      .seen_generation  (mc_seen_generation),
+      .free_count       (free_count),
+      .upd_bucket_valid (upd_bucket_fire),
+      .upd_bucket_req   (bucket_upd.req),
+      .walk_bucket_valid(walk_bucket_fire),
+      .walk_bucket_req  (walk_bucket_req)
   );
 
   // Storage

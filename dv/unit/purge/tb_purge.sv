@@ -64,20 +64,39 @@ module tb_purge;
       .LEVEL_COUNT (TB_LEVEL_COUNT),
       .BUCKET_COUNT(TB_BUCKET_COUNT)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .hazard         (hazard.purge),
-      .filters        (filters),
-      .lvl            (lvl_bus.client),
-      .bkt            (bkt_bus.client),
-      .oid            (oid_bus.client),
-      .del            (del_bus.client),
-      .rec            (rec_bus.producer),
-      .dlt            (dlt_bus.producer),
-      .seen_valid     (seen_valid),
-      .seen_generation(seen_generation),
-      .free_count     (free_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hazard           (hazard.purge),
+      .filters          (filters),
+      .lvl              (lvl_bus.client),
+      .bkt              (bkt_bus.client),
+      .oid              (oid_bus.client),
+      .del              (del_bus.client),
+      .rec              (rec_bus.producer),
+      .dlt              (dlt_bus.producer),
+      .seen_valid       (seen_valid),
+      .seen_generation  (seen_generation),
+      .free_count       (free_count),
+      .upd_bucket_valid (hole_valid),
+      .upd_bucket_req   (hole_req),
+      .walk_bucket_valid('0),
+      .walk_bucket_req  ('0)
   );
+
+  // Cancels elsewhere, seen as bucket writes that clear a slot
+  logic hole_valid;
+  bucket_req_t hole_req;
+
+  task automatic cancel_seen(instr_t instrument);
+    @(negedge clk);
+    hole_req = '0;
+    hole_req.op = BKT_WRITE;
+    hole_req.instrument = instrument;
+    hole_req.enable.status = 4'b0010;
+    hole_valid = 1'b1;
+    @(negedge clk);
+    hole_valid = 1'b0;
+  endtask
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -492,6 +511,69 @@ module tb_purge;
     end
   endtask
 
+  // One level of instrument 1 whose buckets hold 3, 2 and 3 orders. It meets
+  // the count rule for compaction, but no neighbouring pair fits one bucket.
+  localparam int IDLE_LEVEL = 5;
+
+  task automatic build_idle_book();
+    level_rec_t record;
+    int         live    [3] = '{3, 2, 3};
+    int         next_id;
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      level_mem[l] = '0;
+      start_orders[l].delete();
+    end
+    for (int b = 0; b < TB_BUCKET_COUNT; b++) begin
+      bucket_mem[b]  = '0;
+      bucket_free[b] = 1;
+    end
+    oid_table.delete();
+    record = '0;
+    record.valid = 1'b1;
+    record.instrument = 8'd1;
+    record.price = price_t'(1000);
+    next_id = 500;
+    for (int c = 0; c < 3; c++) begin
+      bucket_word_t word;
+      word = '0;
+      for (int p = 0; p < SLOT_COUNT; p++) word.link.order[p] = slot_t'(p);
+      word.link.level = level_t'(IDLE_LEVEL);
+      word.link.has_next = c < 2;
+      word.link.next = bucket_t'(c + 1);
+      for (int s = 0; s < live[c]; s++) begin
+        word.status[s].valid = 1'b1;
+        word.status[s].quantity = qty_t'(10 + next_id % 7);
+        word.attr[s].order_id = order_id_t'(next_id);
+        word.attr[s].participant = part_t'(1);
+        word.attr[s].firm = firm_t'(10);
+        word.attr[s].stamp = gen_t'(1);
+        start_orders[IDLE_LEVEL].push_back('{id: word.attr[s].order_id, attr: word.attr[s],
+                                           quantity: word.status[s].quantity,
+                                           bucket: bucket_t'(c), slot: slot_t'(s)});
+        oid_table[oid_key(record.instrument, word.attr[s].order_id)] = '{
+            valid: 1'b1, bucket: bucket_t'(c), slot: slot_t'(s)};
+        record.order_count++;
+        record.total_quantity += LEVEL_TOTAL_W'(word.status[s].quantity);
+        next_id++;
+      end
+      bucket_mem[c]  = word;
+      bucket_free[c] = 0;
+    end
+    record.head = '0;
+    record.tail = bucket_t'(2);
+    record.tail_free = 4'b1000;
+    record.bucket_count = CHAIN_COUNT_W'(3);
+    level_mem[IDLE_LEVEL] = record;
+  endtask
+
+  // Cycles in which the purge holds a hazard
+  longint hold_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) hold_cycles <= 0;
+    else if (held) hold_cycles <= hold_cycles + 1;
+  end
+
   // Expected removals: every covered order once, named by its oldest filter
   task automatic expect_removals();
     want_records.delete();
@@ -826,12 +908,15 @@ module tb_purge;
     bad_valid = 0;
     inject_valid = 1'b0;
     inject_generation = '0;
+    hole_valid = 1'b0;
+    hole_req = '0;
     hazard.open_valid = 1'b0;
     hazard.open_filter = '0;
     hazard.oldest_valid = 1'b1;
     hazard.oldest_generation = '0;
     rst_n = 1'b0;
     build_book();
+    if (scenario == "compact_idle") build_idle_book();
     levels_of_zero = 0;
     for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
       levels_of_zero += int'(level_mem[l].valid && level_mem[l].instrument == '0);
@@ -858,10 +943,16 @@ module tb_purge;
       end
       "compact": begin
         force_low = 1;
+        for (int i = 0; i < TB_INSTR_COUNT; i++) cancel_seen(instr_t'(i));
         open_filter(MC_FIRM, 16'd10, '0, 32'd9);
       end
       "compact_only": begin
         force_low = 1;
+        for (int i = 0; i < TB_INSTR_COUNT; i++) cancel_seen(instr_t'(i));
+      end
+      "compact_idle": begin
+        force_low = 1;
+        cancel_seen(8'd1);
       end
       "ecc": begin
         bad_valid   = 1;
@@ -901,8 +992,17 @@ module tb_purge;
     @(negedge clk);
     hazard.oldest_valid = 1'b0;
 
-    if (opened.size() == 0) repeat (20000) @(posedge clk);
-    else wait_done(opened.size(), 100000);
+    if (scenario == "compact_idle") begin
+      // Nothing can merge, so the level is left alone
+      repeat (20000) @(posedge clk);
+      $display("compact_idle: %0d grants, hazard held %0d of %0d cycles", grants, hold_cycles,
+               cycle);
+      if (grants > 2) fail($sformatf("hazard taken %0d times with nothing to merge", grants));
+    end else if (opened.size() == 0) begin
+      repeat (20000) @(posedge clk);
+    end else begin
+      wait_done(opened.size(), 100000);
+    end
     settle();
     if ($test$plusargs("DUMP")) for (int l = 0; l < TB_LEVEL_COUNT; l++) dump_level(l);
     check_records();
@@ -944,7 +1044,7 @@ module tb_purge;
     if ((scenario == "compact" || scenario == "compact_only") && (merges == 0 || handle_moves == 0))
       fail("no bucket was merged");
     if (!(scenario == "compact" || scenario == "compact_only") && merges != 0)
-      fail("merge above the low-water mark");
+      fail("merge above the low-water mark or with nothing to merge");
     $display("%s: %0d records, %0d deltas, %0d grants, buckets %0d -> %0d, %0d merges", test_name,
              got_records.size(), got_deltas.size(), grants, buckets_before, buckets_after, merges);
 

@@ -13,6 +13,7 @@ PURGE_RTL_FILES := \
   rtl/purge/ldw_purge_filters.sv \
   rtl/purge/ldw_purge_scan.sv \
   rtl/purge/ldw_purge_level.sv \
+  rtl/purge/ldw_purge_holes.sv \
   rtl/purge/ldw_purge.sv \
   rtl/purge/ldw_purge_checker.sv
 
@@ -22,7 +23,7 @@ tb_purge_FILES := $(PURGE_RTL_FILES) dv/unit/purge/tb_purge.sv
 # Lint style is held on the RTL by make lint, not on the testbench
 tb_purge_FLAGS := -Wno-lint -Wno-style
 
-PURGE_TESTS := basic scopes compact compact_only watermark reuse ecc
+PURGE_TESTS := basic scopes compact compact_only watermark reuse ecc compact_idle
 
 TESTS += $(PURGE_TESTS:%=purge_%) purge_scopes_seed2 purge_compact_seed2
 $(foreach t,$(PURGE_TESTS),$(eval purge_$(t)_TB := tb_purge))
