@@ -128,6 +128,13 @@ stash and the kick victim are in flops and are searched with every lookup. A
 kick chain starts only when a stash entry is free for its last victim, so it
 never has to be undone.
 
+Any operation that reads a row, a client's or background work, rewrites the
+entries that do not decode as invalid in its own write cycle, so a damaged
+entry is met only once. The pipeline and the delete queue each keep the
+damaged words of four reads, and one event per word goes to the error log.
+Issue stops while the reads in flight could fill that buffer, and the delete
+queue stops popping rows when fewer than two places are free.
+
 The level server keeps a bitmap word of 64 prices per (instrument, side, word)
 and a 32-bit summary of non-empty words. Bit positions are price modulo 2,048,
 so a re-anchor moves no bits and searches run on a circular window from the
@@ -160,6 +167,36 @@ in the other context's read slot. When a context enters a level it asks for
 the next level, so level changes overlap the sweep. A FOK order runs the same
 pipeline with write-back and records suppressed before it executes.
 
+Mass-cancel purge
+-----------------
+
+The purge reads the level pool in a circle, a few records ahead of its
+worker. The worker takes a level under its instrument's hazard when a joined
+filter may cover its orders, or when buckets are below the low-water mark and
+the level may hold a pair of neighbouring buckets that fit in one. It walks
+the chain once, sends the records and order-ID deletes of covered orders,
+unlinks empty buckets, moves the orders of a bucket into its predecessor when
+they fit, and then writes or deletes the level record.
+
+The count rule for compaction (at most four orders per bucket beyond the
+first) does not prove that a pair fits. Buckets of 3, 2 and 3 orders pass it,
+but no neighbours merge, and taking that level on every turn would hold back
+its instrument's messages for nothing. We therefore keep one bit per
+instrument that says it may have new holes. A bucket write by update that
+clears a slot, any write or chain free by a walk, and a slot clear by the
+purge itself set the bit. It is dropped once the worker has seen every level
+after it was set, which takes one or two turns of the scan, so a quiet book
+is compacted at most twice and then left alone.
+
+The worker counts the orders it keeps, and the level's order count and total
+quantity are taken from that count at the end of the walk. A slot whose status
+word does not decode counts as empty and is written back empty. When its
+attribute word decodes, an order-ID delete with the slot's handle is queued,
+which the server ignores if no entry holds that handle. A bucket with a bad
+link word, or with a bad attribute word under a valid status, is left as it
+is. A bad link also ends the walk, and then the level keeps its recorded
+totals less the removed orders and is never deleted.
+
 Server latencies
 ----------------
 
@@ -190,7 +227,8 @@ operation to its response.
 
 The level server holds back later operations on the same (instrument, side)
 for a few cycles after a create, delete or re-anchor, and while any of its ECC
-event queues is close to full, so no event is lost.
+event queues is close to full, so no event is lost. The order-ID server holds
+back issue in the same way.
 
 Budgets
 -------
