@@ -54,7 +54,12 @@ module ldw_oid_checker
     input oid_entry_t      [   OID_STASH-1:0]                  stash_entries,
     input logic            [ STASH_INDEX_W:0]                  stash_free_count,
     input oid_entry_t                                          victim,
-    input logic            [KICK_COUNT_W-1:0]                  victim_kicks
+    input logic            [KICK_COUNT_W-1:0]                  victim_kicks,
+    // ECC event buffers
+    input logic                                                table_event_valid,
+    input logic                                                table_event_ready,
+    input logic                                                queue_event_valid,
+    input logic                                                queue_event_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -178,6 +183,13 @@ module ldw_oid_checker
     assert property (@(posedge clk) disable iff (!rst_n) count[i] != '1);
   end
 
+  // No ECC event is dropped
+  a_table_event_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) table_event_valid |-> table_event_ready);
+
+  a_queue_event_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_event_valid |-> queue_event_ready);
+
   // Stash and victim
   a_reserved_stash_entry :
   assert property (@(posedge clk) disable iff (!rst_n) victim.valid |-> stash_free_count != '0);
@@ -212,45 +224,49 @@ bind ldw_oid ldw_oid_checker #(
     .INSTR_COUNT(INSTR_COUNT),
     .COUNT_W    (PENDING_COUNT_W)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .clear_done      (clear_done),
-    .upd_req_valid   (upd.req_valid),
-    .upd_req_ready   (upd.req_ready),
-    .upd_req         (upd.req),
-    .upd_rsp_valid   (upd.rsp_valid),
-    .upd_rsp_ready   (upd.rsp_ready),
-    .upd_rsp         (upd.rsp),
-    .prg_req_valid   (prg.req_valid),
-    .prg_req_ready   (prg.req_ready),
-    .prg_req         (prg.req),
-    .prg_rsp_valid   (prg.rsp_valid),
-    .prg_rsp_ready   (prg.rsp_ready),
-    .prg_rsp         (prg.rsp),
-    .walk_del_valid  (walk_del.valid),
-    .walk_del_ready  (walk_del.ready),
-    .walk_del_row    (walk_del.row),
-    .prg_del_valid   (prg_del.valid),
-    .prg_del_ready   (prg_del.ready),
-    .prg_del_row     (prg_del.row),
-    .issue_valid     (issue_valid),
-    .issue_work      (issue_work),
-    .r_valid         (r_valid),
-    .r_rows          (r_work.rows),
-    .c_valid         (c_valid),
-    .c_rows          (c_work.rows),
-    .d_valid         (d_valid),
-    .d_work          (d_work),
-    .ram_write_en    (ram_write_en),
-    .upd_rsp_push    (upd_rsp_push),
-    .upd_rsp_room    (u_upd.rsp_fifo_ready),
-    .prg_rsp_push    (prg_rsp_push),
-    .prg_rsp_room    (u_prg.rsp_fifo_ready),
-    .busy            (busy),
-    .count           (pending_count),
-    .done_valid      (pending_done_valid),
-    .stash_entries   (stash_entries),
-    .stash_free_count(stash_free_count),
-    .victim          (victim),
-    .victim_kicks    (kick_request_kicks)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clear_done       (clear_done),
+    .upd_req_valid    (upd.req_valid),
+    .upd_req_ready    (upd.req_ready),
+    .upd_req          (upd.req),
+    .upd_rsp_valid    (upd.rsp_valid),
+    .upd_rsp_ready    (upd.rsp_ready),
+    .upd_rsp          (upd.rsp),
+    .prg_req_valid    (prg.req_valid),
+    .prg_req_ready    (prg.req_ready),
+    .prg_req          (prg.req),
+    .prg_rsp_valid    (prg.rsp_valid),
+    .prg_rsp_ready    (prg.rsp_ready),
+    .prg_rsp          (prg.rsp),
+    .walk_del_valid   (walk_del.valid),
+    .walk_del_ready   (walk_del.ready),
+    .walk_del_row     (walk_del.row),
+    .prg_del_valid    (prg_del.valid),
+    .prg_del_ready    (prg_del.ready),
+    .prg_del_row      (prg_del.row),
+    .issue_valid      (issue_valid),
+    .issue_work       (issue_work),
+    .r_valid          (r_valid),
+    .r_rows           (r_work.rows),
+    .c_valid          (c_valid),
+    .c_rows           (c_work.rows),
+    .d_valid          (d_valid),
+    .d_work           (d_work),
+    .ram_write_en     (ram_write_en),
+    .upd_rsp_push     (upd_rsp_push),
+    .upd_rsp_room     (u_upd.rsp_fifo_ready),
+    .prg_rsp_push     (prg_rsp_push),
+    .prg_rsp_room     (u_prg.rsp_fifo_ready),
+    .busy             (busy),
+    .count            (pending_count),
+    .done_valid       (pending_done_valid),
+    .stash_entries    (stash_entries),
+    .stash_free_count (stash_free_count),
+    .victim           (victim),
+    .victim_kicks     (kick_request_kicks),
+    .table_event_valid(table_event_valid),
+    .table_event_ready(u_events.table_ready),
+    .queue_event_valid(delq_event_valid),
+    .queue_event_ready(u_events.queue_ready)
 );

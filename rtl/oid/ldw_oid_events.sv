@@ -30,7 +30,7 @@ module ldw_oid_events
   logic                                       queue_head_valid;
   oid_queue_damage_t                          queue_head;
   logic                                       queue_pop;
-  // Pushes always find room, the count holds them back upstream
+  // Read by the checker, since the counts hold pushes back upstream
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                       table_ready;
   logic                                       queue_ready;

@@ -996,6 +996,91 @@ module tb_oid;
     check_all_keys(keys);
   endtask
 
+  // A run of damaged queue rows behind live deletes. The empty rows drain one
+  // per cycle with four damaged deletes each, so the queue holds its pops
+  // while the events go out, and every damaged delete is one event.
+  task automatic test_queue_burst();
+    oid_key_t keys[$];
+    oid_delete_row_t filler[$];
+    int bank;
+    int row_index;
+    int flipped;
+    int queue_events;
+    int held;
+
+    for (int i = 0; i < 64; i++) begin
+      keys.push_back(random_key(INSTR_COUNT));
+      env.send(i % 2, OID_INSERT, keys[i], '0);
+    end
+    wait_idle();
+
+    $assertoff(0, u_dut.u_delq.u_queue);
+    for (int r = 0; r < 16; r++) begin
+      oid_delete_row_t row;
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        oid_key_t key;
+        key = keys[r*SLOT_COUNT+s];
+        row[s] = '{
+            valid: 1'b1,
+            instrument: key.instrument,
+            order_id: key.order_id,
+            handle: env.model.handle_of(key)
+        };
+      end
+      env.send_delete_row(0, row);
+    end
+    for (int r = 0; r < 16; r++) begin
+      oid_delete_row_t row;
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        row[s] = '0;
+        row[s].order_id = {32'hfeed_0000, 16'(r), 16'(s)};
+      end
+      filler.push_back(row);
+      env.send_delete_row(0, row);
+    end
+    while (env.del_to_send[0].size() != 0 || env.del_offering[0] ||
+           env.del_to_send[1].size() != 0 || env.del_offering[1]) begin
+      @(negedge clk);
+    end
+
+    flipped = 0;
+    foreach (filler[r]) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (find_queued(filler[r][s], s, bank, row_index)) begin
+          queue_flip(bank, row_index, s * DELETE_CODE_W + 11);
+          flipped++;
+        end
+      end
+    end
+    if (flipped != 64) env.error($sformatf("only %0d damaged deletes still queued", flipped));
+
+    held = 0;
+    while (u_dut.u_delq.pop_valid || u_dut.u_delq.a_valid || u_dut.u_delq.head_valid) begin
+      @(posedge clk);
+      if (u_dut.u_delq.pop_valid && !u_dut.delq_event_room) held++;
+    end
+    wait_idle();
+    $asserton(0, u_dut.u_delq.u_queue);
+
+    queue_events = 0;
+    foreach (env.events[i]) begin
+      if (env.events[i].ram_id == RAM_OID_DELETE && !env.events[i].uncorrectable) queue_events++;
+    end
+    $display("queue_burst: %0d events for %0d damaged deletes, pops held %0d cycles", queue_events,
+             flipped, held);
+    if (queue_events != flipped || env.events.size() != flipped) begin
+      env.error($sformatf(
+                "%0d queue events and %0d in all for %0d damaged deletes",
+                queue_events,
+                env.events.size(),
+                flipped
+                ));
+    end
+    if (held == 0) env.error("no pop was held for event buffer room");
+    env.events.delete();
+    check_all_keys(keys);
+  endtask
+
   // Reset in the middle of traffic, then the table is empty
   task automatic test_reset();
     oid_key_t old_keys[$];
@@ -1109,6 +1194,7 @@ module tb_oid;
       "queue_ecc": test_queue_ecc();
       "ecc_contain": test_ecc_contain();
       "ecc_burst": test_ecc_burst();
+      "queue_burst": test_queue_burst();
       "rate": test_rate();
       default: $fatal(1, "FAIL unknown test %s", scenario);
     endcase

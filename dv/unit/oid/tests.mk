@@ -49,7 +49,7 @@ tb_oid_full_TOP := tb_oid
 tb_oid_full_FILES := $(OID_TB_FILES)
 tb_oid_full_FLAGS := $(OID_TB_FLAGS) -GOID_ROWS=16384 -GINSTR_COUNT=256
 
-OID_TESTS := basic random collide ecc queue_ecc reset rate ecc_contain ecc_burst
+OID_TESTS := basic random collide ecc queue_ecc reset rate ecc_contain ecc_burst queue_burst
 
 TESTS += $(OID_TESTS:%=oid_%) oid_random_seed2 oid_random_seed3 oid_capacity oid_fill
 $(foreach t,$(OID_TESTS),$(eval oid_$(t)_TB := tb_oid))
