@@ -916,7 +916,7 @@ module tb_purge;
     hazard.oldest_generation = '0;
     rst_n = 1'b0;
     build_book();
-    if (scenario == "compact_idle") build_idle_book();
+    if (scenario == "compact_idle" || scenario == "ecc_compact") build_idle_book();
     levels_of_zero = 0;
     for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
       levels_of_zero += int'(level_mem[l].valid && level_mem[l].instrument == '0);
@@ -952,6 +952,15 @@ module tb_purge;
       end
       "compact_idle": begin
         force_low = 1;
+        cancel_seen(8'd1);
+      end
+      "ecc_compact": begin
+        // The middle bucket keeps one order, which then fits the head bucket
+        bad_valid   = 1;
+        bad_bucket  = bucket_t'(1);
+        bad_slots   = 4'b0001;
+        bad_damaged = bad_slots;
+        force_low   = 1;
         cancel_seen(8'd1);
       end
       "ecc": begin
@@ -1041,9 +1050,13 @@ module tb_purge;
       if (bad_slots != '0) fail("damaged status words left in place");
       if (dropped.size() == 0) fail("no order in a damaged slot");
     end
-    if ((scenario == "compact" || scenario == "compact_only") && (merges == 0 || handle_moves == 0))
+    if ((scenario == "compact" || scenario == "compact_only" || scenario == "ecc_compact")
+        && (merges == 0 || handle_moves == 0))
       fail("no bucket was merged");
-    if (!(scenario == "compact" || scenario == "compact_only") && merges != 0)
+    if (scenario == "ecc_compact" && (bad_slots != '0 || dropped.size() != 1))
+      fail("damaged slot not recovered by compaction");
+    if (!(scenario == "compact" || scenario == "compact_only" || scenario == "ecc_compact")
+        && merges != 0)
       fail("merge above the low-water mark or with nothing to merge");
     $display("%s: %0d records, %0d deltas, %0d grants, buckets %0d -> %0d, %0d merges", test_name,
              got_records.size(), got_deltas.size(), grants, buckets_before, buckets_after, merges);
