@@ -242,6 +242,8 @@ module tb_purge;
   bit                               bad_valid;
   bucket_t                          bad_bucket;
   logic            [SLOT_COUNT-1:0] bad_slots;
+  bit                               bad_link;
+  int                               bad_level;
   bucket_t                          first_head;
 
   // Bucket server, one purge access in four cycles
@@ -255,7 +257,10 @@ module tb_purge;
     for (int i = 0; i < count; i++) begin
       if (bucket_free[b]) fail($sformatf("bucket %0d freed twice", b));
       bucket_free[b] = 1;
-      if (bad_valid && b == bad_bucket) bad_slots = '0;
+      if (bad_valid && b == bad_bucket) begin
+        bad_slots = '0;
+        bad_link  = 0;
+      end
       if (i == count - 1) begin
         if (b != tail) fail($sformatf("chain free ends at %0d, not at tail %0d", b, tail));
       end else begin
@@ -291,7 +296,10 @@ module tb_purge;
           BKT_READ: begin
             if (bucket_free[req.bucket]) fail($sformatf("read of free bucket %0d", req.bucket));
             rsp.word = bucket_mem[req.bucket];
-            if (bad_valid && req.bucket == bad_bucket) rsp.uncorrectable.status = bad_slots;
+            if (bad_valid && req.bucket == bad_bucket) begin
+              rsp.uncorrectable.status = bad_slots;
+              rsp.uncorrectable.link   = bad_link;
+            end
           end
           BKT_WRITE: begin
             if (bucket_free[req.bucket]) fail($sformatf("write of free bucket %0d", req.bucket));
@@ -301,7 +309,10 @@ module tb_purge;
               if (req.enable.attr[s]) bucket_mem[req.bucket].attr[s] = req.word.attr[s];
               if (req.enable.status[s]) bucket_mem[req.bucket].status[s] = req.word.status[s];
             end
-            if (bad_valid && req.bucket == bad_bucket) bad_slots &= ~req.enable.status;
+            if (bad_valid && req.bucket == bad_bucket) begin
+              bad_slots &= ~req.enable.status;
+              if (req.enable.link) bad_link = 0;
+            end
           end
           BKT_FREE_CHAIN: free_chain(req.bucket, req.tail, int'(req.count));
           default: fail($sformatf("unexpected bucket op %0d", req.op));
@@ -596,9 +607,10 @@ module tb_purge;
             if (pick < 0 || gen_older(opened[f].generation, opened[pick].generation)) pick = f;
           end
         end
+        // A bad link ends the walk, so its bucket and those behind it stay
         if (bad_valid && o.bucket == bad_bucket && bad_slots[o.slot]) begin
           dropped.push_back(o.id);
-        end else if (pick < 0) begin
+        end else if (pick < 0 || (bad_link && l == bad_level && o.bucket >= bad_bucket)) begin
           left_orders[l].push_back(o);
         end else begin
           record_t r;
@@ -806,6 +818,7 @@ module tb_purge;
         bucket_t    b;
         int         chain;
         bit         visited;
+        bit         past_bad;
         record = level_mem[l];
         if (!record.valid) fail($sformatf("level %0d deleted with orders left", l));
         // Only a level the purge visits has its empty buckets unlinked
@@ -816,14 +829,16 @@ module tb_purge;
         end
         b = record.head;
         chain = 0;
+        past_bad = 0;
         while (1) begin
           bucket_word_t word;
           word = bucket_mem[b];
           chain++;
+          if (scenario == "ecc_link" && l == bad_level && b == bad_bucket) past_bad = 1;
           if (bucket_free[b]) fail($sformatf("level %0d links free bucket %0d", l, b));
           if (linked[b]) fail($sformatf("bucket %0d linked twice", b));
           linked[b] = 1;
-          if (visited && b != record.tail && word.status[0].valid + word.status[1].valid
+          if (visited && !past_bad && b != record.tail && word.status[0].valid + word.status[1].valid
               + word.status[2].valid + word.status[3].valid == 0) begin
             fail($sformatf("all-hole bucket %0d left ahead of the tail", b));
           end
@@ -906,6 +921,7 @@ module tb_purge;
     errors = 0;
     force_low = 0;
     bad_valid = 0;
+    bad_link = 0;
     inject_valid = 1'b0;
     inject_generation = '0;
     hole_valid = 1'b0;
@@ -962,6 +978,25 @@ module tb_purge;
         bad_damaged = bad_slots;
         force_low   = 1;
         cancel_seen(8'd1);
+      end
+      "ecc_link": begin
+        // The second bucket of a level of instrument 0 has a bad link word
+        bad_level = -1;
+        for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+          if (level_mem[l].valid && level_mem[l].instrument == '0 && level_mem[l].bucket_count > 1
+              && (bad_level < 0 || level_mem[l].bucket_count > level_mem[bad_level].bucket_count))
+            bad_level = l;
+        end
+        if (bad_level < 0) begin
+          $display("FAIL %s: no chain of two buckets on instrument 0", test_name);
+          $finish;
+        end
+        bad_valid = 1;
+        bad_link = 1;
+        bad_slots = '0;
+        bad_damaged = '0;
+        bad_bucket = bucket_mem[level_mem[bad_level].head].link.next;
+        open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
       "ecc": begin
         bad_valid   = 1;
