@@ -51,11 +51,13 @@ rtl/oid/ldw_oid_pending.sv
 rtl/oid/ldw_oid_stash.sv
 rtl/oid/ldw_oid_kick.sv
 rtl/oid/ldw_oid_decide.sv
+rtl/oid/ldw_oid_events.sv
 rtl/oid/ldw_oid.sv
 rtl/purge/ldw_purge_pkg.sv
 rtl/purge/ldw_purge_filters.sv
 rtl/purge/ldw_purge_scan.sv
 rtl/purge/ldw_purge_level.sv
+rtl/purge/ldw_purge_holes.sv
 rtl/purge/ldw_purge.sv
 rtl/bucket/ldw_bucket_arbiter.sv
 rtl/bucket/ldw_bucket_freelist.sv

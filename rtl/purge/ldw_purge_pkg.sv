@@ -30,8 +30,11 @@ package ldw_purge_pkg;
     logic                prev_valid;
     bucket_t             prev;
     bucket_link_t        prev_link;
-    slot_mask_t          covered;
+    slot_mask_t          cleared;
+    slot_mask_t          deleted;
     slot_mask_t          live;
+    slot_count_t         live_count;
+    logic [QTY_W+1:0]    live_quantity;
     slot_list_t          record_slot;
     slot_count_t         record_count;
     slot_list_t          move_from;
@@ -51,6 +54,19 @@ package ldw_purge_pkg;
       MC_STP_KEY: return attr.stp_key == filter.value;
       default: return instrument == filter.instrument;
     endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Whether a bucket write leaves a hole. Whole words come in and only the
+  // status enables and valid bits are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic clears_status(bucket_enable_t enable, bucket_word_t word);
+    logic clears;
+    clears = 1'b0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (enable.status[s] && !word.status[s].valid) clears = 1'b1;
+    end
+    return clears;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
