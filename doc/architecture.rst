@@ -160,6 +160,74 @@ in the other context's read slot. When a context enters a level it asks for
 the next level, so level changes overlap the sweep. A FOK order runs the same
 pipeline with write-back and records suppressed before it executes.
 
+Each bucket passes three registers on its way through a context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds
+   * - Token
+     - The read answer: bucket word, bucket number, one fault bit and the
+       first, last and tail marks
+   * - Stage A
+     - The slots in time order with their action, quantity, order ID and
+       covering filter generation, the prefix sums and the stop marks
+   * - Back end
+     - The stage B result, held while the back end sends it
+
+Classification and stage A share a cycle, and stage B has no register of its
+own. Its result goes straight into the back end's register, which takes it
+when the previous bucket is sent. The token register has one entry, so a read
+is sent only when the register is empty or stage A is free, in which case the
+token moves on in the same cycle as the read. Both conditions are registers,
+so the fill's ready never reaches the bucket request.
+
+The back end sends its records, deletes, deltas and level writes through
+small FIFOs, one per port. An entry carries only what changes from bucket to
+bucket: a record holds its outcome (trade, mass cancel or STP), the two end
+flags, the resting order ID, one 32-bit value and the quantity, and the level
+price is held once per beat. The command's fields (epoch, instrument,
+aggressor order ID, side, policy and scope) are added as the entry leaves
+the FIFO. This is safe because the context answers only once every FIFO is
+empty, so the command register does not change under a waiting entry. For
+example, a trade record leaves the FIFO as 132 bits and reaches the report
+port as 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Entries
+     - Entry
+   * - Level entries from the front end
+     - 2
+     - Level number, price, head, tail, free tail slots and the three counts
+   * - Records
+     - 2
+     - Up to two records of one bucket and the level price
+   * - Order-ID deletes
+     - 2
+     - Bucket number and, per slot in time order, a valid bit, the slot and
+       the order ID
+   * - Bucket writes and frees
+     - 2
+     - Link and status words with their enables, or a chain to free
+   * - Level writes
+     - 1
+     - Write or delete, with the new record
+   * - Deltas
+     - 1
+     - Price, total quantity and order count
+
+Two record entries hold both beats of a bucket, so the back end can take the
+next bucket while the shared record port, which serves the two contexts in
+turn, takes them. The other FIFOs see at most one entry per bucket or per
+level, except the bucket operations, which can come five in a row when the
+sweep leaves a level (the held write-back and run free of the last bucket,
+then the survivor's write-back, its run free and the chain free of the
+consumed head buckets).
+
 Server latencies
 ----------------
 

@@ -36,7 +36,6 @@ rtl/stp/ldw_stp.sv
 rtl/walk/ldw_walk_front.sv
 rtl/walk/ldw_walk_fill.sv
 rtl/walk/ldw_walk_emit.sv
-rtl/walk/ldw_walk_arbiter.sv
 rtl/walk/ldw_walk_context.sv
 rtl/walk/ldw_walk.sv
 rtl/oid/ldw_oid_pkg.sv

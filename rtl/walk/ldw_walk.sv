@@ -1,9 +1,7 @@
 // Sweep engine: two walk contexts, each with its own bucket port and command
-// port, sharing the level, order-ID delete, record and delta ports. A context
-// sweeps one crossing aggressor across the opposite side and answers with the
-// remaining quantity once every record, delta, write and delete of the sweep
-// has been taken. The level port tags requests with the context number and
-// its responses are steered back by that tag.
+// port, sharing the level, order-ID delete, record and delta ports round robin.
+// The level port tags requests with the context number and its responses are
+// steered back by that tag.
 module ldw_walk
   import ldw_pkg::*;
 (
@@ -20,11 +18,6 @@ module ldw_walk
     input filter_t                  filters[FILTER_COUNT]
 );
 
-  localparam int LEVEL_REQ_W = $bits(level_req_t);
-  localparam int DEL_ROW_W = $bits(oid_delete_row_t);
-  localparam int REC_BEAT_W = $bits(rec_beat_t);
-  localparam int DELTA_BITS = $bits(delta_t);
-
   ldw_level_if lvl_ctx0 ();
   ldw_level_if lvl_ctx1 ();
   ldw_oid_del_if del_ctx0 ();
@@ -34,18 +27,18 @@ module ldw_walk
   ldw_dlt_if dlt_ctx0 ();
   ldw_dlt_if dlt_ctx1 ();
 
-  logic [LEVEL_REQ_W-1:0] lvl_data  [2];
-  logic [  DEL_ROW_W-1:0] del_data  [2];
-  logic [ REC_BEAT_W-1:0] rec_data  [2];
-  logic [ DELTA_BITS-1:0] dlt_data  [2];
-  logic [LEVEL_REQ_W-1:0] lvl_out;
-  logic [  DEL_ROW_W-1:0] del_out;
-  logic [ REC_BEAT_W-1:0] rec_out;
-  logic [ DELTA_BITS-1:0] dlt_out;
-  logic [            1:0] lvl_ready;
-  logic [            1:0] del_ready;
-  logic [            1:0] rec_ready;
-  logic [            1:0] dlt_ready;
+  logic       lvl_grant_valid;
+  logic       lvl_grant;
+  logic [1:0] lvl_onehot;
+  logic       del_grant_valid;
+  logic       del_grant;
+  logic [1:0] del_onehot;
+  logic       rec_grant_valid;
+  logic       rec_grant;
+  logic [1:0] rec_onehot;
+  logic       dlt_grant_valid;
+  logic       dlt_grant;
+  logic [1:0] dlt_onehot;
 
   ldw_walk_context #(
       .CONTEXT(0)
@@ -76,24 +69,22 @@ module ldw_walk
   );
 
   // Level requests
-  assign lvl_data[0] = lvl_ctx0.req;
-  assign lvl_data[1] = lvl_ctx1.req;
-  assign lvl_ctx0.req_ready = lvl_ready[0];
-  assign lvl_ctx1.req_ready = lvl_ready[1];
-  assign lvl.req = level_req_t'(lvl_out);
-
-  ldw_walk_arbiter #(
-      .WIDTH(LEVEL_REQ_W)
+  ldw_rr_arbiter #(
+      .COUNT(2)
   ) u_lvl_arbiter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ({lvl_ctx1.req_valid, lvl_ctx0.req_valid}),
-      .in_ready (lvl_ready),
-      .in_data  (lvl_data),
-      .out_valid(lvl.req_valid),
-      .out_ready(lvl.req_ready),
-      .out_data (lvl_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     ({lvl_ctx1.req_valid, lvl_ctx0.req_valid}),
+      .accept      (lvl.req_ready && lvl_grant_valid),
+      .grant_valid (lvl_grant_valid),
+      .grant_index (lvl_grant),
+      .grant_onehot(lvl_onehot)
   );
+
+  assign lvl.req_valid = lvl_grant_valid;
+  assign lvl.req = lvl_grant ? lvl_ctx1.req : lvl_ctx0.req;
+  assign lvl_ctx0.req_ready = lvl.req_ready && lvl_onehot[0];
+  assign lvl_ctx1.req_ready = lvl.req_ready && lvl_onehot[1];
 
   // Level responses go back by tag
   assign lvl_ctx0.rsp = lvl.rsp;
@@ -103,63 +94,57 @@ module ldw_walk
   assign lvl.rsp_ready = (lvl.rsp.tag == tag_t'(1)) ? lvl_ctx1.rsp_ready : lvl_ctx0.rsp_ready;
 
   // Order-ID deletes
-  assign del_data[0] = del_ctx0.row;
-  assign del_data[1] = del_ctx1.row;
-  assign del_ctx0.ready = del_ready[0];
-  assign del_ctx1.ready = del_ready[1];
-  assign del.row = oid_delete_row_t'(del_out);
-
-  ldw_walk_arbiter #(
-      .WIDTH(DEL_ROW_W)
+  ldw_rr_arbiter #(
+      .COUNT(2)
   ) u_del_arbiter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ({del_ctx1.valid, del_ctx0.valid}),
-      .in_ready (del_ready),
-      .in_data  (del_data),
-      .out_valid(del.valid),
-      .out_ready(del.ready),
-      .out_data (del_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     ({del_ctx1.valid, del_ctx0.valid}),
+      .accept      (del.ready && del_grant_valid),
+      .grant_valid (del_grant_valid),
+      .grant_index (del_grant),
+      .grant_onehot(del_onehot)
   );
+
+  assign del.valid = del_grant_valid;
+  assign del.row = del_grant ? del_ctx1.row : del_ctx0.row;
+  assign del_ctx0.ready = del.ready && del_onehot[0];
+  assign del_ctx1.ready = del.ready && del_onehot[1];
 
   // Records
-  assign rec_data[0] = rec_ctx0.beat;
-  assign rec_data[1] = rec_ctx1.beat;
-  assign rec_ctx0.ready = rec_ready[0];
-  assign rec_ctx1.ready = rec_ready[1];
-  assign rec.beat = rec_beat_t'(rec_out);
-
-  ldw_walk_arbiter #(
-      .WIDTH(REC_BEAT_W)
+  ldw_rr_arbiter #(
+      .COUNT(2)
   ) u_rec_arbiter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ({rec_ctx1.valid, rec_ctx0.valid}),
-      .in_ready (rec_ready),
-      .in_data  (rec_data),
-      .out_valid(rec.valid),
-      .out_ready(rec.ready),
-      .out_data (rec_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     ({rec_ctx1.valid, rec_ctx0.valid}),
+      .accept      (rec.ready && rec_grant_valid),
+      .grant_valid (rec_grant_valid),
+      .grant_index (rec_grant),
+      .grant_onehot(rec_onehot)
   );
+
+  assign rec.valid = rec_grant_valid;
+  assign rec.beat = rec_grant ? rec_ctx1.beat : rec_ctx0.beat;
+  assign rec_ctx0.ready = rec.ready && rec_onehot[0];
+  assign rec_ctx1.ready = rec.ready && rec_onehot[1];
 
   // Deltas
-  assign dlt_data[0] = dlt_ctx0.delta;
-  assign dlt_data[1] = dlt_ctx1.delta;
-  assign dlt_ctx0.ready = dlt_ready[0];
-  assign dlt_ctx1.ready = dlt_ready[1];
-  assign dlt.delta = delta_t'(dlt_out);
-
-  ldw_walk_arbiter #(
-      .WIDTH(DELTA_BITS)
+  ldw_rr_arbiter #(
+      .COUNT(2)
   ) u_dlt_arbiter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ({dlt_ctx1.valid, dlt_ctx0.valid}),
-      .in_ready (dlt_ready),
-      .in_data  (dlt_data),
-      .out_valid(dlt.valid),
-      .out_ready(dlt.ready),
-      .out_data (dlt_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     ({dlt_ctx1.valid, dlt_ctx0.valid}),
+      .accept      (dlt.ready && dlt_grant_valid),
+      .grant_valid (dlt_grant_valid),
+      .grant_index (dlt_grant),
+      .grant_onehot(dlt_onehot)
   );
+
+  assign dlt.valid = dlt_grant_valid;
+  assign dlt.delta = dlt_grant ? dlt_ctx1.delta : dlt_ctx0.delta;
+  assign dlt_ctx0.ready = dlt.ready && dlt_onehot[0];
+  assign dlt_ctx1.ready = dlt.ready && dlt_onehot[1];
 
 endmodule

@@ -5,36 +5,36 @@ module ldw_walk_checker
     parameter int CONTEXT = 0,
     parameter int PROGRESS_BOUND = 64
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   cmd_valid,
-    input logic                   cmd_ready,
-    input logic                   rsp_valid,
-    input logic                   rsp_ready,
-    input walk_rsp_t              rsp,
-    input logic                   busy,
-    input logic                   dry,
-    input logic                   bkt_valid,
-    input logic                   bkt_ready,
-    input bucket_walk_req_t       bkt_req,
-    input logic                   bkt_rsp_valid,
-    input logic                   lvl_valid,
-    input logic                   lvl_ready,
-    input level_req_t             lvl_req,
-    input logic                   lvl_rsp_valid,
-    input logic                   expect_valid,
-    input logic                   del_valid,
-    input logic                   del_ready,
-    input oid_delete_row_t        del_row,
-    input logic                   rec_valid,
-    input logic                   rec_ready,
-    input rec_beat_t              rec_beat,
-    input logic                   dlt_valid,
-    input logic                   dlt_ready,
-    input delta_t                 dlt_delta,
-    input logic                   token_valid,
-    input logic             [1:0] token_count,
-    input logic                   drained
+    input logic             clk,
+    input logic             rst_n,
+    input logic             cmd_valid,
+    input logic             cmd_ready,
+    input logic             rsp_valid,
+    input logic             rsp_ready,
+    input walk_rsp_t        rsp,
+    input logic             busy,
+    input logic             dry,
+    input logic             bkt_valid,
+    input logic             bkt_ready,
+    input bucket_walk_req_t bkt_req,
+    input logic             bkt_rsp_valid,
+    input logic             lvl_valid,
+    input logic             lvl_ready,
+    input level_req_t       lvl_req,
+    input logic             lvl_rsp_valid,
+    input logic             expect_valid,
+    input logic             del_valid,
+    input logic             del_ready,
+    input oid_delete_row_t  del_row,
+    input logic             rec_valid,
+    input logic             rec_ready,
+    input rec_beat_t        rec_beat,
+    input logic             dlt_valid,
+    input logic             dlt_ready,
+    input delta_t           dlt_delta,
+    input logic             token_valid,
+    input logic             token_count,
+    input logic             drained
 );
 
   logic bkt_read_fire;
@@ -81,7 +81,7 @@ module ldw_walk_checker
 
   // Read answers come one cycle after the grant and always find room
   assert property (@(posedge clk) disable iff (!rst_n) bkt_rsp_valid |-> $past(bkt_read_fire));
-  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> token_count < 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> token_count == 1'b0);
 
   // Level answers belong to a request of this context
   assert property (@(posedge clk) disable iff (!rst_n) lvl_rsp_valid |-> expect_valid);

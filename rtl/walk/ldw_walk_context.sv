@@ -1,9 +1,10 @@
-// One walk context: front end, token FIFO, classification, the two fill
-// stages and the back end, with FIFOs in front of every port so a stalled port
-// holds the pipeline without losing a read response. The bucket port carries
-// the chain reads and the write-backs of the same context.
-// The level port tags its requests with the context number and routes each
-// response to the front end or drops it, by the order in which they were sent.
+// One walk context: front end, token register, classification into stage A
+// of the fill, stage B into the back end, and small FIFOs in front of every
+// port so a stalled port holds the pipeline without losing a read response.
+// The bucket port carries the chain reads and the write-backs of the same
+// context. The level port tags its requests with the context number and
+// routes each response to the front end or drops it, by the order in which
+// they were sent.
 module ldw_walk_context
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
@@ -21,121 +22,125 @@ module ldw_walk_context
     input filter_t                  filters[FILTER_COUNT]
 );
 
-  localparam int TOKEN_DEPTH = 2;
+  localparam int TOKEN_DEPTH = 1;
   localparam int TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
-  localparam int LEVEL_DEPTH = 4;
-  localparam int REC_DEPTH = 4;
+  localparam int LEVEL_DEPTH = 2;
+  localparam int REC_DEPTH = 2;
   localparam int DEL_DEPTH = 2;
-  localparam int OP_DEPTH = 4;
-  localparam int LVL_DEPTH = 2;
-  localparam int DLT_DEPTH = 2;
+  localparam int OP_DEPTH = 2;
+  localparam int LVL_DEPTH = 1;
+  localparam int DLT_DEPTH = 1;
   localparam int EXPECT_DEPTH = 4;
   localparam int TOKEN_W = $bits(walk_token_t);
   localparam int LEVEL_ENTRY_W = $bits(walk_level_t);
 
   // Command
-  walk_cmd_t                                    command;
-  logic                                         busy;
-  logic                                         start;
-  logic                                         finish;
-  logic                                         sweep_over;
-  logic                                         drained;
-  logic                                         rsp_valid;
-  walk_rsp_t                                    rsp;
+  walk_cmd_t                                      command;
+  logic                                           busy;
+  logic                                           start;
+  logic                                           finish;
+  logic                                           sweep_over;
+  logic                                           drained;
+  logic                                           rsp_valid;
+  walk_rsp_t                                      rsp;
 
   // Front end
-  logic                                         read_valid;
-  logic                                         read_ready;
-  bucket_t                                      read_bucket;
-  logic                                         token_valid;
-  walk_token_t                                  token;
-  logic            [         TOKEN_COUNT_W-1:0] token_count;
-  logic                                         front_level_valid;
-  logic                                         front_level_ready;
-  walk_level_t                                  front_level;
-  logic                                         front_lvl_valid;
-  logic                                         front_lvl_ready;
-  level_req_t                                   front_lvl_req;
-  logic                                         front_rsp_valid;
-  logic                                         front_idle;
-  logic                                         front_done;
-  logic                                         front_fault;
+  logic                                           read_valid;
+  logic                                           read_ready;
+  bucket_t                                        read_bucket;
+  logic                                           token_valid;
+  walk_token_t                                    token;
+  logic              [         TOKEN_COUNT_W-1:0] token_count;
+  logic                                           token_room;
+  logic                                           front_level_valid;
+  logic                                           front_level_ready;
+  walk_level_t                                    front_level;
+  logic                                           front_lvl_valid;
+  logic                                           front_lvl_ready;
+  level_req_t                                     front_lvl_req;
+  logic                                           front_rsp_valid;
+  logic                                           front_idle;
+  logic                                           front_done;
+  logic                                           front_fault;
 
   // Token FIFO and classification
-  logic                                         head_valid;
-  logic                                         head_ready;
-  walk_token_t                                  head;
-  slot_action_e    [            SLOT_COUNT-1:0] actions;
-  gen_t            [            SLOT_COUNT-1:0] cover_generation;
-  walk_bucket_t                                 classified;
-  logic                                         class_valid;
-  walk_bucket_t                                 class_q;
+  logic                                           head_valid;
+  logic                                           head_ready;
+  walk_token_t                                    head;
+  slot_action_e      [            SLOT_COUNT-1:0] actions;
+  gen_t              [            SLOT_COUNT-1:0] cover_generation;
+  walk_bucket_t                                   classified;
 
   // Fill
-  logic                                         fill_in_ready;
-  logic                                         fill_out_valid;
-  logic                                         fill_out_ready;
-  walk_result_t                                 fill_result;
-  logic                                         fill_busy;
-  logic                                         stopped;
-  qty_t                                         remaining;
-  logic                                         exhausted;
-  logic                                         aggressor_ended;
-  logic                                         traded;
-  logic                                         fill_fault;
+  logic                                           fill_in_ready;
+  logic                                           fill_out_valid;
+  logic                                           fill_out_ready;
+  walk_result_t                                   fill_result;
+  logic                                           fill_busy;
+  logic                                           stopped;
+  qty_t                                           remaining;
+  logic                                           exhausted;
+  logic                                           aggressor_ended;
+  logic                                           traded;
+  logic                                           fill_fault;
 
   // Level queue
-  logic                                         queue_valid;
-  logic                                         queue_ready;
-  logic                                         queue_drop;
-  walk_level_t                                  queue_head;
-  logic            [ $clog2(LEVEL_DEPTH+1)-1:0] queue_count;
-  logic                                         emit_level_ready;
+  logic                                           queue_valid;
+  logic                                           queue_ready;
+  logic                                           queue_drop;
+  walk_level_t                                    queue_head;
+  logic              [ $clog2(LEVEL_DEPTH+1)-1:0] queue_count;
+  logic                                           emit_level_ready;
 
   // Back end
-  logic                                         emit_busy;
-  logic                                         emit_rec_valid;
-  logic                                         emit_rec_ready;
-  rec_beat_t                                    emit_rec_beat;
-  logic                                         emit_del_valid;
-  logic                                         emit_del_ready;
-  oid_delete_row_t                              emit_del_row;
-  logic                                         emit_op_valid;
-  logic                                         emit_op_ready;
-  walk_bucket_op_t                              emit_op;
-  logic                                         emit_lvl_valid;
-  logic                                         emit_lvl_ready;
-  level_req_t                                   emit_lvl_req;
-  logic                                         emit_dlt_valid;
-  logic                                         emit_dlt_ready;
-  delta_t                                       emit_dlt_delta;
+  logic                                           emit_busy;
+  logic                                           emit_rec_valid;
+  logic                                           emit_rec_ready;
+  walk_beat_t                                     emit_rec_beat;
+  logic                                           emit_del_valid;
+  logic                                           emit_del_ready;
+  walk_delete_t                                   emit_del_row;
+  logic                                           emit_op_valid;
+  logic                                           emit_op_ready;
+  walk_bucket_op_t                                emit_op;
+  logic                                           emit_lvl_valid;
+  logic                                           emit_lvl_ready;
+  walk_level_write_t                              emit_lvl_req;
+  logic                                           emit_dlt_valid;
+  logic                                           emit_dlt_ready;
+  walk_delta_t                                    emit_dlt_delta;
 
   // Port FIFOs
-  logic            [   $clog2(REC_DEPTH+1)-1:0] rec_count;
-  logic            [   $clog2(DEL_DEPTH+1)-1:0] del_count;
-  logic            [    $clog2(OP_DEPTH+1)-1:0] op_count;
-  logic            [   $clog2(LVL_DEPTH+1)-1:0] lvl_count;
-  logic            [   $clog2(DLT_DEPTH+1)-1:0] dlt_count;
-  logic            [$clog2(EXPECT_DEPTH+1)-1:0] expect_count;
-  logic                                         op_head_valid;
-  logic                                         op_head_ready;
-  walk_bucket_op_t                              op_head;
-  logic                                         lvl_head_valid;
-  logic                                         lvl_head_ready;
-  level_req_t                                   lvl_head;
+  logic              [   $clog2(REC_DEPTH+1)-1:0] rec_count;
+  logic              [   $clog2(DEL_DEPTH+1)-1:0] del_count;
+  logic              [    $clog2(OP_DEPTH+1)-1:0] op_count;
+  logic              [   $clog2(LVL_DEPTH+1)-1:0] lvl_count;
+  logic              [   $clog2(DLT_DEPTH+1)-1:0] dlt_count;
+  logic              [$clog2(EXPECT_DEPTH+1)-1:0] expect_count;
+  logic                                           op_head_valid;
+  logic                                           op_head_ready;
+  walk_bucket_op_t                                op_head;
+  logic                                           lvl_head_valid;
+  logic                                           lvl_head_ready;
+  walk_level_write_t                              lvl_head;
+  level_req_t                                     lvl_write;
+  walk_beat_t                                     rec_head;
+  walk_delete_t                                   del_head;
+  walk_delta_t                                    dlt_head;
+  side_e                                          resting_side;
 
   // Port selection
-  logic                                         bkt_hold;
-  logic                                         bkt_hold_op;
-  logic                                         bkt_pick_op;
-  logic                                         lvl_hold;
-  logic                                         lvl_hold_back;
-  logic                                         lvl_pick_back;
-  logic                                         lvl_room;
-  logic                                         expect_ready;
-  logic                                         expect_valid;
-  logic                                         expect_front;
-  logic                                         lvl_fire;
+  logic                                           bkt_hold;
+  logic                                           bkt_hold_op;
+  logic                                           bkt_pick_op;
+  logic                                           lvl_hold;
+  logic                                           lvl_hold_back;
+  logic                                           lvl_pick_back;
+  logic                                           lvl_room;
+  logic                                           expect_ready;
+  logic                                           expect_valid;
+  logic                                           expect_front;
+  logic                                           lvl_fire;
 
   // Command and response
   assign cmd.cmd_ready = !busy && rst_n;
@@ -144,14 +149,13 @@ module ldw_walk_context
   assign cmd.rsp = rsp;
 
   assign sweep_over = stopped || front_done;
-  assign drained = front_idle && token_count == '0 && !class_valid && !fill_busy && !emit_busy
+  assign drained = front_idle && token_count == '0 && !fill_busy && !emit_busy
       && queue_count == '0 && rec_count == '0 && del_count == '0 && op_count == '0
       && lvl_count == '0 && dlt_count == '0 && expect_count == '0;
   assign finish = busy && !rsp_valid && !start && sweep_over && drained;
 
   // Entries for levels the sweep never reached are dropped once it is over
-  assign queue_drop = sweep_over && front_idle && token_count == '0 && !class_valid
-      && !fill_busy && !emit_busy;
+  assign queue_drop = sweep_over && front_idle && token_count == '0 && !fill_busy && !emit_busy;
   assign queue_ready = emit_level_ready || queue_drop;
 
   always_ff @(posedge clk) begin
@@ -186,9 +190,7 @@ module ldw_walk_context
     end
   end
 
-  ldw_walk_front #(
-      .TOKEN_DEPTH(TOKEN_DEPTH)
-  ) u_front (
+  ldw_walk_front u_front (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (start),
@@ -199,7 +201,7 @@ module ldw_walk_context
       .read_bucket   (read_bucket),
       .read_rsp_valid(bkt.rsp_valid),
       .read_rsp      (bkt.rsp),
-      .token_count   (token_count),
+      .token_room    (token_room),
       .token_valid   (token_valid),
       .token         (token),
       .level_valid   (front_level_valid),
@@ -215,8 +217,13 @@ module ldw_walk_context
       .fault         (front_fault)
   );
 
-  // Room for every read in flight is reserved before the read is sent, so a
-  // push always finds the FIFO ready and s_ready is left open.
+  // A read goes only when its answer will find the token register empty: it
+  // is empty now, or stage A of the fill is empty, so the head moves on in
+  // this cycle. A push then always finds the FIFO ready and s_ready is left
+  // open. The check uses registers only, to keep the fill's ready off the
+  // bucket request path.
+  assign token_room = token_count == '0 || !fill_busy;
+
   /* verilator lint_off PINCONNECTEMPTY */
   ldw_fifo #(
       .WIDTH(TOKEN_W),
@@ -274,8 +281,7 @@ module ldw_walk_context
     classified.first = head.first;
     classified.last = head.last;
     classified.tail = head.tail;
-    classified.fault = head.uncorrectable.link || head.uncorrectable.status != '0
-        || head.uncorrectable.attr != '0;
+    classified.fault = head.fault;
     for (int p = 0; p < SLOT_COUNT; p++) begin
       slot_t slot;
       logic  repeated;
@@ -292,21 +298,7 @@ module ldw_walk_context
     end
   end
 
-  assign head_ready = !class_valid || fill_in_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      class_valid <= 1'b0;
-    end else if (head_ready) begin
-      class_valid <= head_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_ready && head_valid) begin
-      class_q <= classified;
-    end
-  end
+  assign head_ready = fill_in_ready;
 
   ldw_walk_fill u_fill (
       .clk            (clk),
@@ -314,9 +306,9 @@ module ldw_walk_context
       .start          (start),
       .dry            (command.dry),
       .quantity       (cmd.cmd.quantity),
-      .in_valid       (class_valid),
+      .in_valid       (head_valid),
       .in_ready       (fill_in_ready),
-      .in_bucket      (class_q),
+      .in_bucket      (classified),
       .out_valid      (fill_out_valid),
       .out_ready      (fill_out_ready),
       .out_result     (fill_result),
@@ -332,7 +324,7 @@ module ldw_walk_context
   ldw_walk_emit u_emit (
       .clk        (clk),
       .rst_n      (rst_n),
-      .cmd        (command),
+      .dry        (command.dry),
       .in_valid   (fill_out_valid),
       .in_ready   (fill_out_ready),
       .in_result  (fill_result),
@@ -359,7 +351,7 @@ module ldw_walk_context
 
   // Port FIFOs
   ldw_fifo #(
-      .WIDTH($bits(rec_beat_t)),
+      .WIDTH($bits(walk_beat_t)),
       .DEPTH(REC_DEPTH)
   ) u_rec_fifo (
       .clk    (clk),
@@ -369,12 +361,12 @@ module ldw_walk_context
       .s_data (emit_rec_beat),
       .m_valid(rec.valid),
       .m_ready(rec.ready),
-      .m_data (rec.beat),
+      .m_data (rec_head),
       .count  (rec_count)
   );
 
   ldw_fifo #(
-      .WIDTH($bits(oid_delete_row_t)),
+      .WIDTH($bits(walk_delete_t)),
       .DEPTH(DEL_DEPTH)
   ) u_del_fifo (
       .clk    (clk),
@@ -384,12 +376,12 @@ module ldw_walk_context
       .s_data (emit_del_row),
       .m_valid(del.valid),
       .m_ready(del.ready),
-      .m_data (del.row),
+      .m_data (del_head),
       .count  (del_count)
   );
 
   ldw_fifo #(
-      .WIDTH($bits(delta_t)),
+      .WIDTH($bits(walk_delta_t)),
       .DEPTH(DLT_DEPTH)
   ) u_dlt_fifo (
       .clk    (clk),
@@ -399,7 +391,7 @@ module ldw_walk_context
       .s_data (emit_dlt_delta),
       .m_valid(dlt.valid),
       .m_ready(dlt.ready),
-      .m_data (dlt.delta),
+      .m_data (dlt_head),
       .count  (dlt_count)
   );
 
@@ -419,7 +411,7 @@ module ldw_walk_context
   );
 
   ldw_fifo #(
-      .WIDTH($bits(level_req_t)),
+      .WIDTH($bits(walk_level_write_t)),
       .DEPTH(LVL_DEPTH)
   ) u_lvl_fifo (
       .clk    (clk),
@@ -432,6 +424,72 @@ module ldw_walk_context
       .m_data (lvl_head),
       .count  (lvl_count)
   );
+
+  // Records, deletes and deltas take the command's fields on the way out.
+  // The FIFOs drain before the response, so the command is still in place.
+  assign resting_side = opposite(command.side);
+
+  always_comb begin
+    rec.beat = '0;
+    rec.beat.count = rec_head.count;
+    for (int k = 0; k < RECORDS_PER_BEAT; k++) begin
+      walk_record_t compact;
+      record_t      record;
+      compact = rec_head.records[k];
+      record = '0;
+      record.epoch = command.epoch;
+      record.instrument = command.instrument;
+      record.flags[FLAG_TERMINAL] = compact.aggressor_end;
+      record.flags[FLAG_TERMINAL_OTHER] = compact.resting_end;
+      record.flags[FLAG_SIDE] = command.side;
+      record.order_id = command.order_id;
+      record.other = 64'(compact.order_id);
+      record.price = rec_head.price;
+      record.quantity = compact.quantity;
+      unique case (compact.outcome)
+        OUT_TRADE: record.rec_type = REC_TRADE;
+        OUT_COVERED: begin
+          record.rec_type = REC_MASS_CANCEL;
+          record.flags = '0;
+          record.flags[FLAG_TERMINAL] = 1'b1;
+          record.flags[FLAG_SIDE] = resting_side;
+          record.order_id = compact.order_id;
+          record.other = 64'(compact.value);
+        end
+        default: begin
+          record.rec_type = REC_STP;
+          record.code = code_t'(command.policy);
+          record.detail = 8'(command.scope);
+          record.price = compact.value;
+        end
+      endcase
+      if (k < int'(rec_head.count)) begin
+        rec.beat.records[k] = record;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < SLOT_COUNT; p++) begin
+      del.row[p] = '0;
+      del.row[p].valid = del_head.valid[p];
+      del.row[p].instrument = command.instrument;
+      del.row[p].order_id = del_head.order_id[p];
+      del.row[p].handle.valid = del_head.valid[p];
+      del.row[p].handle.bucket = del_head.bucket;
+      del.row[p].handle.slot = del_head.slot[p];
+    end
+  end
+
+  always_comb begin
+    dlt.delta = '0;
+    dlt.delta.side = 8'(resting_side);
+    dlt.delta.instrument = command.instrument;
+    dlt.delta.epoch = command.epoch;
+    dlt.delta.price = dlt_head.price;
+    dlt.delta.total_quantity = dlt_head.total_quantity;
+    dlt.delta.order_count = dlt_head.order_count;
+  end
 
   // Bucket port. A chain read goes first because it can only come every
   // other cycle, so write-backs and frees take the cycles in between and the
@@ -446,9 +504,10 @@ module ldw_walk_context
     bkt.req = '0;
     bkt.req.instrument = command.instrument;
     if (bkt_pick_op) begin
-      bkt.req.op = op_head.op;
+      bkt.req.op = op_head.free ? BW_FREE_CHAIN : BW_WRITE;
       bkt.req.bucket = op_head.bucket;
-      bkt.req.enable = op_head.enable;
+      bkt.req.enable.link = op_head.link_enable;
+      bkt.req.enable.status = op_head.status_enable;
       bkt.req.word.link = op_head.link;
       bkt.req.word.status = op_head.status;
       bkt.req.tail = op_head.tail;
@@ -478,7 +537,26 @@ module ldw_walk_context
   assign front_lvl_ready = !lvl_pick_back && lvl_fire;
 
   always_comb begin
-    lvl.req = lvl_pick_back ? lvl_head : front_lvl_req;
+    lvl_write = '0;
+    lvl_write.op = lvl_head.remove ? LVL_DELETE : LVL_WRITE;
+    lvl_write.instrument = command.instrument;
+    lvl_write.side = resting_side;
+    lvl_write.price = lvl_head.entry.price;
+    lvl_write.level = lvl_head.entry.level;
+    lvl_write.record.valid = 1'b1;
+    lvl_write.record.instrument = command.instrument;
+    lvl_write.record.side = resting_side;
+    lvl_write.record.price = lvl_head.entry.price;
+    lvl_write.record.head = lvl_head.entry.head;
+    lvl_write.record.tail = lvl_head.entry.tail;
+    lvl_write.record.tail_free = lvl_head.entry.tail_free;
+    lvl_write.record.bucket_count = lvl_head.entry.bucket_count;
+    lvl_write.record.order_count = lvl_head.entry.order_count;
+    lvl_write.record.total_quantity = lvl_head.entry.total_quantity;
+  end
+
+  always_comb begin
+    lvl.req = lvl_pick_back ? lvl_write : front_lvl_req;
     lvl.req.tag = tag_t'(CONTEXT);
   end
 

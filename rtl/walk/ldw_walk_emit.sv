@@ -10,34 +10,31 @@ module ldw_walk_emit
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
 (
-    input  logic            clk,
-    input  logic            rst_n,
-    // The emit stage reads only the aggressor's identity and snapshot
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_cmd_t       cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            in_valid,
-    output logic            in_ready,
-    input  walk_result_t    in_result,
-    input  logic            level_valid,
-    output logic            level_ready,
-    input  walk_level_t     level,
-    output logic            rec_valid,
-    input  logic            rec_ready,
-    output rec_beat_t       rec_beat,
-    output logic            del_valid,
-    input  logic            del_ready,
-    output oid_delete_row_t del_row,
-    output logic            op_valid,
-    input  logic            op_ready,
-    output walk_bucket_op_t op,
-    output logic            lvl_valid,
-    input  logic            lvl_ready,
-    output level_req_t      lvl_req,
-    output logic            dlt_valid,
-    input  logic            dlt_ready,
-    output delta_t          dlt_delta,
-    output logic            busy
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              dry,
+    input  logic              in_valid,
+    output logic              in_ready,
+    input  walk_result_t      in_result,
+    input  logic              level_valid,
+    output logic              level_ready,
+    input  walk_level_t       level,
+    output logic              rec_valid,
+    input  logic              rec_ready,
+    output walk_beat_t        rec_beat,
+    output logic              del_valid,
+    input  logic              del_ready,
+    output walk_delete_t      del_row,
+    output logic              op_valid,
+    input  logic              op_ready,
+    output walk_bucket_op_t   op,
+    output logic              lvl_valid,
+    input  logic              lvl_ready,
+    output walk_level_write_t lvl_req,
+    output logic              dlt_valid,
+    input  logic              dlt_ready,
+    output walk_delta_t       dlt_delta,
+    output logic              busy
 );
 
   typedef enum logic [2:0] {
@@ -92,15 +89,15 @@ module ldw_walk_emit
   bucket_t                             run_next;
 
   // Bucket outcome
-  record_t         [   SLOT_COUNT-1:0] records;
+  walk_record_t    [   SLOT_COUNT-1:0] records;
   logic            [   SLOT_COUNT-1:0] has_record;
-  record_t         [   SLOT_COUNT-1:0] packed_records;
+  walk_record_t    [   SLOT_COUNT-1:0] packed_records;
   logic            [              2:0] record_count;
   logic            [   SLOT_COUNT-1:0] valid_after;
   logic            [   SLOT_COUNT-1:0] changed;
   logic            [   SLOT_COUNT-1:0] ended;
   slot_status_t    [   SLOT_COUNT-1:0] status_after;
-  oid_delete_row_t                     deletes;
+  walk_delete_t                        deletes;
   sum_t                                removed;
   logic            [              2:0] ended_here;
   logic            [   SLOT_COUNT-1:0] taken;
@@ -115,7 +112,7 @@ module ldw_walk_emit
 
   // Level outcome
   logic                                emptied;
-  level_rec_t                          after;
+  walk_level_t                         after;
   logic                                record_changed;
   logic                                totals_changed;
   logic            [LEVEL_TOTAL_W-1:0] total_after;
@@ -127,42 +124,25 @@ module ldw_walk_emit
   logic                                lvl_want;
   logic                                dlt_want;
 
-  side_e                               resting_side;
-
-  assign resting_side = opposite(cmd.side);
-  assign active = !cmd.dry && !result.bucket.fault;
-  assign leave = result.level_done && !cmd.dry;
+  assign active = !dry && !result.bucket.fault;
+  assign leave  = result.level_done && !dry;
 
   // Records in time order
   always_comb begin
     for (int p = 0; p < SLOT_COUNT; p++) begin
       records[p] = '0;
-      records[p].epoch = cmd.epoch;
-      records[p].instrument = cmd.instrument;
-      records[p].flags[FLAG_TERMINAL] = result.fills[p].aggressor_end;
-      records[p].flags[FLAG_TERMINAL_OTHER] = result.fills[p].resting_end;
-      records[p].flags[FLAG_SIDE] = cmd.side;
-      records[p].order_id = cmd.order_id;
-      records[p].other = 64'(result.bucket.slots[p].order_id);
+      records[p].aggressor_end = result.fills[p].aggressor_end;
+      records[p].resting_end = result.fills[p].resting_end;
+      records[p].order_id = result.bucket.slots[p].order_id;
+      records[p].quantity = result.fills[p].resting_take;
       if (result.bucket.slots[p].action == ACT_TRADE) begin
-        records[p].rec_type = REC_TRADE;
-        records[p].price = current.record.price;
-        records[p].quantity = result.fills[p].resting_take;
+        records[p].outcome = OUT_TRADE;
       end else if (result.bucket.slots[p].action == ACT_COVERED) begin
-        records[p].rec_type = REC_MASS_CANCEL;
-        records[p].flags = '0;
-        records[p].flags[FLAG_TERMINAL] = 1'b1;
-        records[p].flags[FLAG_SIDE] = resting_side;
-        records[p].order_id = result.bucket.slots[p].order_id;
-        records[p].other = 64'(result.bucket.slots[p].generation);
-        records[p].price = current.record.price;
-        records[p].quantity = result.fills[p].resting_take;
+        records[p].outcome = OUT_COVERED;
+        records[p].value   = result.bucket.slots[p].generation;
       end else begin
-        records[p].rec_type = REC_STP;
-        records[p].code = code_t'(cmd.policy);
-        records[p].detail = 8'(cmd.scope);
-        records[p].price = result.fills[p].aggressor_take;
-        records[p].quantity = result.fills[p].resting_take;
+        records[p].outcome = OUT_STP;
+        records[p].value   = result.fills[p].aggressor_take;
       end
       has_record[p] = result.fills[p].met && active;
     end
@@ -190,7 +170,6 @@ module ldw_walk_emit
     changed = '0;
     ended = '0;
     status_after = '0;
-    deletes = '0;
     for (int p = 0; p < SLOT_COUNT; p++) begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
         if (result.bucket.slots[p].slot == SLOT_W'(s) && result.bucket.slots[p].action != ACT_HOLE) begin
@@ -199,12 +178,6 @@ module ldw_walk_emit
           ended[s] = result.fills[p].met && result.fills[p].resting_end;
           status_after[s].valid = valid_after[s];
           status_after[s].quantity = valid_after[s] ? result.bucket.slots[p].quantity - result.fills[p].resting_take : '0;
-          deletes[s].valid = ended[s];
-          deletes[s].instrument = cmd.instrument;
-          deletes[s].order_id = result.bucket.slots[p].order_id;
-          deletes[s].handle.valid = 1'b1;
-          deletes[s].handle.bucket = result.bucket.bucket;
-          deletes[s].handle.slot = SLOT_W'(s);
         end
       end
     end
@@ -214,6 +187,18 @@ module ldw_walk_emit
     end
     removed = (SUM_W'(result.fills[0].resting_take) + SUM_W'(result.fills[1].resting_take))
         + (SUM_W'(result.fills[2].resting_take) + SUM_W'(result.fills[3].resting_take));
+  end
+
+  // Deletes stay in time order, each naming its own slot
+  always_comb begin
+    deletes = '0;
+    deletes.bucket = result.bucket.bucket;
+    for (int p = 0; p < SLOT_COUNT; p++) begin
+      deletes.valid[p] = result.bucket.slots[p].action != ACT_HOLE && result.fills[p].met
+          && result.fills[p].resting_end;
+      deletes.slot[p] = result.bucket.slots[p].slot;
+      deletes.order_id[p] = result.bucket.slots[p].order_id;
+    end
   end
 
   // What happens to the bucket
@@ -227,17 +212,16 @@ module ldw_walk_emit
 
   always_comb begin
     flush_op = '0;
-    flush_op.op = BW_WRITE;
     flush_op.bucket = survivor;
-    flush_op.enable.status = survivor_enable;
-    flush_op.enable.link = run_count != '0;
+    flush_op.status_enable = survivor_enable;
+    flush_op.link_enable = run_count != '0;
     flush_op.status = survivor_status;
     flush_op.link = survivor_link;
     flush_op.link.has_next = run_has_next;
     flush_op.link.next = run_next;
 
     run_op = '0;
-    run_op.op = BW_FREE_CHAIN;
+    run_op.free = 1'b1;
     run_op.bucket = run_head;
     run_op.tail = run_last;
     run_op.count = run_count;
@@ -245,25 +229,25 @@ module ldw_walk_emit
     // An emptied level may end in all-hole buckets the sweep never reached,
     // so its whole chain is freed from the record.
     prefix_op = '0;
-    prefix_op.op = BW_FREE_CHAIN;
+    prefix_op.free = 1'b1;
     prefix_op.bucket = prefix_head;
     prefix_op.tail = prefix_last;
     prefix_op.count = prefix_count;
     if (emptied) begin
-      prefix_op.bucket = current.record.head;
-      prefix_op.tail   = current.record.tail;
-      prefix_op.count  = current.record.bucket_count;
+      prefix_op.bucket = current.head;
+      prefix_op.tail   = current.tail;
+      prefix_op.count  = current.bucket_count;
     end
   end
 
   // Level record when the sweep leaves it
   always_comb begin
-    emptied = ended_count == current.record.order_count;
+    emptied = ended_count == current.order_count;
     total_after = level_total - LEVEL_TOTAL_W'(pending_valid ? pending_removed : '0);
-    after = current.record;
-    after.order_count = current.record.order_count - ended_count;
+    after = current;
+    after.order_count = current.order_count - ended_count;
     after.total_quantity = total_after;
-    after.bucket_count = current.record.bucket_count - prefix_count - unlinked_count;
+    after.bucket_count = current.bucket_count - prefix_count - unlinked_count;
     if (prefix_count != '0) begin
       after.head = prefix_next;
     end
@@ -272,26 +256,18 @@ module ldw_walk_emit
     end
     totals_changed = ended_count != '0 || removed_any;
     record_changed = totals_changed || prefix_count != '0 || unlinked_count != '0
-        || after.tail_free != current.record.tail_free;
+        || after.tail_free != current.tail_free;
 
-    lvl_req = '0;
-    lvl_req.op = emptied ? LVL_DELETE : LVL_WRITE;
-    lvl_req.instrument = cmd.instrument;
-    lvl_req.side = resting_side;
-    lvl_req.price = current.record.price;
-    lvl_req.level = current.level;
-    lvl_req.record = after;
+    lvl_req.remove = emptied;
+    lvl_req.entry = after;
     if (emptied) begin
-      lvl_req.record.order_count = '0;
-      lvl_req.record.total_quantity = '0;
-      lvl_req.record.bucket_count = '0;
+      lvl_req.entry.order_count = '0;
+      lvl_req.entry.total_quantity = '0;
+      lvl_req.entry.bucket_count = '0;
     end
 
     dlt_delta = '0;
-    dlt_delta.side = 8'(resting_side);
-    dlt_delta.instrument = cmd.instrument;
-    dlt_delta.epoch = cmd.epoch;
-    dlt_delta.price = current.record.price;
+    dlt_delta.price = current.price;
     if (!emptied) begin
       dlt_delta.total_quantity = total_after;
       dlt_delta.order_count = (after.order_count > LEVEL_COUNT_W'({COUNT_SAT_W{1'b1}}))
@@ -307,6 +283,7 @@ module ldw_walk_emit
     lvl_want = 1'b0;
     dlt_want = 1'b0;
     rec_beat = '0;
+    rec_beat.price = current.price;
     op = flush_op;
     del_row = deletes;
     unique case (step)
@@ -427,7 +404,7 @@ module ldw_walk_emit
 
     if (load && in_result.bucket.first) begin
       current <= level;
-      level_total <= level.record.total_quantity;
+      level_total <= level.total_quantity;
       ended_count <= '0;
       removed_any <= 1'b0;
       prefix_count <= '0;

@@ -1,9 +1,12 @@
-// Two-stage fill of one walk context. Stage A turns the classified slots into
-// prefix sums of the quantity each slot would take from the aggressor and marks
-// the first slot that stops the sweep whatever the quantity. Stage B compares
+// Two-stage fill of one walk context. Stage A takes the slots as they are
+// classified from the token register, turns them into prefix sums of the
+// quantity each slot would take from the aggressor and marks the first slot
+// that stops the sweep whatever the quantity. Stage B compares
 // the sums with the remaining quantity R, gives every slot its outcome and
 // produces the next R, so only stage B carries state from one bucket to the
-// next. Buckets that arrive after the sweep has stopped are dropped.
+// next. Stage B has no register of its own: its result is taken by the back
+// end's bucket register. Buckets that arrive after the sweep has stopped are
+// dropped.
 //
 // A dry pass counts trades only. Decrement and cancel stops it like cancel
 // newest, because R reduced without a trade can no longer be filled by trades
@@ -35,16 +38,14 @@ module ldw_walk_fill
   logic                          a_valid;
   walk_sums_t                    a_q;
   walk_sums_t                    a_d;
-  logic                          b_valid;
-  walk_result_t                  b_q;
   walk_result_t                  b_d;
-  logic                          b_free;
   logic                          b_fire;
   logic                          a_fire;
   qty_t                          remaining_next;
   logic                          stop_next;
   logic                          exhaust_next;
   logic         [SLOT_COUNT-1:0] is_trade;
+  logic         [       SUM_W:0] difference     [SLOT_COUNT];
 
   // Stage A
   always_comb begin
@@ -69,9 +70,15 @@ module ldw_walk_fill
     a_d.prefix[3] = (take[0] + take[1]) + (take[2] + take[3]);
   end
 
+  // R against the prefix sums
+  always_comb begin
+    for (int p = 0; p < SLOT_COUNT; p++) begin
+      difference[p] = {1'b0, SUM_W'(remaining)} - {1'b0, a_q.prefix[p]};
+    end
+  end
+
   // Stage B
   always_comb begin
-    logic [SUM_W:0] difference[SLOT_COUNT];
     logic [SLOT_COUNT-1:0] covers;
     logic [SLOT_COUNT-1:0] spent;
     logic [SLOT_COUNT-1:0] ahead;
@@ -81,9 +88,8 @@ module ldw_walk_fill
     b_d = '0;
     b_d.bucket = a_q.bucket;
     for (int p = 0; p < SLOT_COUNT; p++) begin
-      difference[p] = {1'b0, SUM_W'(remaining)} - {1'b0, a_q.prefix[p]};
       covers[p] = !difference[p][SUM_W];
-      spent[p] = difference[p][SUM_W] || (difference[p] == '0);
+      spent[p]  = difference[p][SUM_W] || (difference[p] == '0);
     end
 
     // R left when the sweep reaches each slot
@@ -150,18 +156,16 @@ module ldw_walk_fill
   end
 
   // Pipeline control
-  assign b_free = !b_valid || out_ready;
-  assign b_fire = a_valid && (stopped || b_free);
+  assign b_fire = a_valid && (stopped || out_ready);
   assign a_fire = in_valid && in_ready;
   assign in_ready = !a_valid || b_fire;
-  assign out_valid = b_valid;
-  assign out_result = b_q;
-  assign busy = a_valid || b_valid;
+  assign out_valid = a_valid && !stopped;
+  assign out_result = b_d;
+  assign busy = a_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
-      b_valid <= 1'b0;
       stopped <= 1'b0;
       remaining <= '0;
       exhausted <= 1'b0;
@@ -173,12 +177,6 @@ module ldw_walk_fill
         a_valid <= 1'b1;
       end else if (b_fire) begin
         a_valid <= 1'b0;
-      end
-
-      if (b_fire && !stopped) begin
-        b_valid <= 1'b1;
-      end else if (out_ready) begin
-        b_valid <= 1'b0;
       end
 
       if (start) begin
@@ -202,9 +200,6 @@ module ldw_walk_fill
   always_ff @(posedge clk) begin
     if (a_fire) begin
       a_q <= a_d;
-    end
-    if (b_fire && !stopped) begin
-      b_q <= b_d;
     end
   end
 

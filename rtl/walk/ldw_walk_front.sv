@@ -7,42 +7,39 @@
 module ldw_walk_front
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
-#(
-    parameter  int TOKEN_DEPTH   = 2,
-    localparam int TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1)
-) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 start,
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             start,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_cmd_t                            cmd,
+    input  walk_cmd_t        cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                 stop,
-    output logic                                 read_valid,
-    input  logic                                 read_ready,
-    output bucket_t                              read_bucket,
-    input  logic                                 read_rsp_valid,
+    input  logic             stop,
+    output logic             read_valid,
+    input  logic             read_ready,
+    output bucket_t          read_bucket,
+    input  logic             read_rsp_valid,
     // Corrected-error flags are logged by the bucket store, not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bucket_walk_rsp_t                     read_rsp,
+    input  bucket_walk_rsp_t read_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [TOKEN_COUNT_W-1:0] token_count,
-    output logic                                 token_valid,
-    output walk_token_t                          token,
-    output logic                                 level_valid,
-    input  logic                                 level_ready,
-    output walk_level_t                          level,
-    output logic                                 lvl_valid,
-    input  logic                                 lvl_ready,
-    output level_req_t                           lvl_req,
-    input  logic                                 lvl_rsp_valid,
+    input  logic             token_room,
+    output logic             token_valid,
+    output walk_token_t      token,
+    output logic             level_valid,
+    input  logic             level_ready,
+    output walk_level_t      level,
+    output logic             lvl_valid,
+    input  logic             lvl_ready,
+    output level_req_t       lvl_req,
+    input  logic             lvl_rsp_valid,
     // Only the next-level and record fields of a response are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  level_rsp_t                           lvl_rsp,
+    input  level_rsp_t       lvl_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                 idle,
-    output logic                                 done,
-    output logic                                 fault
+    output logic             idle,
+    output logic             done,
+    output logic             fault
 );
 
   typedef enum logic [2:0] {
@@ -59,7 +56,7 @@ module ldw_walk_front
   next_state_e next_state;
   level_t      next_level;
   price_t      next_price;
-  level_rec_t  next_record;
+  walk_level_t next_entry;
   logic        address_valid;
   logic        read_inflight;
   logic        chain_done;
@@ -74,23 +71,23 @@ module ldw_walk_front
 
   assign resting_side = opposite(cmd.side);
 
-  // Bucket reads. The token FIFO has room for every read in flight, and its
-  // count cannot grow while a read waits, so the request stays up once raised.
-  assign read_valid = address_valid && (token_count < TOKEN_COUNT_W'(TOKEN_DEPTH));
+  // Bucket reads. The token register must have room for the answer, and
+  // room cannot go away while a read waits, so the request stays up once raised.
+  assign read_valid = address_valid && token_room;
   assign read_bucket = address;
   assign read_fire = read_valid && read_ready;
 
   assign link_bad = read_rsp.uncorrectable.link;
   assign last_read = !read_rsp.word.link.has_next || (address == tail) || link_bad;
 
+  // A damaged attribute word counts only under a live slot
   always_comb begin
     token = '0;
     token.bucket = address;
     token.word = read_rsp.word;
-    token.uncorrectable.link = link_bad;
-    token.uncorrectable.status = read_rsp.uncorrectable.status;
+    token.fault = link_bad || read_rsp.uncorrectable.status != '0;
     for (int s = 0; s < SLOT_COUNT; s++) begin
-      token.uncorrectable.attr[s] = read_rsp.uncorrectable.attr[s] && read_rsp.word.status[s].valid;
+      token.fault = token.fault || (read_rsp.uncorrectable.attr[s] && read_rsp.word.status[s].valid);
     end
     token.first = first_pending;
     token.last  = last_read;
@@ -101,8 +98,7 @@ module ldw_walk_front
   // Next level
   assign enter = chain_done && next_state == NL_READY && !stop && level_ready;
   assign level_valid = chain_done && next_state == NL_READY && !stop;
-  assign level.level = next_level;
-  assign level.record = next_record;
+  assign level = next_entry;
 
   always_comb begin
     lvl_req = '0;
@@ -191,11 +187,18 @@ module ldw_walk_front
       next_price <= lvl_rsp.price;
     end
     if (next_state == NL_READ_WAIT && lvl_rsp_valid) begin
-      next_record <= lvl_rsp.record;
+      next_entry.level <= next_level;
+      next_entry.price <= lvl_rsp.record.price;
+      next_entry.head <= lvl_rsp.record.head;
+      next_entry.tail <= lvl_rsp.record.tail;
+      next_entry.tail_free <= lvl_rsp.record.tail_free;
+      next_entry.bucket_count <= lvl_rsp.record.bucket_count;
+      next_entry.order_count <= lvl_rsp.record.order_count;
+      next_entry.total_quantity <= lvl_rsp.record.total_quantity;
     end
     if (enter) begin
-      address <= next_record.head;
-      tail <= next_record.tail;
+      address <= next_entry.head;
+      tail <= next_entry.tail;
     end else if (read_rsp_valid && read_inflight) begin
       address <= read_rsp.word.link.next;
     end

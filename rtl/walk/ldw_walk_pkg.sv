@@ -22,18 +22,24 @@ package ldw_walk_pkg;
 
   // Bucket read as it leaves the front end
   typedef struct packed {
-    bucket_t        bucket;
-    bucket_word_t   word;
-    bucket_enable_t uncorrectable;
-    logic           first;
-    logic           last;
-    logic           tail;
+    bucket_t      bucket;
+    bucket_word_t word;
+    logic         fault;
+    logic         first;
+    logic         last;
+    logic         tail;
   } walk_token_t;
 
-  // Level entered by the front end
+  // Level entered by the front end, without the fields the command fixes
   typedef struct packed {
-    level_t     level;
-    level_rec_t record;
+    level_t                   level;
+    price_t                   price;
+    bucket_t                  head;
+    bucket_t                  tail;
+    logic [SLOT_COUNT-1:0]    tail_free;
+    logic [CHAIN_COUNT_W-1:0] bucket_count;
+    logic [LEVEL_COUNT_W-1:0] order_count;
+    logic [LEVEL_TOTAL_W-1:0] total_quantity;
   } walk_level_t;
 
   // One slot in time order after classification
@@ -82,14 +88,58 @@ package ldw_walk_pkg;
 
   // Bucket-port write or free, without the attribute words
   typedef struct packed {
-    bucket_walk_op_e               op;
+    logic                          free;
     bucket_t                       bucket;
-    bucket_enable_t                enable;
+    logic                          link_enable;
+    logic [SLOT_COUNT-1:0]         status_enable;
     bucket_link_t                  link;
     slot_status_t [SLOT_COUNT-1:0] status;
     bucket_t                       tail;
     logic [CHAIN_COUNT_W-1:0]      count;
   } walk_bucket_op_t;
+
+  // Level write or delete, expanded with the command's fields at the port
+  typedef struct packed {
+    logic        remove;
+    walk_level_t entry;
+  } walk_level_write_t;
+
+  // Record of one slot, expanded with the command's fields at the port
+  typedef enum logic [1:0] {
+    OUT_TRADE   = 2'd0,
+    OUT_COVERED = 2'd1,
+    OUT_STP     = 2'd2
+  } walk_outcome_e;
+
+  typedef struct packed {
+    walk_outcome_e outcome;
+    logic          aggressor_end;
+    logic          resting_end;
+    order_id_t     order_id;
+    logic [31:0]   value;
+    qty_t          quantity;
+  } walk_record_t;
+
+  // Up to two records of one bucket, with the level price
+  typedef struct packed {
+    logic [1:0]                          count;
+    price_t                              price;
+    walk_record_t [RECORDS_PER_BEAT-1:0] records;
+  } walk_beat_t;
+
+  // Deletes of one bucket in time order
+  typedef struct packed {
+    bucket_t                    bucket;
+    logic [SLOT_COUNT-1:0]      valid;
+    slot_t [SLOT_COUNT-1:0]     slot;
+    order_id_t [SLOT_COUNT-1:0] order_id;
+  } walk_delete_t;
+
+  typedef struct packed {
+    price_t                   price;
+    logic [LEVEL_TOTAL_W-1:0] total_quantity;
+    logic [COUNT_SAT_W-1:0]   order_count;
+  } walk_delta_t;
 
   function automatic side_e opposite(side_e side);
     return (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;

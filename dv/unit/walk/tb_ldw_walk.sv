@@ -259,11 +259,11 @@ module tb_ldw_walk;
   always @(posedge clk) begin
     if (trace && rst_n) begin
       $display(
-          "%0d bkt %0d/%0d op %0d rsp %0d | tok %0d cls %0d fill %0d | emit %0d step %0d | rec %0d/%0d | lvl %0d/%0d rsp %0d",
+          "%0d bkt %0d/%0d op %0d rsp %0d | tok %0d fill %0d | emit %0d step %0d | rec %0d/%0d | lvl %0d/%0d rsp %0d",
           cycle, bkt_bus[0].req_valid, bkt_bus[0].req_ready, bkt_bus[0].req.op,
-          bkt_bus[0].rsp_valid, dut.u_context0.token_count, dut.u_context0.class_valid,
-          dut.u_context0.fill_busy, dut.u_context0.u_emit.held, dut.u_context0.u_emit.step,
-          rec_bus.valid, rec_bus.ready, lvl_bus.req_valid, lvl_bus.req_ready, lvl_bus.rsp_valid);
+          bkt_bus[0].rsp_valid, dut.u_context0.token_count, dut.u_context0.fill_busy,
+          dut.u_context0.u_emit.held, dut.u_context0.u_emit.step, rec_bus.valid, rec_bus.ready,
+          lvl_bus.req_valid, lvl_bus.req_ready, lvl_bus.rsp_valid);
     end
   end
 

@@ -13,14 +13,15 @@ WALK_RTL_FILES := \
   rtl/common/ldw_fifo_flop.sv \
   rtl/common/ldw_fifo_banked.sv \
   rtl/common/ldw_fifo.sv \
+  rtl/common/ldw_rr_arbiter.sv \
   rtl/common/ldw_fifo_checker.sv \
   rtl/common/ldw_fifo_banked_checker.sv \
+  rtl/common/ldw_rr_arbiter_checker.sv \
   rtl/walk/ldw_walk_pkg.sv \
   rtl/stp/ldw_stp.sv \
   rtl/walk/ldw_walk_front.sv \
   rtl/walk/ldw_walk_fill.sv \
   rtl/walk/ldw_walk_emit.sv \
-  rtl/walk/ldw_walk_arbiter.sv \
   rtl/walk/ldw_walk_context.sv \
   rtl/walk/ldw_walk.sv \
   rtl/walk/ldw_walk_checker.sv \
