@@ -73,7 +73,8 @@ cheap directed and random tests.
      - Every policy in every scope, a bucket of four own orders skipped in
        one visit, decrement and cancel with equal quantities, a cancel-oldest
        chain over several buckets and two levels, FOK under every policy,
-       covered slots, random books, the 1,000-order sweep figure
+       covered slots, random books, the 1,000-order sweep figure, the
+       response bound on short sweeps
    * - ``ldw_purge``
      - ``purge_*``
      - Every scope, compaction, the generation watermark, filter reuse, ECC
@@ -128,9 +129,9 @@ Each unit is checked at small sizes by a harness in ``formal/``.
        clients write only buckets they own and free only real chains)
      - Bounded, depth 16
    * - ``ldw_walk``
-     - Every command is answered within 26 cycles, for a level of at most two
-       buckets with ready ports and level answers within three cycles
-     - Bounded, depth 34
+     - A walk context answers a command within 72 cycles, for a sweep of one
+       level of at most two buckets, in the environment described below
+     - Bounded, depth 75, which decides the first command after reset
    * - ``ldw_fifo``
      - Both FIFO implementations keep every entry exactly once and in order
      - Unbounded (flop FIFO), bounded depth 16 (banked FIFO)
@@ -138,8 +139,65 @@ Each unit is checked at small sizes by a harness in ``formal/``.
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation: ``a_one_tag_per_instrument`` and
 ``a_purge_apart_from_tags`` in ``ldw_dispatch_checker``, the shadow free map
-and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets), the
-progress check in ``ldw_walk_checker`` and the FIFO checkers.
+and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets),
+``a_response_time`` in ``ldw_walk_checker`` and the FIFO checkers.
+
+Walk response time
+~~~~~~~~~~~~~~~~~~
+
+The walk proof runs one context, ``ldw_walk_context``, with the other
+context and the servers' other clients replaced by the stalls they can cause
+at its ports. The level server answers in order, every request 6 to 12
+cycles after it was taken. On an idle server a read or write takes 8 cycles
+and a next or delete 11, and the extra cycle lets a next or delete wait
+behind one other operation. A level that is entered has at most two buckets
+and no second level crosses. The classifier's actions and the stage B
+difference are left free, so the proof covers every mix of trades, skips
+and stops. The response port is always ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Longest wait
+     - Why
+   * - Bucket write or free
+     - 1 cycle
+     - Walk writes go first on the store's port, and the other context's
+       write goes first at most once in turn
+   * - Bucket read
+     - 7 cycles
+     - Every walk write goes before a walk read. The other context can send
+       five writes in a row when it leaves a level, then its own read in
+       turn, and a starved update or purge request takes one access
+   * - Level, delta and order-ID delete
+     - 5 cycles
+     - The walk's shared port is refused for at most two cycles by the
+       round robin of its consumer (three ports into the level server and
+       the delta merge, two into the delete queue). The other context's
+       entry can go first, so a context waits 2 + 1 + 2 cycles
+   * - Record
+     - 7 cycles
+     - The record merge serves four producers in turn, so the walk's port
+       waits at most three cycles, and a context 3 + 1 + 3
+
+Egress backpressure, the level server's holds after a create or delete and
+the bucket store's holds for ECC event room are outside this environment.
+The proof starts from reset and gives the context one command in the first
+cycle after it, so depth 75 decides that command completely. A context takes
+a command only once it has drained, and a drained context differs from one
+out of reset in data registers only, so the first command stands for every
+later one.
+
+``a_response_time`` checks the same bound in simulation for every command
+whose sweep stays inside this environment: at most two bucket reads, every
+level answer 6 to 12 cycles after its request and no next answered with a
+level, and no port wait longer than its limit. Commands outside it are not
+checked, and in the top-level tests this excludes most sweeps, because the
+level server is busy with other ports and the egress streams see random
+backpressure. The unit test ``walk_response_time`` runs short sweeps with
+level answers and backpressure inside the environment, and fails if the
+assertion never arms.
 
 Mutants
 -------

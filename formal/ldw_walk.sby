@@ -3,18 +3,19 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 34
+bmc: depth 75
 vcd_sim on
 
 [engines]
 abc bmc3
 
 [script]
-read_slang --top ldw_walk_formal -DSYNTHESIS ldw_pkg.sv ldw_walk_pkg.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_ram_1p.sv ldw_walk_if.sv ldw_bucket_walk_if.sv ldw_level_if.sv ldw_oid_del_if.sv ldw_rec_if.sv ldw_dlt_if.sv ldw_stp.sv ldw_rr_arbiter.sv ldw_walk_front.sv ldw_walk_fill.sv ldw_walk_emit.sv ldw_walk_context.sv ldw_walk.sv ldw_walk_formal.sv
+read_slang --top ldw_walk_formal -DSYNTHESIS ldw_pkg.sv ldw_walk_pkg.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_ram_1p.sv ldw_walk_if.sv ldw_bucket_walk_if.sv ldw_level_if.sv ldw_oid_del_if.sv ldw_rec_if.sv ldw_dlt_if.sv ldw_stp.sv ldw_walk_front.sv ldw_walk_fill.sv ldw_walk_emit.sv ldw_walk_context.sv ldw_walk_formal.sv
 prep -top ldw_walk_formal
 flatten
-cutpoint ldw_walk_formal/w:u_walk.u_context*.actions
-cutpoint ldw_walk_formal/w:u_walk.u_context*.cover_generation
+cutpoint ldw_walk_formal/w:u_context.actions
+cutpoint ldw_walk_formal/w:u_context.cover_generation
+cutpoint ldw_walk_formal/w:u_context.u_fill.difference
 memory_map
 delete -output
 opt -full
@@ -38,10 +39,8 @@ opt_clean
 ../rtl/common/ldw_rec_if.sv
 ../rtl/common/ldw_dlt_if.sv
 ../rtl/stp/ldw_stp.sv
-../rtl/common/ldw_rr_arbiter.sv
 ../rtl/walk/ldw_walk_front.sv
 ../rtl/walk/ldw_walk_fill.sv
 ../rtl/walk/ldw_walk_emit.sv
 ../rtl/walk/ldw_walk_context.sv
-../rtl/walk/ldw_walk.sv
 ldw_walk_formal.sv

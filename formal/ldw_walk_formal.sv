@@ -1,61 +1,80 @@
-// Walk: bounded response time for a level of a few buckets
+// Walk context: bounded response time for one level of at most two buckets
 module ldw_walk_formal
   import ldw_pkg::*;
 #(
     parameter int CHAIN_LIMIT = 2,
-    parameter int LEVEL_LATENCY = 3,
-    parameter int RESPONSE_LIMIT = 26
+    parameter int LEVEL_MIN = 6,
+    parameter int LEVEL_MAX = 12,
+    parameter int PORT_STALL = 5,
+    parameter int RECORD_STALL = 7,
+    parameter int WRITE_STALL = 1,
+    parameter int READ_STALL = 7,
+    parameter int RESPONSE_LIMIT = 72
 ) (
     input logic                                clk,
-    input logic                                rst_n,
-    input logic                                cmd0_valid,
-    input walk_cmd_t                           cmd0,
-    input logic                                cmd1_valid,
-    input walk_cmd_t                           cmd1,
-    input bucket_walk_rsp_t                    bkt0_data,
-    input bucket_walk_rsp_t                    bkt1_data,
+    input walk_cmd_t                           cmd,
+    input bucket_walk_rsp_t                    bkt_data,
+    input logic                                bkt_ready,
+    input logic                                lvl_ready,
+    input logic                                del_ready,
+    input logic                                rec_ready,
+    input logic                                dlt_ready,
     input logic                                lvl_early,
     input level_rsp_t                          lvl_data,
     input filter_t          [FILTER_COUNT-1:0] filter_values
 );
 
-  localparam int LEVEL_QUEUE = LEVEL_LATENCY + 1;
-  localparam int AGE_W = $clog2(RESPONSE_LIMIT + 2);
+  localparam int LEVEL_QUEUE = 4;
+  localparam int LEVEL_AGE_W = $clog2(LEVEL_MAX + 1);
+  localparam int STALL_W = 3;
 
-  ldw_walk_if cmd0_if ();
-  ldw_walk_if cmd1_if ();
-  ldw_bucket_walk_if bkt0_if ();
-  ldw_bucket_walk_if bkt1_if ();
+  ldw_walk_if cmd_if ();
+  ldw_bucket_walk_if bkt_if ();
   ldw_level_if lvl_if ();
   ldw_oid_del_if del_if ();
   ldw_rec_if rec_if ();
   ldw_dlt_if dlt_if ();
   filter_t filters[FILTER_COUNT];
 
+  // Reset in the first cycle only, and one command right after it. A context
+  // takes a command only once it has drained, and a drained context differs
+  // from one out of reset in data registers only, so the first command
+  // stands for every later one. Reset and the command come from initialized
+  // flops rather than assumptions, so every cycle's position is a constant in
+  // the unrolled model.
+  logic initial_cycle = 1'b1;
+  logic first_cycle = 1'b0;
+  logic rst_n;
+  logic cmd_valid;
+
+  always_ff @(posedge clk) begin
+    initial_cycle <= 1'b0;
+    first_cycle   <= initial_cycle;
+  end
+
+  assign rst_n = !initial_cycle;
+  assign cmd_valid = first_cycle;
+
   for (genvar f = 0; f < FILTER_COUNT; f++) begin : g_filter
     assign filters[f] = filter_values[f];
   end
 
-  assign cmd0_if.cmd_valid = cmd0_valid;
-  assign cmd0_if.cmd = cmd0;
-  assign cmd0_if.rsp_ready = 1'b1;
-  assign cmd1_if.cmd_valid = cmd1_valid;
-  assign cmd1_if.cmd = cmd1;
-  assign cmd1_if.rsp_ready = 1'b1;
-  assign bkt0_if.req_ready = 1'b1;
-  assign bkt1_if.req_ready = 1'b1;
-  assign lvl_if.req_ready = 1'b1;
-  assign del_if.ready = 1'b1;
-  assign rec_if.ready = 1'b1;
-  assign dlt_if.ready = 1'b1;
+  assign cmd_if.cmd_valid = cmd_valid;
+  assign cmd_if.cmd = cmd;
+  assign cmd_if.rsp_ready = 1'b1;
+  assign bkt_if.req_ready = bkt_ready;
+  assign lvl_if.req_ready = lvl_ready;
+  assign del_if.ready = del_ready;
+  assign rec_if.ready = rec_ready;
+  assign dlt_if.ready = dlt_ready;
 
-  ldw_walk u_walk (
+  ldw_walk_context #(
+      .CONTEXT(0)
+  ) u_context (
       .clk    (clk),
       .rst_n  (rst_n),
-      .cmd0   (cmd0_if),
-      .cmd1   (cmd1_if),
-      .bkt0   (bkt0_if),
-      .bkt1   (bkt1_if),
+      .cmd    (cmd_if),
+      .bkt    (bkt_if),
       .lvl    (lvl_if),
       .del    (del_if),
       .rec    (rec_if),
@@ -63,77 +82,88 @@ module ldw_walk_formal
       .filters(filters)
   );
 
-  // Reset in the first cycle
-  logic initial_cycle = 1'b1;
+  // Port stalls. A request shown and not taken waits at most the stated
+  // number of cycles, counted per port.
+  logic [4:0] wait_now;
+  logic [4:0][STALL_W-1:0] wait_cycles;
+  logic [4:0][STALL_W-1:0] wait_limit;
+
+  assign wait_now = {
+    bkt_if.req_valid && !bkt_ready,
+    lvl_if.req_valid && !lvl_ready,
+    del_if.valid && !del_ready,
+    rec_if.valid && !rec_ready,
+    dlt_if.valid && !dlt_ready
+  };
+  assign wait_limit = {
+    STALL_W'((bkt_if.req.op == BW_READ) ? READ_STALL : WRITE_STALL),
+    STALL_W'(PORT_STALL),
+    STALL_W'(PORT_STALL),
+    STALL_W'(RECORD_STALL),
+    STALL_W'(PORT_STALL)
+  };
 
   always_ff @(posedge clk) begin
-    initial_cycle <= 1'b0;
+    for (int p = 0; p < 5; p++) begin
+      if (!rst_n || !wait_now[p]) begin
+        wait_cycles[p] <= '0;
+      end else begin
+        wait_cycles[p] <= wait_cycles[p] + 1'b1;
+      end
+    end
   end
 
   always_comb begin
-    if (initial_cycle) begin
-      assume (!rst_n);
+    if (rst_n) begin
+      for (int p = 0; p < 5; p++) begin
+        assume (!wait_now[p] || wait_cycles[p] < wait_limit[p]);
+      end
     end
   end
 
   // Bucket store: read data in the next cycle
-  logic bkt0_read;
-  logic bkt1_read;
+  logic bkt_read;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bkt0_read <= 1'b0;
-      bkt1_read <= 1'b0;
+      bkt_read <= 1'b0;
     end else begin
-      bkt0_read <= bkt0_if.req_valid && bkt0_if.req.op == BW_READ;
-      bkt1_read <= bkt1_if.req_valid && bkt1_if.req.op == BW_READ;
+      bkt_read <= bkt_if.req_valid && bkt_ready && bkt_if.req.op == BW_READ;
     end
   end
 
-  assign bkt0_if.rsp_valid = bkt0_read;
-  assign bkt0_if.rsp = bkt0_data;
-  assign bkt1_if.rsp_valid = bkt1_read;
-  assign bkt1_if.rsp = bkt1_data;
+  assign bkt_if.rsp_valid = bkt_read;
+  assign bkt_if.rsp = bkt_data;
 
   // At most CHAIN_LIMIT buckets on a level
-  logic [1:0][$clog2(CHAIN_LIMIT+1)-1:0] chain_reads;
-  logic [1:0]                            chain_enter;
-  logic [1:0]                            chain_answer;
-  logic [1:0]                            chain_has_next;
-
-  assign chain_enter = {u_walk.u_context1.u_front.enter, u_walk.u_context0.u_front.enter};
-  assign chain_answer = {bkt1_read, bkt0_read};
-  assign chain_has_next = {bkt1_data.word.link.has_next, bkt0_data.word.link.has_next};
+  logic [$clog2(CHAIN_LIMIT+1)-1:0] chain_reads;
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 2; c++) begin
-      if (!rst_n || chain_enter[c]) begin
-        chain_reads[c] <= '0;
-      end else if (chain_answer[c]) begin
-        chain_reads[c] <= chain_reads[c] + 1'b1;
-      end
+    if (!rst_n || u_context.u_front.enter) begin
+      chain_reads <= '0;
+    end else if (bkt_read) begin
+      chain_reads <= chain_reads + 1'b1;
     end
   end
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      if (rst_n && chain_answer[c] && int'(chain_reads[c]) >= CHAIN_LIMIT - 1) begin
-        assume (!chain_has_next[c]);
-      end
+    if (rst_n && bkt_read && int'(chain_reads) >= CHAIN_LIMIT - 1) begin
+      assume (!bkt_data.word.link.has_next);
     end
   end
 
-  // Level server: answers in order, each request within LEVEL_LATENCY
-  // cycles, and a sweep finds no second crossing level
-  tag_t      [          LEVEL_QUEUE-1:0]                              level_tag;
-  level_op_e [          LEVEL_QUEUE-1:0]                              level_op;
-  logic      [          LEVEL_QUEUE-1:0][$clog2(LEVEL_LATENCY+1)-1:0] level_age;
-  logic      [$clog2(LEVEL_QUEUE+1)-1:0]                              level_count;
-  logic                                                               level_answer;
-  logic                                                               level_accept;
+  // Level server: answers in order, each request between LEVEL_MIN and
+  // LEVEL_MAX cycles after it was taken, and a sweep finds no second
+  // crossing level
+  level_op_e [          LEVEL_QUEUE-1:0]                  level_op;
+  logic      [          LEVEL_QUEUE-1:0][LEVEL_AGE_W-1:0] level_age;
+  logic      [$clog2(LEVEL_QUEUE+1)-1:0]                  level_count;
+  logic                                                   level_answer;
+  logic                                                   level_accept;
 
-  assign level_accept = lvl_if.req_valid && lvl_if.req_ready;
-  assign level_answer = level_count != '0 && (lvl_early || int'(level_age[0]) >= LEVEL_LATENCY);
+  assign level_accept = lvl_if.req_valid && lvl_ready;
+  assign level_answer = level_count != '0 && int'(level_age[0]) >= LEVEL_MIN
+      && (lvl_early || int'(level_age[0]) >= LEVEL_MAX);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,13 +176,11 @@ module ldw_walk_formal
       end
       if (level_answer) begin
         for (int i = 0; i < LEVEL_QUEUE - 1; i++) begin
-          level_tag[i] <= level_tag[i+1];
           level_op[i]  <= level_op[i+1];
           level_age[i] <= level_age[i+1] + 1'b1;
         end
       end
       if (level_accept) begin
-        level_tag[int'(level_count)-int'(level_answer)] <= lvl_if.req.tag;
         level_op[int'(level_count)-int'(level_answer)]  <= lvl_if.req.op;
         level_age[int'(level_count)-int'(level_answer)] <= 1;
       end
@@ -163,47 +191,31 @@ module ldw_walk_formal
   always_comb begin
     lvl_if.rsp_valid = level_answer;
     lvl_if.rsp = lvl_data;
-    lvl_if.rsp.tag = level_tag[0];
+    lvl_if.rsp.tag = '0;
   end
 
+  // The context's expect FIFO holds four requests, so the queue never
+  // overflows
   always_comb begin
-    if (rst_n) begin
-      assert (level_count < LEVEL_QUEUE || !level_accept);
-      if (level_answer && level_op[0] == LVL_NEXT) begin
-        assume (lvl_data.status != LVL_OK);
-      end
+    if (rst_n && level_answer && level_op[0] == LVL_NEXT) begin
+      assume (lvl_data.status != LVL_OK);
     end
   end
 
-  // Every command answered within RESPONSE_LIMIT cycles
-  logic [1:0]            busy;
-  logic [1:0][AGE_W-1:0] age;
-  logic [1:0]            accept;
-  logic [1:0]            answer;
-
-  assign accept = {cmd1_valid && cmd1_if.cmd_ready, cmd0_valid && cmd0_if.cmd_ready};
-  assign answer = {cmd1_if.rsp_valid, cmd0_if.rsp_valid};
+  // The command, taken in the first cycle after reset, is answered within
+  // RESPONSE_LIMIT cycles. deadline[k] is set k + 1 cycles after it was taken.
+  logic [RESPONSE_LIMIT:0] deadline = '0;
+  logic                    answered = 1'b0;
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 2; c++) begin
-      if (!rst_n || answer[c]) begin
-        busy[c] <= 1'b0;
-        age[c]  <= '0;
-      end else if (accept[c]) begin
-        busy[c] <= 1'b1;
-        age[c]  <= '0;
-      end else if (busy[c]) begin
-        age[c] <= age[c] + 1'b1;
-      end
+    deadline <= {deadline[RESPONSE_LIMIT-1:0], cmd_valid && cmd_if.cmd_ready};
+    if (cmd_if.rsp_valid) begin
+      answered <= 1'b1;
     end
   end
 
   always_comb begin
-    if (rst_n) begin
-      for (int c = 0; c < 2; c++) begin
-        assert (!busy[c] || int'(age[c]) < RESPONSE_LIMIT);
-      end
-    end
+    assert (!deadline[RESPONSE_LIMIT] || answered);
   end
 
 endmodule

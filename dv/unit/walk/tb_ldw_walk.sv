@@ -920,6 +920,76 @@ module tb_ldw_walk;
     end
   endtask
 
+  // Short sweeps under the walk proof's environment: one level of at most two
+  // buckets, level answers 7 to 10 cycles after the request and light
+  // backpressure. a_response_time in the checker is armed for every sweep
+  // that stays inside the environment, and at least some must.
+  int response_checked;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_context0.u_walk_checker.pending && dut.u_context0.u_walk_checker.in_envelope
+          && dut.u_context0.u_walk_checker.rsp_valid)
+        response_checked++;
+      if (dut.u_context1.u_walk_checker.pending && dut.u_context1.u_walk_checker.in_envelope
+          && dut.u_context1.u_walk_checker.rsp_valid)
+        response_checked++;
+    end
+  end
+
+  task automatic test_response_time(int rounds);
+    response_checked = 0;
+    for (int round = 0; round < rounds; round++) begin
+      walk_cmd_t cmds[2];
+      bucket_stall = 20;
+      level_stall = 20;
+      sink_stall = 20;
+      level_latency = 6;
+      store.reset();
+      for (int p = 0; p < 2; p++) begin
+        tb_order_t orders[$][$];
+        int layout[$][$];
+        int count;
+        tb_order_t level_list[$];
+        side_e side;
+        count = $urandom_range(1, 8);
+        side  = side_e'($urandom_range(0, 1));
+        empty_levels(0, orders);
+        layout.delete();
+        level_orders_of(p, count, $urandom_range(0, 60), 1, 60, level_list);
+        orders.push_back(level_list);
+        if (count > 4) add_shape(layout, '{4, count - 4});
+        else add_shape(layout, '{count});
+        cmds[p] = new_cmd(
+            p,
+            instr_t'(10 + p),
+            side,
+            draw_quantity(
+                1, 600
+            ),
+            policy_e'($urandom_range(
+                1, 5
+            )),
+            scope_e'($urandom_range(
+                0, 2))
+        );
+        if ($urandom_range(0, 99) < 15) cmds[p].dry = 1'b1;
+        cmds[p] =
+            aim(cmds[p], build_side(instr_t'(10 + p), other_side(side), 1000, orders, layout));
+      end
+      run_and_check(2'b11, cmds);
+      if (errors != 0) begin
+        $display("  (round %0d)", round);
+        break;
+      end
+    end
+    $display("%0d of %0d sweeps checked against the response bound", response_checked, 2 * rounds);
+    if (response_checked == 0) begin
+      $display("ERROR no sweep stayed inside the response bound's environment");
+      errors++;
+    end
+  endtask
+
   // Random books, policies, scopes, filters and backpressure against the model
   task automatic test_random(int rounds);
     for (int round = 0; round < rounds; round++) begin
@@ -1198,6 +1268,7 @@ module tb_ldw_walk;
       "unlink": test_unlink();
       "ecc_fault": test_ecc_fault();
       "random": test_random(300);
+      "response_time": test_response_time(100);
       "reset": test_reset();
       "skip_rate": test_skip_rate();
       "sweep_1000": test_sweep_1000();

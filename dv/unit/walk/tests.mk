@@ -36,7 +36,7 @@ tb_walk_FILES := $(WALK_RTL_FILES) \
 tb_walk_FLAGS := -Wno-lint -Wno-style
 
 WALK_TESTS := policies skip_bucket decrement_equal cancel_oldest_chain fok_own fok_policies filters \
-  key_zero unlink ecc_fault random reset skip_rate sweep_1000
+  key_zero unlink ecc_fault random reset skip_rate sweep_1000 response_time
 
 TESTS += $(WALK_TESTS:%=walk_%) walk_random_seed2 walk_random_seed3
 $(foreach t,$(WALK_TESTS),$(eval walk_$(t)_TB := tb_walk))
