@@ -13,14 +13,15 @@ WALK_RTL_FILES := \
   rtl/common/ldw_fifo_flop.sv \
   rtl/common/ldw_fifo_banked.sv \
   rtl/common/ldw_fifo.sv \
+  rtl/common/ldw_rr_arbiter.sv \
   rtl/common/ldw_fifo_checker.sv \
   rtl/common/ldw_fifo_banked_checker.sv \
+  rtl/common/ldw_rr_arbiter_checker.sv \
   rtl/walk/ldw_walk_pkg.sv \
   rtl/stp/ldw_stp.sv \
   rtl/walk/ldw_walk_front.sv \
   rtl/walk/ldw_walk_fill.sv \
   rtl/walk/ldw_walk_emit.sv \
-  rtl/walk/ldw_walk_arbiter.sv \
   rtl/walk/ldw_walk_context.sv \
   rtl/walk/ldw_walk.sv \
   rtl/walk/ldw_walk_checker.sv \
@@ -35,7 +36,7 @@ tb_walk_FILES := $(WALK_RTL_FILES) \
 tb_walk_FLAGS := -Wno-lint -Wno-style
 
 WALK_TESTS := policies skip_bucket decrement_equal cancel_oldest_chain fok_own fok_policies filters \
-  key_zero unlink ecc_fault random reset skip_rate sweep_1000
+  key_zero unlink ecc_fault random reset skip_rate sweep_1000 response_time
 
 TESTS += $(WALK_TESTS:%=walk_%) walk_random_seed2 walk_random_seed3
 $(foreach t,$(WALK_TESTS),$(eval walk_$(t)_TB := tb_walk))
