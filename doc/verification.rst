@@ -102,6 +102,10 @@ scope of the record's epoch, quantity conservation per order, exactly one
 terminal record per ended order, and price-time priority of fills. The
 testbench itself is described in ``dv/top/README.rst``.
 
+Deltas that may still include orders covered by a mass cancel are matched
+against every subset of those orders, found as reachable pairs of count and
+total quantity, and a search that cannot finish fails the test.
+
 Tests use the reduced sizes of ``dv/top/tests.mk`` (16 instruments, 64
 participants, 1,024 buckets, 512 levels, 64 sets per hash bank, 512
 order-ID rows). The sustained-rate test uses all 256 instruments.

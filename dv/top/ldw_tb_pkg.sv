@@ -9,4 +9,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_scoreboard.svh"
   `include "dv/top/ldw_tb_env.svh"
   `include "dv/top/ldw_tb_tests.svh"
+  `include "dv/top/ldw_tb_tests_storage.svh"
 endpackage

@@ -98,6 +98,8 @@ class ldw_scoreboard;
 
   string                   errors             [ $];
   int                      max_errors                        = 20;
+  int                      subset_limit                      = 1 << 18;
+  int                      widest_search;
   longint                  records_checked;
   longint                  deltas_checked;
   longint                  purge_deltas;
@@ -502,14 +504,16 @@ class ldw_scoreboard;
 
   // A delta may still include covered orders that the block has not removed
   // yet (mass cancels sequenced before the reference_index message), and a
-  // background delta may already lack orders covered after it.
+  // background delta may already lack orders covered after it. The subsets are
+  // searched as reachable (count, sum) pairs, which stays small because the
+  // quantities are small. A search that grows past the limit cannot decide,
+  // so it fails.
   function bit subset_matches(bit [40:0] k, int count, longint total, int reference_index,
                               bit background);
-    int     n;
-    int     counts[$];
-    longint sums  [$];
-    int     bits;
-    longint sum;
+    bit     reachable[bit [95:0]];
+    bit     next     [bit [95:0]];
+    int     counts   [$];
+    longint sums     [$];
     if (count == 0 && total == 0) return 1'b1;
     if (!covered.exists(k)) return 1'b0;
     foreach (covered[k].items[i]) begin
@@ -521,20 +525,40 @@ class ldw_scoreboard;
         sums.push_back(-longint'(covered[k].items[i]));
       end
     end
-    n = counts.size();
-    if (n > 16) return 1'b1;
-    for (int mask = 1; mask < (1 << n); mask++) begin
-      bits = 0;
-      sum  = 0;
-      for (int i = 0; i < n; i++) begin
-        if (mask[i]) begin
-          bits += counts[i];
-          sum += sums[i];
-        end
+
+    if (counts.size() > widest_search) widest_search = counts.size();
+    reachable[{32'(0), 64'(0)}] = 1'b1;
+    foreach (counts[i]) begin
+      next = reachable;
+      foreach (reachable[state]) begin
+        int     bits = int'(state[95:64]) + counts[i];
+        longint sum = longint'(state[63:0]) + sums[i];
+        next[{32'(bits), 64'(sum)}] = 1'b1;
       end
-      if (bits == count && sum == total) return 1'b1;
+      reachable = next;
+      if (reachable.num() > subset_limit) begin
+        error($sformatf(
+              "level %h: %0d covered orders, subset search stopped at %0d states",
+              k,
+              counts.size(),
+              reachable.num()
+              ));
+        return 1'b0;
+      end
     end
-    return 1'b0;
+    return reachable.exists({32'(count), 64'(total)});
+  endfunction
+
+  // A message delta that shows none of the covered orders at its level proves
+  // them gone, so they leave the search.
+  function void prune_covered(bit [40:0] k, int reference_index);
+    if (!covered.exists(k)) return;
+    for (int i = covered[k].items.size() - 1; i >= 0; i--) begin
+      if (covered[k].covered_by[i] < reference_index) begin
+        covered[k].items.delete(i);
+        covered[k].covered_by.delete(i);
+      end
+    end
   endfunction
 
   function bit value_ok(ldw_delta d, bit [15:0] count, bit [47:0] total, int reference_index,
@@ -574,6 +598,7 @@ class ldw_scoreboard;
         if (value_ok(d, e.count, e.total, e.msg_index, 1'b0)) begin
           if (!epoch_ok(e.epoch, e.epoch_either, e.msg_index, d.epoch))
             error($sformatf("delta epoch: expected %s, seen %s", e.describe(), d.describe()));
+          if (d.count == e.count && d.total == e.total) prune_covered(k, e.msg_index);
           published_total[k] = e.total;
           published_count[k] = e.count;
           published_index[k] = e.msg_index;

@@ -1654,6 +1654,6 @@ function automatic ldw_test make_test(string name, ldw_env env);
       level_full = new(env);
       return level_full;
     end
-    default: return null;
+    default: return make_storage_test(name, env);
   endcase
 endfunction

@@ -48,3 +48,9 @@ top_sustained_rate_long_ARGS := +seed=1 +test=sustained_rate +messages=200000 +m
 top_random_mix_long_TB := tb_ldw_top
 top_random_mix_long_ARGS := +seed=3 +test=random_mix +messages=50000 +max_cycles=8000000
 endif
+
+# Covered orders
+STORAGE_TESTS := covered_reuse covered_many
+TESTS += $(STORAGE_TESTS:%=top_%)
+$(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
