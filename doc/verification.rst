@@ -104,7 +104,13 @@ testbench itself is described in ``dv/top/README.rst``.
 
 Deltas that may still include orders covered by a mass cancel are matched
 against every subset of those orders, found as reachable pairs of count and
-total quantity, and a search that cannot finish fails the test.
+total quantity, and a search that cannot finish fails the test. The model
+follows the specification's storage-error rules when a test tells it which
+orders were hit: a damaged order leaves with the mass cancel that covers it,
+without a record, and an order whose order-ID entry was lost stays in the book
+but can no longer be cancelled or modified. An instrument whose book the model
+cannot follow after a fault is checked by rule, and comes back to exact
+checking once a mass cancel has emptied its book.
 
 Tests use the reduced sizes of ``dv/top/tests.mk`` (16 instruments, 64
 participants, 1,024 buckets, 512 levels, 64 sets per hash bank, 512

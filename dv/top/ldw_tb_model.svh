@@ -16,6 +16,10 @@ class ldw_order;
   bit [15:0] stp_key;
   bit [31:0] stamp;
 
+  // Storage errors: a status word that does not decode, an order-ID entry lost
+  bit        damaged;
+  bit        id_lost;
+
   function bit [71:0] key();
     return order_key(instrument, order_id);
   endfunction
@@ -100,6 +104,11 @@ class ldw_model;
   ldw_order             orders[bit                    [71:0]];
   ldw_order             attributes[bit                [71:0]];
 
+  // Orders that left the book without a record, and cases the specification leaves open
+  bit                   silent[bit                    [71:0]];
+  string                open_cases             [  $];
+  bit                   oid_fault[int];
+
   // Counters as the registers should show them
   int unsigned          cnt_msg                [  5];
   int unsigned          cnt_trades;
@@ -161,6 +170,9 @@ class ldw_model;
     prices.delete();
     orders.delete();
     attributes.delete();
+    silent.delete();
+    open_cases.delete();
+    oid_fault.delete();
     foreach (cnt_msg[i]) cnt_msg[i] = 0;
     foreach (cnt_reject[i]) cnt_reject[i] = 0;
     foreach (cnt_stp[i]) cnt_stp[i] = 0;
@@ -222,6 +234,53 @@ class ldw_model;
     end
     anchor[instrument][side] = price;
     return REANCHOR_APPLIED;
+  endfunction
+
+  // Storage errors
+
+  // The status words of these orders no longer decode. The next mass-cancel
+  // removal that covers one drops it without a record.
+  function void damage_orders(bit [7:0] instrument);
+    foreach (orders[k]) if (orders[k].instrument == instrument) orders[k].damaged = 1'b1;
+  endfunction
+
+  // The order stays in the book, but a cancel or modify can no longer find it
+  function void lose_order_id(bit [7:0] instrument, bit [63:0] order_id);
+    bit [71:0] k = order_key(instrument, order_id);
+    if (orders.exists(k)) orders[k].id_lost = 1'b1;
+  endfunction
+
+  // The next cancel or modify on the instrument reads an order-ID row that
+  // does not decode. It ends with FAULT, the instrument is fault-halted and
+  // the named order, if live, loses its entry.
+  function void expect_oid_fault(int instrument);
+    oid_fault[instrument] = 1'b1;
+  endfunction
+
+  function bit oid_fault_now();
+    ldw_record r;
+    if (!oid_fault.exists(msg.instrument)) return 1'b0;
+    oid_fault.delete(msg.instrument);
+    r          = record(REC_FAULT, msg.instrument);
+    r.order_id = msg.order_id;
+    r.other    = msg.seq_num;
+    r.code     = RJ_ENGINE_FAULT;
+    emit(r);
+    fault_halt[msg.instrument] = 1'b1;
+    lose_order_id(msg.instrument, msg.order_id);
+    return 1'b1;
+  endfunction
+
+  function bit known(bit [71:0] k);
+    return orders.exists(k) && !orders[k].id_lost;
+  endfunction
+
+  // A message that reads a damaged slot ends with FAULT, which only a check by rule follows
+  function void meet_damaged(ldw_order o);
+    if (o.damaged)
+      open_cases.push_back(
+          $sformatf(
+          "message meets order %0d with a damaged status word: %s", o.order_id, msg.describe()));
   endfunction
 
   // Book queries
@@ -485,6 +544,7 @@ class ldw_model;
       position  = 0;
       while (position < lvl.orders.size() && remaining > 0 && !stop) begin
         o = lvl.orders[position];
+        meet_damaged(o);
         if (is_own(aggressor, o, scope)) begin
           case (policy)
             POL_CANCEL_NEWEST: begin
@@ -681,6 +741,9 @@ class ldw_model;
       reject(RJ_PRICE_BAND);
       return;
     end
+    if (orders.exists(o.key()) && orders[o.key()].id_lost)
+      open_cases.push_back($sformatf(
+                           "add reuses the lost order ID of a resting order: %s", msg.describe()));
     if (orders.exists(o.key())) begin
       reject(RJ_DUPLICATE_ID);
       return;
@@ -748,11 +811,13 @@ class ldw_model;
     bit [71:0] k = order_key(msg.instrument, msg.order_id);
     ldw_order o;
     ldw_record r;
-    if (!orders.exists(k)) begin
+    if (oid_fault_now()) return;
+    if (!known(k)) begin
       reject(RJ_UNKNOWN_ID);
       return;
     end
-    o          = orders[k];
+    o = orders[k];
+    meet_damaged(o);
     r          = record(REC_CANCEL, o.instrument);
     r.order_id = o.order_id;
     r.other    = msg.seq_num;
@@ -775,11 +840,13 @@ class ldw_model;
     bit        [ 7:0] capacity;
     bit        [31:0] remaining;
 
-    if (!orders.exists(k)) begin
+    if (oid_fault_now()) return;
+    if (!known(k)) begin
       reject(RJ_UNKNOWN_ID);
       return;
     end
     o = orders[k];
+    meet_damaged(o);
     if (state == STATE_CLOSED) begin
       reject(RJ_CLOSED);
       return;
@@ -861,8 +928,9 @@ class ldw_model;
 
   function void process_mass_cancel();
     ldw_record  r;
-    ldw_order   victims[$];
+    ldw_order   victims     [$];
     ldw_covered c;
+    int         removed = 0;
 
     generation++;
     r       = record(REC_MASS_ACK, msg.instrument);
@@ -872,22 +940,35 @@ class ldw_model;
     r.aux   = msg.mc_value;
     emit(r);
 
-    foreach (orders[k])
-    if (covered_by(orders[k], msg.mc_scope, msg.mc_value, msg.instrument))
-      victims.push_back(orders[k]);
+    foreach (orders[k]) begin
+      if (covered_by(orders[k], msg.mc_scope, msg.mc_value, msg.instrument))
+        victims.push_back(orders[k]);
+      else if (orders[k].damaged)
+        open_cases.push_back($sformatf(
+                             "damaged order %0d outside the mass cancel may leave with it: %s",
+                             orders[k].order_id,
+                             msg.describe()
+                             ));
+    end
 
     // Covered orders leave the model book now and the block's book later, so
     // their removal is checked by rule rather than as a delta of this message.
+    // A damaged slot counts as empty, so its order leaves without a record
     foreach (victims[i]) begin
       ldw_order o = victims[i];
       ldw_level lvl = levels[level_key(o.instrument, o.side, o.price)];
-      r          = record(REC_MASS_CANCEL, o.instrument);
-      r.order_id = o.order_id;
-      r.other    = generation;
-      r.price    = o.price;
-      r.quantity = o.remaining;
-      r.flags    = FLAG_TERMINAL | side_flag(o.side);
-      out.mass_cancels.push_back(r);
+      if (o.damaged) begin
+        silent[o.key()] = 1'b1;
+      end else begin
+        r          = record(REC_MASS_CANCEL, o.instrument);
+        r.order_id = o.order_id;
+        r.other    = generation;
+        r.price    = o.price;
+        r.quantity = o.remaining;
+        r.flags    = FLAG_TERMINAL | side_flag(o.side);
+        out.mass_cancels.push_back(r);
+        removed++;
+      end
       c          = new();
       c.level    = level_key(o.instrument, o.side, o.price);
       c.quantity = o.remaining;
@@ -902,11 +983,11 @@ class ldw_model;
       orders.delete(o.key());
       if (lvl.orders.size() == 0) drop_level(lvl);
     end
-    cnt_mass_removed += victims.size();
+    cnt_mass_removed += removed;
 
     r          = record(REC_MASS_DONE, msg.instrument);
     r.other    = generation;
-    r.quantity = victims.size();
+    r.quantity = removed;
     r.code     = msg.mc_scope;
     r.aux      = msg.mc_value;
     // The value of an instrument-scope mass cancel is only defined for MASS_ACK

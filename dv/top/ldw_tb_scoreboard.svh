@@ -95,6 +95,7 @@ class ldw_scoreboard;
   int                      faults_seen;
   longint                  rule_records;
   longint                  rule_deltas;
+  ldw_delta                rule_last_seen[bit       [40:0]];
 
   string                   errors             [ $];
   int                      max_errors                        = 20;
@@ -132,6 +133,7 @@ class ldw_scoreboard;
     by_rule.delete();
     rule_msgs.delete();
     rule_faulted.delete();
+    rule_last_seen.delete();
     new_window();
   endfunction
 
@@ -587,6 +589,7 @@ class ldw_scoreboard;
     end
     if (by_rule.exists(d.instrument)) begin
       rule_deltas++;
+      rule_last_seen[k] = d;
       return;
     end
     last_seen[k] = d;
@@ -636,6 +639,38 @@ class ldw_scoreboard;
     end
   endfunction
 
+  // An instrument checked by rule comes back to exact checking once its
+  // published book is empty and the model's is too. Its old orders are
+  // forgotten, because the block may have lost them without a record.
+  function void rejoin(int instrument);
+    bit [71:0] order_keys[$];
+    bit [40:0] level_keys[$];
+    foreach (rule_last_seen[k])
+    if (k[40:33] == 8'(instrument) && (rule_last_seen[k].count != 0 || rule_last_seen[k].total != 0))
+      error($sformatf(
+            "level still published when checking resumes: %s", rule_last_seen[k].describe()));
+    foreach (model.levels[k])
+    if (k[40:33] == 8'(instrument))
+      error($sformatf("model level %h still resting when checking resumes", k));
+    foreach (lives[k]) if (k[71:64] == 8'(instrument)) order_keys.push_back(k);
+    foreach (order_keys[i]) lives.delete(order_keys[i]);
+    foreach (last_seen[k]) if (k[40:33] == 8'(instrument)) level_keys.push_back(k);
+    foreach (rule_last_seen[k]) if (k[40:33] == 8'(instrument)) level_keys.push_back(k);
+    foreach (published_total[k]) if (k[40:33] == 8'(instrument)) level_keys.push_back(k);
+    foreach (covered[k]) if (k[40:33] == 8'(instrument)) level_keys.push_back(k);
+    foreach (level_keys[i]) begin
+      last_seen.delete(level_keys[i]);
+      rule_last_seen.delete(level_keys[i]);
+      published_total.delete(level_keys[i]);
+      published_count.delete(level_keys[i]);
+      published_index.delete(level_keys[i]);
+      covered.delete(level_keys[i]);
+    end
+    if (expected.exists(instrument)) expected[instrument].items.delete();
+    if (groups.exists(instrument)) groups[instrument].items.delete();
+    by_rule.delete(instrument);
+  endfunction
+
   // End of test
 
   function void print_summary();
@@ -664,6 +699,9 @@ class ldw_scoreboard;
     bit [47:0] total;
     bit [15:0] count;
     bit [63:0] left;
+
+    foreach (model.open_cases[i])
+    error($sformatf("the model cannot decide: %s", model.open_cases[i]));
 
     foreach (expected[i])
     foreach (expected[i].items[j])
@@ -708,7 +746,7 @@ class ldw_scoreboard;
 
     // Conservation and terminal records per order
     foreach (lives[k]) begin
-      if (by_rule.exists(k[71:64])) continue;
+      if (by_rule.exists(k[71:64]) || model.silent.exists(k)) continue;
       left = lives[k].quantity_in - lives[k].quantity_out;
       if (model.orders.exists(k)) begin
         if (lives[k].terminals != 0) error($sformatf("resting order %h has a terminal record", k));

@@ -1,4 +1,4 @@
-// Top-level tests of covered orders
+// Top-level tests of covered orders and storage errors
 
 // Adds that reuse the order ID of a covered order, at that order's level,
 // resting there or sweeping it, on both sides
@@ -112,9 +112,359 @@ class ldw_test_covered_many extends ldw_test;
   endtask
 endclass
 
+// A double-bit error in one order-ID entry, found by a cancel on one
+// instrument, must be rewritten then, so lookups from other instruments
+// that read the same row see a clean entry. The hash is not known here, so
+// the row is found by unknown-ID cancels and then hit by many keys.
+class ldw_test_oid_fault_rewrite extends ldw_test;
+  int faulted = 2;
+  int row = 5;
+  int lookups = 6000;
+
+  function new(ldw_env env);
+    super.new(env, "oid_fault_rewrite");
+  endfunction
+
+  task body();
+    bit [31:0] data;
+    bit [31:0] low;
+    bit [31:0] block_base   [$];
+    bit [31:0] model_base   [$];
+    bit [63:0] order_id = 1;
+    int        instrument;
+
+    env.write_reg(REG_INT_ENABLE, 32'h21);
+    env.sb.by_rule[faulted] = 1'b1;
+
+    // Way 0, entry 0 of one row
+    env.flip(RAM_OID_ENTRY, 0, row, 1, 0, 1);
+    while (env.sb.faults_seen == 0 && order_id < 8192) begin
+      for (int n = 0; n < 64; n++) env.send(builder.cancel(8'(faulted), order_id++));
+      env.settle();
+    end
+    env.wait_cycles(200);
+    $display("oid_fault_rewrite: first FAULT after %0d cancels", order_id - 1);
+    if (!env.loopback && env.sb.faults_seen == 0) env.error("no FAULT record from the damaged row");
+
+    // Keys of every other instrument, enough that some surely share the row
+    env.read_counters(block_base);
+    env.model_counters(model_base);
+    for (int n = 0; n < lookups; n++) begin
+      instrument = n % (env.instr_count - 1);
+      if (instrument >= faulted) instrument++;
+      env.send(builder.cancel(8'(instrument), 64'(100000 + n)));
+      while (env.ingress.pending.size() > 16) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+    env.check_counters_since(block_base, model_base);
+
+    if (!env.loopback && env.sb.faults_seen != 1)
+      env.error($sformatf("%0d FAULT records, expected 1", env.sb.faults_seen));
+    env.expect_reg(REG_CNT_ECC_UNCORRECTABLE + 16'(4 * RAM_OID_ENTRY), 1,
+                   "CNT_ECC_UNCORRECTABLE of the order-ID entries");
+    env.expect_reg(REG_CNT_ECC_CORRECTED + 16'(4 * RAM_OID_ENTRY), 0,
+                   "CNT_ECC_CORRECTED of the order-ID entries");
+    for (int k = 0; k < 8; k++)
+      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == faulted / 32 ? 32'(1) << (faulted % 32) : 0,
+                     $sformatf("FAULT_HALT[%0d]", k));
+    env.read_reg(REG_STATUS, data);
+    if (!env.loopback && !data[2]) env.error("STATUS.OID_LOST not set after a lost entry");
+    env.read_reg(REG_INT_STATUS, data);
+    if (!env.loopback && data[5:0] != 6'h21)
+      env.error($sformatf("INT_STATUS 0x%02h, expected ECC_UNCORRECTABLE and OID_LOST", data[5:0]));
+
+    // One log entry, for entry position 0 of the row
+    env.expect_reg(REG_ERRLOG_COUNT, 1, "ERRLOG_COUNT");
+    env.read_reg(REG_ERRLOG_DATA0, data);
+    env.read_reg(REG_ERRLOG_DATA1, low);
+    if (!env.loopback &&
+        (data[7:0] != ERRLOG_ECC_UNCORRECTABLE || data[15:8] != RAM_OID_ENTRY || low != 32'(row) ||
+         (data[24] && data[23:16] != 8'(faulted))))
+      env.error($sformatf("error log entry 0x%08h address %0d", data, low));
+    env.write_reg(REG_ERRLOG_POP, 0);
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+  endtask
+endclass
+
+// A double-bit error in the entry of the only live order, found by a cancel
+// of it. The entry is lost, so the order can no longer be cancelled or
+// modified, but a sweep and a mass cancel still reach it.
+class ldw_test_oid_lost_entry extends ldw_test;
+  int instrument = 6;
+
+  function new(ldw_env env);
+    super.new(env, "oid_lost_entry");
+  endfunction
+
+  task flip_table(bit restore);
+    for (int copy = 0; copy < 8; copy++)
+      env.flip(RAM_OID_ENTRY, copy, 0, int'(env.model.oid_rows), 0, 1, restore);
+  endtask
+
+  task body();
+    bit [31:0] data;
+    bit [ 7:0] i = 8'(instrument);
+
+    env.send(builder.add(i, 77, SIDE_BUY, 100, 5, 1));
+    env.settle();
+
+    // Only the cancel reads the table while every entry is bad
+    flip_table(1'b0);
+    env.model.expect_oid_fault(instrument);
+    env.send(builder.cancel(i, 77));
+    env.settle();
+    flip_table(1'b1);
+
+    env.read_reg(REG_STATUS, data);
+    if (!env.loopback && !data[2]) env.error("STATUS.OID_LOST not set after a lost entry");
+    env.read_reg(REG_CNT_ECC_UNCORRECTABLE + 16'(4 * RAM_OID_ENTRY), data);
+    if (!env.loopback && data == 0) env.error("no uncorrectable order-ID error counted");
+    for (int k = 0; k < 8; k++)
+      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == 0 ? 32'(1) << instrument : 0, $sformatf(
+                     "FAULT_HALT[%0d]", k));
+    env.write_reg(REG_FAULT_HALT, 32'(1) << instrument);
+    env.model.fault_halt[instrument] = 1'b0;
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+
+    env.send(builder.cancel(i, 77));
+    env.send(builder.modify(i, 77, 100, 3));
+    env.send(builder.modify(i, 77, 101, 5));
+    env.send(builder.add(i, 90, SIDE_SELL, 100, 2, 3));
+    env.send(builder.mass_cancel(i, SCOPE_INSTRUMENT, 0));
+    env.settle();
+    env.check_counters();
+  endtask
+endclass
+
+// More order-ID errors at once than the server buffers per source, first
+// single-bit errors in every row of way 0, then double-bit errors in way 1
+// beside them. Unknown-ID cancels on several instruments are sent back to
+// back, so the lookups overlap and each reads four bad words per flipped way.
+class ldw_test_oid_error_burst extends ldw_test;
+  int lookups = 16;
+
+  function new(ldw_env env);
+    super.new(env, "oid_error_burst");
+  endfunction
+
+  // Flips the four entry positions of one way and returns the words changed
+  task flip_way(int way, int second_bit, bit restore, output int words);
+    int start = env.flip_words;
+    for (int entry = 0; entry < 4; entry++)
+      env.flip(RAM_OID_ENTRY, 4 * way + entry, 0, int'(env.model.oid_rows), 0, second_bit, restore);
+    words = env.flip_words - start;
+  endtask
+
+  task burst(int first_instrument, int instruments, bit [63:0] first_id);
+    for (int n = 0; n < lookups; n++)
+      env.send(builder.cancel(8'(first_instrument + n % instruments), first_id + 64'(n)));
+    env.settle();
+    env.wait_cycles(1000);
+  endtask
+
+  // Words the block rewrote are not flipped back. Each of them was read with
+  // its error, and when none was rewritten every lookup read four bad words.
+  function int least_errors(int kept);
+    int words = 4 * int'(env.model.oid_rows);
+    int least = kept == words ? 4 * lookups : words - kept;
+    return least < 4 ? 4 : least;
+  endfunction
+
+  task check_count(bit [15:0] address, bit [31:0] base, int least, string what);
+    bit [31:0] data;
+    env.read_reg(address, data);
+    $display("oid_error_burst: %0d %s errors counted, at least %0d expected", data - base, what,
+             least);
+    if (!env.loopback && int'(data - base) < least)
+      env.error($sformatf("%0d %s errors counted, at least %0d expected", data - base, what, least
+                ));
+  endtask
+
+  // The log keeps the first 16 events and flags the rest
+  task check_log(bit [31:0] status_bits);
+    bit [31:0] data;
+    env.expect_reg(REG_ERRLOG_COUNT, 16, "ERRLOG_COUNT");
+    env.read_reg(REG_STATUS, data);
+    if (!env.loopback && !data[3]) env.error("STATUS.ERRLOG_OVERFLOW not set");
+    env.read_reg(REG_INT_STATUS, data);
+    if (!env.loopback && data[5:0] != status_bits[5:0])
+      env.error($sformatf("INT_STATUS 0x%02h, expected 0x%02h", data[5:0], status_bits[5:0]));
+    for (int i = 0; i < 16; i++) begin
+      env.read_reg(REG_ERRLOG_DATA0, data);
+      if (!env.loopback && (data[15:8] != RAM_OID_ENTRY || (data[7:0] != ERRLOG_ECC_CORRECTED &&
+                                                            data[7:0] != ERRLOG_ECC_UNCORRECTABLE)))
+        env.error($sformatf("error log entry %0d: 0x%08h", i, data));
+      env.write_reg(REG_ERRLOG_POP, 0);
+    end
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+  endtask
+
+  task body();
+    bit [31:0] data;
+    bit [31:0] corrected_base;
+    int        words;
+    int        kept_corrected;
+    int        kept_uncorrectable;
+
+    env.write_reg(REG_INT_ENABLE, 32'h33);
+
+    // Corrected errors only
+    flip_way(0, -1, 1'b0, words);
+    burst(8, 8, 5000);
+    flip_way(0, -1, 1'b1, kept_corrected);
+    check_count(REG_CNT_ECC_CORRECTED + 16'(4 * RAM_OID_ENTRY), 0, least_errors(kept_corrected),
+                "corrected");
+    env.expect_reg(REG_CNT_ECC_UNCORRECTABLE + 16'(4 * RAM_OID_ENTRY), 0,
+                   "CNT_ECC_UNCORRECTABLE of the order-ID entries");
+    check_log(32'h12);
+    env.check_counters();
+    env.read_reg(REG_CNT_ECC_CORRECTED + 16'(4 * RAM_OID_ENTRY), corrected_base);
+
+    // Both kinds, so every lookup also ends in FAULT
+    for (int i = 0; i < 4; i++) env.sb.by_rule[i] = 1'b1;
+    flip_way(0, -1, 1'b0, words);
+    flip_way(1, 1, 1'b0, words);
+    burst(0, 4, 7000);
+    flip_way(0, -1, 1'b1, kept_corrected);
+    flip_way(1, 1, 1'b1, kept_uncorrectable);
+    $display("oid_error_burst: %0d FAULT records", env.sb.faults_seen);
+    check_count(REG_CNT_ECC_CORRECTED + 16'(4 * RAM_OID_ENTRY), corrected_base, least_errors(
+                kept_corrected), "corrected");
+    check_count(REG_CNT_ECC_UNCORRECTABLE + 16'(4 * RAM_OID_ENTRY), 0, least_errors(
+                kept_uncorrectable), "uncorrectable");
+    if (!env.loopback && env.sb.faults_seen == 0) env.error("no FAULT record");
+    if (!env.loopback && kept_uncorrectable == words && env.sb.faults_seen != lookups)
+      env.error($sformatf("%0d FAULT records, expected %0d", env.sb.faults_seen, lookups));
+    env.read_reg(REG_STATUS, data);
+    if (!env.loopback && !data[2]) env.error("STATUS.OID_LOST not set");
+    check_log(32'h33);
+    for (int k = 0; k < 8; k++)
+      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == 0 ? 32'hf : 0, $sformatf("FAULT_HALT[%0d]", k
+                     ));
+  endtask
+endclass
+
+// Levels whose buckets hold only status words that do not decode, recovered
+// by a mass cancel of the instrument, then used again
+class ldw_test_status_recovery extends ldw_test;
+  int damaged = 3;
+
+  function new(ldw_env env);
+    super.new(env, "status_recovery");
+  endfunction
+
+  task flip_status(bit restore);
+    for (int copy = 0; copy < 4; copy++)
+      env.flip(RAM_BUCKET_STATUS, copy, 0, int'(env.model.bucket_count), 0, 1, restore);
+  endtask
+
+  task rest_book(bit [63:0] first_id);
+    bit [7:0] i = 8'(damaged);
+    for (int n = 0; n < 6; n++)
+      env.send(builder.add(i, first_id + n, SIDE_BUY, 100, 3 + n, 1 + n % 3));
+    for (int n = 0; n < 3; n++) env.send(builder.add(i, first_id + 10 + n, SIDE_BUY, 99, 4, 2));
+    for (int n = 0; n < 5; n++)
+      env.send(builder.add(i, first_id + 20 + n, SIDE_SELL, 110, 2 + n, 4));
+    env.send(builder.add(i, first_id + 30, SIDE_SELL, 112, 8, 5));
+  endtask
+
+  // Levels of the instrument whose last delta is not count 0 and total 0
+  function void published(bit by_rule, ref ldw_delta left[$]);
+    left.delete();
+    if (by_rule) begin
+      foreach (env.sb.rule_last_seen[k])
+      if (k[40:33] == 8'(damaged) &&
+            (env.sb.rule_last_seen[k].count != 0 || env.sb.rule_last_seen[k].total != 0))
+        left.push_back(env.sb.rule_last_seen[k]);
+    end else begin
+      foreach (env.sb.last_seen[k])
+      if (k[40:33] == 8'(damaged) &&
+            (env.sb.last_seen[k].count != 0 || env.sb.last_seen[k].total != 0))
+        left.push_back(env.sb.last_seen[k]);
+    end
+  endfunction
+
+  task wait_deleted(bit by_rule);
+    ldw_delta left       [$];
+    int       waited = 0;
+    published(by_rule, left);
+    while (left.size() > 0 && waited < 20000) begin
+      @(posedge env.ctrl.clk);
+      waited++;
+      published(by_rule, left);
+    end
+    env.wait_cycles(200);
+    published(by_rule, left);
+    foreach (left[i])
+      env.error($sformatf("level not deleted by the mass cancel: %s", left[i].describe()));
+  endtask
+
+  task body();
+    bit [31:0] data;
+    int        orders = 0;
+
+    env.write_reg(REG_INT_ENABLE, 32'h1);
+    rest_book(1);
+    env.settle();
+    foreach (env.model.orders[k]) if (k[71:64] == 8'(damaged)) orders++;
+
+    // Only this instrument holds buckets while the status words are bad
+    env.model.damage_orders(8'(damaged));
+    flip_status(1'b0);
+    env.send(builder.mass_cancel(8'(damaged), SCOPE_INSTRUMENT, 0));
+    env.settle();
+    wait_deleted(1'b0);
+    flip_status(1'b1);
+
+    // Every resting order's status word was read by the removal
+    env.read_reg(REG_CNT_ECC_UNCORRECTABLE + 16'(4 * RAM_BUCKET_STATUS), data);
+    $display("status_recovery: %0d uncorrectable status words counted for %0d orders", data,
+             orders);
+    if (!env.loopback && int'(data) < orders)
+      env.error($sformatf(
+                "%0d uncorrectable status words counted, at least %0d expected", data, orders));
+    env.read_reg(REG_INT_STATUS, data);
+    if (!env.loopback && !data[0]) env.error("INT_STATUS.ECC_UNCORRECTABLE not set");
+    for (int k = 0; k < 8; k++)
+      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == damaged / 32 ? 32'(1) << (damaged % 32) : 0,
+                     $sformatf("FAULT_HALT[%0d]", k));
+    env.write_reg(REG_FAULT_HALT + 16'(4 * (damaged / 32)), 32'(1) << (damaged % 32));
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+
+    // The same prices again, then a sweep through them
+    rest_book(101);
+    env.send(builder.add(8'(damaged), 200, SIDE_BUY, 111, 30, 6));
+    env.send(builder.add(8'(damaged), 201, SIDE_SELL, 99, 40, 6));
+    for (int i = 4; i < 8; i++) env.send(builder.add(8'(i), 64'(300 + i), SIDE_SELL, 100, 5, 1));
+    env.settle();
+    env.check_counters();
+
+    // Again, found first by a cancel, which ends in FAULT, so the instrument
+    // is checked by rule until the mass cancel has emptied its book
+    env.sb.by_rule[damaged] = 1'b1;
+    flip_status(1'b0);
+    env.send(builder.cancel(8'(damaged), 104));
+    env.send(builder.mass_cancel(8'(damaged), SCOPE_INSTRUMENT, 0));
+    env.settle();
+    wait_deleted(1'b1);
+    flip_status(1'b1);
+    if (!env.loopback && env.sb.faults_seen == 0) env.error("no FAULT record from the cancel");
+    env.write_reg(REG_FAULT_HALT + 16'(4 * (damaged / 32)), 32'(1) << (damaged % 32));
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+    env.sb.rejoin(damaged);
+    rest_book(401);
+    env.send(builder.add(8'(damaged), 500, SIDE_BUY, 112, 30, 6));
+    env.settle();
+  endtask
+endclass
+
 function automatic ldw_test make_storage_test(string name, ldw_env env);
-  ldw_test_covered_reuse covered_reuse;
-  ldw_test_covered_many  covered_many;
+  ldw_test_covered_reuse     covered_reuse;
+  ldw_test_covered_many      covered_many;
+  ldw_test_oid_fault_rewrite oid_fault_rewrite;
+  ldw_test_oid_error_burst   oid_error_burst;
+  ldw_test_oid_lost_entry    oid_lost_entry;
+  ldw_test_status_recovery   status_recovery;
   case (name)
     "covered_reuse": begin
       covered_reuse = new(env);
@@ -123,6 +473,22 @@ function automatic ldw_test make_storage_test(string name, ldw_env env);
     "covered_many": begin
       covered_many = new(env);
       return covered_many;
+    end
+    "oid_fault_rewrite": begin
+      oid_fault_rewrite = new(env);
+      return oid_fault_rewrite;
+    end
+    "oid_lost_entry": begin
+      oid_lost_entry = new(env);
+      return oid_lost_entry;
+    end
+    "oid_error_burst": begin
+      oid_error_burst = new(env);
+      return oid_error_burst;
+    end
+    "status_recovery": begin
+      status_recovery = new(env);
+      return status_recovery;
     end
     default: return null;
   endcase
