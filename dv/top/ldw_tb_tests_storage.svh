@@ -1,4 +1,4 @@
-// Top-level tests of covered orders and storage errors
+// Top-level tests of covered orders, storage errors and compaction
 
 // Adds that reuse the order ID of a covered order, at that order's level,
 // resting there or sweeping it, on both sides
@@ -458,6 +458,104 @@ class ldw_test_status_recovery extends ldw_test;
   endtask
 endclass
 
+// Compaction below the low-water mark on a book with no mergeable pair. One
+// bid and one ask level per instrument hold a chain of 30 buckets, in which
+// every other bucket keeps one order of four, so neighbours always hold five.
+// Short levels of one full bucket and one with a single order take the last
+// free buckets. Once the scan has been over every level it has nothing left
+// to do, so an add meets the idle-engine budget of 36 cycles. Each measured
+// add goes into the tail of a short level and is cancelled again.
+class ldw_test_compaction_idle extends ldw_test;
+  int long_buckets = 30;
+  int short_levels = 32;
+  int samples = 400;
+
+  function new(ldw_env env);
+    super.new(env, "compaction_idle");
+  endfunction
+
+  function bit [63:0] long_id(int instrument, int side, int n);
+    return 64'(100000 * (1 + side) + 1000 * instrument + n);
+  endfunction
+
+  function bit near_capacity();
+    return env.model.orders.num() * 10 >= int'(env.model.bucket_count) * 9 ||
+        env.model.orders.num() * 2 >= 2 * int'(env.model.oid_rows) * 4 + 8;
+  endfunction
+
+  // Near capacity the block may refuse an add, which the model can only undo
+  // before the next message on that instrument
+  task pace();
+    if (near_capacity()) env.settle();
+    else while (env.ingress.pending.size() > 16) @(posedge env.ctrl.clk);
+  endtask
+
+  task fill();
+    int instruments = int'(env.instr_count);
+    int bucket;
+
+    for (int level = 0; level < short_levels; level++) begin
+      for (int n = 0; n < 5; n++)
+      env.send(builder.add(
+               8'(level / 2),
+               64'(10 * level + n),
+               8'(level % 2),
+               level % 2 ? 199 : 101,
+               32'(1 + n),
+               16'(n)
+               ));
+      pace();
+    end
+
+    for (int n = 0; n < 4 * long_buckets; n++) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int i = 0; i < instruments; i++)
+        env.send(builder.add(
+                 8'(i), long_id(i, side, n), 8'(side), side ? 200 : 100, 32'(1 + n % 9), 16'(n % 8)
+                 ));
+        pace();
+      end
+      bucket = n / 4;
+      if (n % 4 != 3 || bucket % 2 == 0) continue;
+      for (int side = 0; side < 2; side++)
+      for (int i = 0; i < instruments; i++)
+      for (int k = 1; k < 4; k++) env.send(builder.cancel(8'(i), long_id(i, side, 4 * bucket + k)));
+      pace();
+    end
+    env.settle();
+  endtask
+
+  task body();
+    longint       accepted;
+    longint       latency;
+    longint       worst = 0;
+    longint       beats;
+    int           over = 0;
+    bit     [7:0] instrument;
+
+    fill();
+    $display("compaction_idle: %0d orders at %0d levels, %0d adds refused", env.model.orders.num(),
+             env.model.levels.num(), env.sb.capacity_rejects);
+    env.wait_cycles(30000);
+
+    for (int n = 0; n < samples; n++) begin
+      instrument = 8'(n % env.instr_count);
+      env.settle();
+      env.wait_cycles(40 + $urandom_range(80));
+      beats = env.reports.beats;
+      env.send_now(builder.add(instrument, 64'(900000 + n), SIDE_BUY, 101, 1, 1), accepted);
+      while (env.reports.beats == beats) @(posedge env.ctrl.clk);
+      latency = env.reports.last_beat_cycle - accepted;
+      if (latency > worst) worst = latency;
+      if (latency > 36) over++;
+      env.send(builder.cancel(instrument, 64'(900000 + n)));
+    end
+    $display("compaction_idle: worst add latency %0d cycles, %0d of %0d adds above 36", worst,
+             over, samples);
+    if (over != 0) env.error($sformatf("%0d adds above 36 cycles, worst %0d", over, worst));
+  endtask
+endclass
+
 function automatic ldw_test make_storage_test(string name, ldw_env env);
   ldw_test_covered_reuse     covered_reuse;
   ldw_test_covered_many      covered_many;
@@ -465,6 +563,7 @@ function automatic ldw_test make_storage_test(string name, ldw_env env);
   ldw_test_oid_error_burst   oid_error_burst;
   ldw_test_oid_lost_entry    oid_lost_entry;
   ldw_test_status_recovery   status_recovery;
+  ldw_test_compaction_idle   compaction_idle;
   case (name)
     "covered_reuse": begin
       covered_reuse = new(env);
@@ -489,6 +588,10 @@ function automatic ldw_test make_storage_test(string name, ldw_env env);
     "status_recovery": begin
       status_recovery = new(env);
       return status_recovery;
+    end
+    "compaction_idle": begin
+      compaction_idle = new(env);
+      return compaction_idle;
     end
     default: return null;
   endcase

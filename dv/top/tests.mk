@@ -49,9 +49,9 @@ top_random_mix_long_TB := tb_ldw_top
 top_random_mix_long_ARGS := +seed=3 +test=random_mix +messages=50000 +max_cycles=8000000
 endif
 
-# Covered orders and storage errors
+# Covered orders, storage errors and compaction
 STORAGE_TESTS := covered_reuse covered_many oid_fault_rewrite oid_lost_entry oid_error_burst \
-  status_recovery
+  status_recovery compaction_idle
 TESTS += $(STORAGE_TESTS:%=top_%)
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
