@@ -461,14 +461,15 @@ endclass
 // Compaction below the low-water mark on a book with no mergeable pair. One
 // bid and one ask level per instrument hold a chain of 30 buckets, in which
 // every other bucket keeps one order of four, so neighbours always hold five.
-// Short levels of one full bucket and one with a single order take the last
-// free buckets. Once the scan has been over every level it has nothing left
+// Short levels of one full bucket and one with a single order leave two
+// buckets free. Once the scan has been over every level it has nothing left
 // to do, so an add meets the idle-engine budget of 36 cycles. Each measured
-// add goes into the tail of a short level and is cancelled again.
+// add opens a level of its own, which its cancel deletes again, so no level
+// it leaves behind has changed.
 class ldw_test_compaction_idle extends ldw_test;
   int long_buckets = 30;
-  int short_levels = 32;
-  int samples = 400;
+  int short_levels = 31;
+  int samples = 1000;
 
   function new(ldw_env env);
     super.new(env, "compaction_idle");
@@ -543,7 +544,8 @@ class ldw_test_compaction_idle extends ldw_test;
       env.settle();
       env.wait_cycles(40 + $urandom_range(80));
       beats = env.reports.beats;
-      env.send_now(builder.add(instrument, 64'(900000 + n), SIDE_BUY, 101, 1, 1), accepted);
+      env.send_now(builder.add(instrument, 64'(900000 + n), SIDE_BUY, 32'(90 + n % 7), 1, 1),
+                   accepted);
       while (env.reports.beats == beats) @(posedge env.ctrl.clk);
       latency = env.reports.last_beat_cycle - accepted;
       if (latency > worst) worst = latency;
