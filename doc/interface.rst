@@ -781,7 +781,10 @@ detection, by foreground and background work alike. An order-ID entry or a
 hash-set way that does not decode is written invalid with fresh check bits,
 and the other entries of its row, which decode, are kept. A lost order-ID entry
 sets ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST``. Its instrument cannot be
-known, so only the instrument of the request is fault-halted. The order of a
+known, so only the instrument of the request is fault-halted. The error log
+gets one uncorrectable entry (kind 2) for every word that does not decode, and
+a background-loss entry (kind 5) only when background work lost the entry,
+because no record reports that loss. The order of a
 lost entry stays in the book, where a sweep or a mass cancel can still reach
 it, but a cancel or modify that names it is rejected with ``UNKNOWN_ID``.
 
