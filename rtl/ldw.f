@@ -68,8 +68,8 @@ rtl/cfg/ldw_cfg.sv
 rtl/report/ldw_report_merge.sv
 rtl/report/ldw_report.sv
 rtl/update/ldw_update_pkg.sv
-rtl/update/ldw_update_arbiter.sv
-rtl/update/ldw_update_phase.sv
+rtl/update/ldw_update_start.sv
+rtl/update/ldw_update_engine.sv
 rtl/update/ldw_update_context.sv
 rtl/update/ldw_update.sv
 rtl/top/ldw_top.sv

@@ -1,11 +1,11 @@
-// Message executor. Every dispatch tag owns one context, which runs its
-// message (add, cancel, modify, mass-cancel acknowledgment, re-anchor) as a
-// chain of storage-server operations. Small round-robin arbiters share each
-// server port, record port and delta port among the contexts, and responses
-// go back to the context named by their tag. A crossing order takes whichever
-// walk context is free.
+// Message executor. Every dispatch tag owns one entry of a context table, and
+// one shared step engine moves a settled context to its next phase each
+// cycle, with a token load taking the engine first. Requests, records and
+// deltas are kept compact per context and widened once per port after
+// round-robin arbitration. A crossing order takes whichever walk port is free.
 module ldw_update
   import ldw_pkg::*;
+  import ldw_update_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,27 +23,33 @@ module ldw_update
     input filter_t filters[FILTER_COUNT]
 );
 
-  // Context signals
+  // Context table
+  state_e           [TAG_COUNT-1:0] ctx_state;
+  token_t           [TAG_COUNT-1:0] ctx_tok;
+  order_t           [TAG_COUNT-1:0] ctx_order;
+  kept_t            [TAG_COUNT-1:0] ctx_kept;
+  logic             [TAG_COUNT-1:0] ctx_fault_seen;
+  logic             [TAG_COUNT-1:0] ctx_settled;
   logic             [TAG_COUNT-1:0] ctx_idle;
   logic             [TAG_COUNT-1:0] ctx_load;
+  logic             [TAG_COUNT-1:0] ctx_step;
 
   logic             [TAG_COUNT-1:0] ctx_oid_valid;
-  oid_req_t         [TAG_COUNT-1:0] ctx_oid_req;
+  oid_cmd_t         [TAG_COUNT-1:0] ctx_oid_cmd;
   logic             [TAG_COUNT-1:0] ctx_oid_accept;
   logic             [TAG_COUNT-1:0] ctx_oid_rsp_valid;
 
   logic             [TAG_COUNT-1:0] ctx_lvl_valid;
-  level_req_t       [TAG_COUNT-1:0] ctx_lvl_req;
+  level_cmd_t       [TAG_COUNT-1:0] ctx_lvl_cmd;
   logic             [TAG_COUNT-1:0] ctx_lvl_accept;
   logic             [TAG_COUNT-1:0] ctx_lvl_rsp_valid;
 
   logic             [TAG_COUNT-1:0] ctx_bkt_valid;
-  bucket_req_t      [TAG_COUNT-1:0] ctx_bkt_req;
+  bucket_cmd_t      [TAG_COUNT-1:0] ctx_bkt_cmd;
   logic             [TAG_COUNT-1:0] ctx_bkt_accept;
   logic             [TAG_COUNT-1:0] ctx_bkt_rsp_valid;
 
   logic             [TAG_COUNT-1:0] ctx_walk_request;
-  walk_cmd_t        [TAG_COUNT-1:0] ctx_walk_cmd;
   logic             [TAG_COUNT-1:0] ctx_walk_grant;
   logic             [TAG_COUNT-1:0] ctx_walk_rsp_valid;
   walk_rsp_t        [TAG_COUNT-1:0] ctx_walk_rsp;
@@ -64,40 +70,117 @@ module ldw_update
   logic             [TAG_COUNT-1:0] ctx_release_grant;
 
   // Token intake: the tag names an idle context
+  logic                             token_load;
+
   assign token.ready = ctx_idle[token.token.tag];
+  assign token_load  = token.valid && token.ready;
+
+  // Step engine, one settled context per cycle
+  logic engine_valid;
+  tag_t engine_tag;
+  logic [TAG_COUNT-1:0] engine_onehot;
+  logic engine_go;
+  state_e engine_state;
+  order_t engine_order;
+  phase_t engine_phase;
+  state_e start_state;
+  order_t start_order;
+  phase_t start_phase;
+  state_e step_state;
+  order_t step_order;
+  phase_t step_phase;
+
+  // A load takes the engine first. The settled context keeps its grant and goes next cycle.
+  ldw_rr_arbiter #(
+      .COUNT(TAG_COUNT)
+  ) u_engine_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_settled),
+      .accept      (engine_valid && !token_load),
+      .grant_valid (engine_valid),
+      .grant_index (engine_tag),
+      .grant_onehot(engine_onehot)
+  );
+
+  assign engine_go = engine_valid && !token_load;
+  assign ctx_step  = engine_go ? engine_onehot : '0;
+
+  ldw_update_engine u_engine (
+      .state     (ctx_state[engine_tag]),
+      .tok       (ctx_tok[engine_tag]),
+      .order     (ctx_order[engine_tag]),
+      .kept      (ctx_kept[engine_tag]),
+      .fault_seen(ctx_fault_seen[engine_tag]),
+      .filters   (filters),
+      .state_next(engine_state),
+      .next      (engine_order),
+      .phase     (engine_phase)
+  );
+
+  ldw_update_start u_start (
+      .token     (token.token),
+      .state_next(start_state),
+      .next      (start_order),
+      .phase     (start_phase)
+  );
+
+  assign step_state = token_load ? start_state : engine_state;
+  assign step_order = token_load ? start_order : engine_order;
+  assign step_phase = token_load ? start_phase : engine_phase;
+
+  // Bucket responses keep the slot their step reads
+  bucket_kept_t bkt_kept;
+  logic         bkt_fault;
+
+  assign bkt_kept = bucket_keep(
+      bucket.rsp,
+      ctx_state[bucket.rsp.tag] == ST_CHECK_BUCKET,
+      ctx_order[bucket.rsp.tag].target_handle.slot
+  );
+  assign bkt_fault = (bucket.rsp.status == BKT_FAULT) || (bucket.rsp.uncorrectable != '0);
 
   for (genvar t = 0; t < TAG_COUNT; t++) begin : g_context
-    assign ctx_load[t] = token.valid && token.ready && (token.token.tag == TAG_W'(t));
+    assign ctx_idle[t] = ctx_state[t] == ST_IDLE;
+    assign ctx_load[t] = token_load && (token.token.tag == TAG_W'(t));
+    assign ctx_release_request[t] = ctx_state[t] == ST_RELEASE;
     assign ctx_oid_rsp_valid[t] = oid.rsp_valid && (oid.rsp.tag == TAG_W'(t));
     assign ctx_lvl_rsp_valid[t] = level.rsp_valid && (level.rsp.tag == TAG_W'(t));
     assign ctx_bkt_rsp_valid[t] = bucket.rsp_valid && (bucket.rsp.tag == TAG_W'(t));
 
-    ldw_update_context #(
-        .TAG(TAG_W'(t))
-    ) u_context (
+    ldw_update_context u_context (
         .clk            (clk),
         .rst_n          (rst_n),
         .load           (ctx_load[t]),
         .token          (token.token),
-        .idle           (ctx_idle[t]),
-        .filters        (filters),
-        .oid_req_valid  (ctx_oid_valid[t]),
-        .oid_req        (ctx_oid_req[t]),
-        .oid_req_accept (ctx_oid_accept[t]),
+        .step           (ctx_step[t]),
+        .step_state     (step_state),
+        .step_order     (step_order),
+        .step_phase     (step_phase),
+        .release_grant  (ctx_release_grant[t]),
+        .state          (ctx_state[t]),
+        .tok            (ctx_tok[t]),
+        .order          (ctx_order[t]),
+        .kept           (ctx_kept[t]),
+        .fault_seen     (ctx_fault_seen[t]),
+        .settled        (ctx_settled[t]),
+        .oid_valid      (ctx_oid_valid[t]),
+        .oid_cmd        (ctx_oid_cmd[t]),
+        .oid_accept     (ctx_oid_accept[t]),
         .oid_rsp_valid  (ctx_oid_rsp_valid[t]),
         .oid_rsp        (oid.rsp),
-        .lvl_req_valid  (ctx_lvl_valid[t]),
-        .lvl_req        (ctx_lvl_req[t]),
-        .lvl_req_accept (ctx_lvl_accept[t]),
+        .lvl_valid      (ctx_lvl_valid[t]),
+        .lvl_cmd        (ctx_lvl_cmd[t]),
+        .lvl_accept     (ctx_lvl_accept[t]),
         .lvl_rsp_valid  (ctx_lvl_rsp_valid[t]),
         .lvl_rsp        (level.rsp),
-        .bkt_req_valid  (ctx_bkt_valid[t]),
-        .bkt_req        (ctx_bkt_req[t]),
-        .bkt_req_accept (ctx_bkt_accept[t]),
+        .bkt_valid      (ctx_bkt_valid[t]),
+        .bkt_cmd        (ctx_bkt_cmd[t]),
+        .bkt_accept     (ctx_bkt_accept[t]),
         .bkt_rsp_valid  (ctx_bkt_rsp_valid[t]),
-        .bkt_rsp        (bucket.rsp),
+        .bkt_rsp        (bkt_kept),
+        .bkt_fault      (bkt_fault),
         .walk_request   (ctx_walk_request[t]),
-        .walk_cmd       (ctx_walk_cmd[t]),
         .walk_grant     (ctx_walk_grant[t]),
         .walk_rsp_valid (ctx_walk_rsp_valid[t]),
         .walk_rsp       (ctx_walk_rsp[t]),
@@ -109,180 +192,214 @@ module ldw_update
         .dlt_accept     (ctx_dlt_accept[t]),
         .reanchor_valid (ctx_reanchor_valid[t]),
         .reanchor_result(ctx_reanchor_result[t]),
-        .reanchor_accept(ctx_reanchor_accept[t]),
-        .release_request(ctx_release_request[t]),
-        .release_grant  (ctx_release_grant[t])
+        .reanchor_accept(ctx_reanchor_accept[t])
     );
   end
 
   // Order-ID port
-  logic oid_grant_valid;
-  tag_t oid_grant;
+  logic                 oid_grant_valid;
+  tag_t                 oid_grant;
+  logic [TAG_COUNT-1:0] oid_onehot;
 
-  ldw_update_arbiter #(
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_oid_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_oid_valid),
-      .accept     (oid.req_ready),
-      .grant_valid(oid_grant_valid),
-      .grant_index(oid_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_oid_valid),
+      .accept      (oid_grant_valid && oid.req_ready),
+      .grant_valid (oid_grant_valid),
+      .grant_index (oid_grant),
+      .grant_onehot(oid_onehot)
   );
 
   assign oid.req_valid = oid_grant_valid;
-  assign oid.req = ctx_oid_req[oid_grant];
+  assign oid.req = oid_wide(ctx_oid_cmd[oid_grant], oid_grant);
   assign oid.rsp_ready = 1'b1;
-  assign ctx_oid_accept = (oid_grant_valid && oid.req_ready) ? TAG_COUNT'(1) << oid_grant : '0;
+  assign ctx_oid_accept = oid.req_ready ? oid_onehot : '0;
 
   // Level port
-  logic lvl_grant_valid;
-  tag_t lvl_grant;
+  logic                 lvl_grant_valid;
+  tag_t                 lvl_grant;
+  logic [TAG_COUNT-1:0] lvl_onehot;
 
-  ldw_update_arbiter #(
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_level_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_lvl_valid),
-      .accept     (level.req_ready),
-      .grant_valid(lvl_grant_valid),
-      .grant_index(lvl_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_lvl_valid),
+      .accept      (lvl_grant_valid && level.req_ready),
+      .grant_valid (lvl_grant_valid),
+      .grant_index (lvl_grant),
+      .grant_onehot(lvl_onehot)
   );
 
   assign level.req_valid = lvl_grant_valid;
-  assign level.req = ctx_lvl_req[lvl_grant];
+  assign level.req = level_wide(ctx_lvl_cmd[lvl_grant], lvl_grant);
   assign level.rsp_ready = 1'b1;
-  assign ctx_lvl_accept = (lvl_grant_valid && level.req_ready) ? TAG_COUNT'(1) << lvl_grant : '0;
+  assign ctx_lvl_accept = level.req_ready ? lvl_onehot : '0;
 
-  // Bucket port
-  logic bkt_grant_valid;
-  tag_t bkt_grant;
+  // Bucket port. The winner goes through a register slice, so the server's
+  // access mux and pending table start from a flop.
+  logic                        bkt_grant_valid;
+  tag_t                        bkt_grant;
+  logic        [TAG_COUNT-1:0] bkt_onehot;
+  logic                        bkt_slice_open;
+  logic                        bkt_slice_valid;
+  tag_t                        bkt_slice_tag;
+  bucket_cmd_t                 bkt_slice_cmd;
 
-  ldw_update_arbiter #(
+  assign bkt_slice_open = !bkt_slice_valid || bucket.req_ready;
+
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_bucket_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_bkt_valid),
-      .accept     (bucket.req_ready),
-      .grant_valid(bkt_grant_valid),
-      .grant_index(bkt_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_bkt_valid),
+      .accept      (bkt_grant_valid && bkt_slice_open),
+      .grant_valid (bkt_grant_valid),
+      .grant_index (bkt_grant),
+      .grant_onehot(bkt_onehot)
   );
 
-  assign bucket.req_valid = bkt_grant_valid;
-  assign bucket.req = ctx_bkt_req[bkt_grant];
+  assign ctx_bkt_accept = bkt_slice_open ? bkt_onehot : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bkt_slice_valid <= 1'b0;
+    end else if (bkt_slice_open) begin
+      bkt_slice_valid <= bkt_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bkt_slice_open && bkt_grant_valid) begin
+      bkt_slice_tag <= bkt_grant;
+      bkt_slice_cmd <= ctx_bkt_cmd[bkt_grant];
+    end
+  end
+
+  assign bucket.req_valid = bkt_slice_valid;
+  assign bucket.req = bucket_wide(bkt_slice_cmd, bkt_slice_tag);
   assign bucket.rsp_ready = 1'b1;
-  assign ctx_bkt_accept = (bkt_grant_valid && bucket.req_ready) ? TAG_COUNT'(1) << bkt_grant : '0;
 
   // Record port
-  logic rec_grant_valid;
-  tag_t rec_grant;
+  logic                 rec_grant_valid;
+  tag_t                 rec_grant;
+  logic [TAG_COUNT-1:0] rec_onehot;
 
-  ldw_update_arbiter #(
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_rec_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_rec_valid),
-      .accept     (rec.ready),
-      .grant_valid(rec_grant_valid),
-      .grant_index(rec_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_rec_valid),
+      .accept      (rec_grant_valid && rec.ready),
+      .grant_valid (rec_grant_valid),
+      .grant_index (rec_grant),
+      .grant_onehot(rec_onehot)
   );
 
   assign rec.valid = rec_grant_valid;
   assign rec.beat = ctx_rec_beat[rec_grant];
-  assign ctx_rec_accept = (rec_grant_valid && rec.ready) ? TAG_COUNT'(1) << rec_grant : '0;
+  assign ctx_rec_accept = rec.ready ? rec_onehot : '0;
 
   // Delta port
-  logic dlt_grant_valid;
-  tag_t dlt_grant;
+  logic                 dlt_grant_valid;
+  tag_t                 dlt_grant;
+  logic [TAG_COUNT-1:0] dlt_onehot;
 
-  ldw_update_arbiter #(
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_dlt_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_dlt_valid),
-      .accept     (dlt.ready),
-      .grant_valid(dlt_grant_valid),
-      .grant_index(dlt_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_dlt_valid),
+      .accept      (dlt_grant_valid && dlt.ready),
+      .grant_valid (dlt_grant_valid),
+      .grant_index (dlt_grant),
+      .grant_onehot(dlt_onehot)
   );
 
   assign dlt.valid = dlt_grant_valid;
   assign dlt.delta = ctx_dlt[dlt_grant];
-  assign ctx_dlt_accept = (dlt_grant_valid && dlt.ready) ? TAG_COUNT'(1) << dlt_grant : '0;
+  assign ctx_dlt_accept = dlt.ready ? dlt_onehot : '0;
 
   // Re-anchor result, a pulse
   logic reanchor_grant_valid;
   tag_t reanchor_grant;
 
-  ldw_update_arbiter #(
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_reanchor_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_reanchor_valid),
-      .accept     (1'b1),
-      .grant_valid(reanchor_grant_valid),
-      .grant_index(reanchor_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_reanchor_valid),
+      .accept      (reanchor_grant_valid),
+      .grant_valid (reanchor_grant_valid),
+      .grant_index (reanchor_grant),
+      .grant_onehot(ctx_reanchor_accept)
   );
 
   assign reanchor.result_valid = reanchor_grant_valid;
   assign reanchor.result = ctx_reanchor_result[reanchor_grant];
-  assign ctx_reanchor_accept = reanchor_grant_valid ? TAG_COUNT'(1) << reanchor_grant : '0;
 
   // Tag release, a pulse
   logic release_grant_valid;
   tag_t release_grant;
 
-  ldw_update_arbiter #(
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_release_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_release_request),
-      .accept     (1'b1),
-      .grant_valid(release_grant_valid),
-      .grant_index(release_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_release_request),
+      .accept      (release_grant_valid),
+      .grant_valid (release_grant_valid),
+      .grant_index (release_grant),
+      .grant_onehot(ctx_release_grant)
   );
 
   assign token.release_valid = release_grant_valid;
   assign token.release_tag   = release_grant;
-  assign ctx_release_grant   = release_grant_valid ? TAG_COUNT'(1) << release_grant : '0;
 
-  // Walk contexts. A granted context is bound to one walk port until its
-  // response returns, and the command stays on the port until taken.
-  logic                  walk_grant_valid;
-  tag_t                  walk_grant;
-  logic                  walk_assign;
-  logic                  walk_to_second;
-  logic [WALK_COUNT-1:0] walk_busy;
-  logic [WALK_COUNT-1:0] walk_pending;
-  tag_t [WALK_COUNT-1:0] walk_owner;
-  logic [WALK_COUNT-1:0] walk_cmd_taken;
-  logic [WALK_COUNT-1:0] walk_rsp_taken;
+  // Walk ports. A granted context is bound to one walk port until its
+  // response returns, and the command is built as the port is bound.
+  logic                       walk_grant_valid;
+  tag_t                       walk_grant;
+  logic      [ TAG_COUNT-1:0] walk_onehot;
+  logic                       walk_assign;
+  logic                       walk_to_second;
+  logic      [WALK_COUNT-1:0] walk_busy;
+  logic      [WALK_COUNT-1:0] walk_pending;
+  tag_t      [WALK_COUNT-1:0] walk_owner;
+  walk_cmd_t [WALK_COUNT-1:0] walk_cmd;
+  logic      [WALK_COUNT-1:0] walk_cmd_taken;
+  logic      [WALK_COUNT-1:0] walk_rsp_taken;
 
-  ldw_update_arbiter #(
+  ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
   ) u_walk_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ctx_walk_request),
-      .accept     (walk_assign),
-      .grant_valid(walk_grant_valid),
-      .grant_index(walk_grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_walk_request),
+      .accept      (walk_assign),
+      .grant_valid (walk_grant_valid),
+      .grant_index (walk_grant),
+      .grant_onehot(walk_onehot)
   );
 
   assign walk_assign = walk_grant_valid && (walk_busy != '1);
   assign walk_to_second = walk_busy[0];
-  assign ctx_walk_grant = walk_assign ? TAG_COUNT'(1) << walk_grant : '0;
+  assign ctx_walk_grant = walk_assign ? walk_onehot : '0;
 
   assign walk0.cmd_valid = walk_pending[0];
-  assign walk0.cmd = ctx_walk_cmd[walk_owner[0]];
+  assign walk0.cmd = walk_cmd[0];
   assign walk0.rsp_ready = 1'b1;
   assign walk1.cmd_valid = walk_pending[1];
-  assign walk1.cmd = ctx_walk_cmd[walk_owner[1]];
+  assign walk1.cmd = walk_cmd[1];
   assign walk1.rsp_ready = 1'b1;
 
   assign walk_cmd_taken = {walk1.cmd_valid && walk1.cmd_ready, walk0.cmd_valid && walk0.cmd_ready};
@@ -303,6 +420,13 @@ module ldw_update
         walk_pending[walk_to_second] <= 1'b1;
         walk_owner[walk_to_second] <= walk_grant;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_assign) begin
+      walk_cmd[walk_to_second] <=
+          walk_command(walk_grant, ctx_tok[walk_grant], ctx_order[walk_grant]);
     end
   end
 

@@ -11,6 +11,14 @@ module ldw_update_checker
     input logic                 release_valid,
     input tag_t                 release_tag,
     input logic [TAG_COUNT-1:0] ctx_idle,
+    input logic [TAG_COUNT-1:0] ctx_load,
+    input logic [TAG_COUNT-1:0] ctx_step,
+    input logic [TAG_COUNT-1:0] ctx_settled,
+    input logic [TAG_COUNT-1:0] ctx_port_event,
+    input logic [TAG_COUNT-1:0] ctx_walk_grant,
+    input logic [TAG_COUNT-1:0] ctx_rec_valid,
+    input logic                 bkt_slice_valid,
+    input tag_t                 bkt_slice_tag,
 
     input logic        oid_valid,
     input logic        oid_ready,
@@ -67,6 +75,23 @@ module ldw_update_checker
 
   // A context is busy exactly while its tag is held
   assert property (@(posedge clk) disable iff (!rst_n) ctx_idle == ~held);
+
+  // The engine steps one settled context at a time, never one being loaded
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_step));
+
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_step & ~ctx_settled) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_step & ctx_load) == '0);
+
+  // A stepped context has nothing in flight, so no port touches it that cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_step & ctx_port_event) == '0);
+
+  // A tag goes back only once its bucket request has left the slice
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> !(bkt_slice_valid && bkt_slice_tag == release_tag));
+
+  // A walk starts only after the context's records have gone
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_walk_grant & ctx_rec_valid) == '0);
 
   // Requests hold still until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,39 +158,49 @@ module ldw_update_checker
 endmodule
 
 bind ldw_update ldw_update_checker u_update_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .token_valid    (token.valid),
-    .token_ready    (token.ready),
-    .token_tag      (token.token.tag),
-    .release_valid  (token.release_valid),
-    .release_tag    (token.release_tag),
-    .ctx_idle       (ctx_idle),
-    .oid_valid      (oid.req_valid),
-    .oid_ready      (oid.req_ready),
-    .oid_req        (oid.req),
-    .lvl_valid      (level.req_valid),
-    .lvl_ready      (level.req_ready),
-    .lvl_req        (level.req),
-    .bkt_valid      (bucket.req_valid),
-    .bkt_ready      (bucket.req_ready),
-    .bkt_req        (bucket.req),
-    .rec_valid      (rec.valid),
-    .rec_ready      (rec.ready),
-    .rec_beat       (rec.beat),
-    .dlt_valid      (dlt.valid),
-    .dlt_ready      (dlt.ready),
-    .dlt_delta      (dlt.delta),
-    .walk0_valid    (walk0.cmd_valid),
-    .walk0_ready    (walk0.cmd_ready),
-    .walk0_cmd      (walk0.cmd),
+    .clk(clk),
+    .rst_n(rst_n),
+    .token_valid(token.valid),
+    .token_ready(token.ready),
+    .token_tag(token.token.tag),
+    .release_valid(token.release_valid),
+    .release_tag(token.release_tag),
+    .ctx_idle(ctx_idle),
+    .ctx_load(ctx_load),
+    .ctx_step(ctx_step),
+    .ctx_settled(ctx_settled),
+    .ctx_port_event (ctx_oid_accept | ctx_lvl_accept | ctx_bkt_accept | ctx_rec_accept
+        | ctx_dlt_accept | ctx_reanchor_accept | ctx_walk_grant | ctx_oid_rsp_valid
+        | ctx_lvl_rsp_valid | ctx_bkt_rsp_valid | ctx_walk_rsp_valid),
+    .ctx_walk_grant(ctx_walk_grant),
+    .ctx_rec_valid(ctx_rec_valid),
+    .bkt_slice_valid(bkt_slice_valid),
+    .bkt_slice_tag(bkt_slice_tag),
+    .oid_valid(oid.req_valid),
+    .oid_ready(oid.req_ready),
+    .oid_req(oid.req),
+    .lvl_valid(level.req_valid),
+    .lvl_ready(level.req_ready),
+    .lvl_req(level.req),
+    .bkt_valid(bucket.req_valid),
+    .bkt_ready(bucket.req_ready),
+    .bkt_req(bucket.req),
+    .rec_valid(rec.valid),
+    .rec_ready(rec.ready),
+    .rec_beat(rec.beat),
+    .dlt_valid(dlt.valid),
+    .dlt_ready(dlt.ready),
+    .dlt_delta(dlt.delta),
+    .walk0_valid(walk0.cmd_valid),
+    .walk0_ready(walk0.cmd_ready),
+    .walk0_cmd(walk0.cmd),
     .walk0_rsp_valid(walk0.rsp_valid),
-    .walk0_rsp_tag  (walk0.rsp.tag),
-    .walk1_valid    (walk1.cmd_valid),
-    .walk1_ready    (walk1.cmd_ready),
-    .walk1_cmd      (walk1.cmd),
+    .walk0_rsp_tag(walk0.rsp.tag),
+    .walk1_valid(walk1.cmd_valid),
+    .walk1_ready(walk1.cmd_ready),
+    .walk1_cmd(walk1.cmd),
     .walk1_rsp_valid(walk1.rsp_valid),
-    .walk1_rsp_tag  (walk1.rsp.tag),
-    .walk_busy      (walk_busy),
-    .walk_owner     (walk_owner)
+    .walk1_rsp_tag(walk1.rsp.tag),
+    .walk_busy(walk_busy),
+    .walk_owner(walk_owner)
 );

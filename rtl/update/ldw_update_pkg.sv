@@ -26,16 +26,72 @@ package ldw_update_pkg;
     slot_t slot;
   } slot_pick_t;
 
+  // Step engine states
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_PROBE,
+    ST_TARGET_LOOKUP,
+    ST_TARGET_READ,
+    ST_TARGET_LEVEL,
+    ST_CHECK_LEVEL,
+    ST_CHECK_BUCKET,
+    ST_COVERED,
+    ST_ACK,
+    ST_WALK,
+    ST_MOVE_OUT,
+    ST_REST_LOOKUP,
+    ST_REST_CREATE,
+    ST_REST_PLACE,
+    ST_REANCHOR_RANGE,
+    ST_REANCHOR_SET,
+    ST_HELD_CHECK,
+    ST_FINISH,
+    ST_RELEASE
+  } state_e;
+
+  // Server operations as a context keeps them, without the tag
+  typedef struct packed {
+    oid_op_e   op;
+    instr_t    instrument;
+    order_id_t order_id;
+    handle_t   handle;
+  } oid_cmd_t;
+
+  typedef struct packed {
+    level_op_e  op;
+    instr_t     instrument;
+    side_e      side;
+    price_t     price;
+    level_t     level;
+    level_rec_t record;
+  } level_cmd_t;
+
+  // A bucket operation of the executor writes at most one slot
+  typedef struct packed {
+    bucket_op_e               op;
+    instr_t                   instrument;
+    bucket_t                  bucket;
+    slot_t                    slot;
+    logic                     write_status;
+    slot_attr_t               attr;
+    slot_status_t             status;
+    level_t                   level;
+    logic                     prev_valid;
+    bucket_t                  prev;
+    bucket_t                  tail;
+    logic [CHAIN_COUNT_W-1:0] count;
+  } bucket_cmd_t;
+
   // Everything one phase of a context asks for
   typedef struct packed {
     logic             oid_valid;
-    oid_req_t         oid;
+    oid_cmd_t         oid;
     logic             lvl_valid;
-    level_req_t       lvl;
+    level_cmd_t       lvl;
     logic             lvl_next_valid;
-    level_req_t       lvl_next;
+    level_cmd_t       lvl_next;
     logic             bkt_valid;
-    bucket_req_t      bkt;
+    bucket_cmd_t      bkt;
     logic             walk;
     logic             rec_valid;
     rec_beat_t        rec;
@@ -47,13 +103,103 @@ package ldw_update_pkg;
     reanchor_result_e reanchor_result;
   } phase_t;
 
+  // Message state of one context, apart from its token
+  typedef struct packed {
+    purpose_e   purpose;
+    side_e      order_side;
+    qty_t       quantity;
+    logic       probe_insert;
+    logic       owns_entry;
+    handle_t    entry_handle;
+    logic       acked;
+    logic       resting;
+    logic       moved_out;
+    logic       dry;
+    logic       walked;
+    logic       fault_sent;
+    reject_e    check_code;
+    logic       held_valid;
+    delta_t     held_delta;
+    price_t     best_price;
+    level_t     best_level;
+    level_t     own_level;
+    logic       own_second;
+    logic       created;
+    logic       placed_alloc;
+    handle_t    target_handle;
+    slot_attr_t target_attr;
+    qty_t       target_quantity;
+    level_t     target_level;
+    level_rec_t target_rec;
+    bucket_t    victim_bucket;
+  } order_t;
+
+  // Response fields that a later step reads
+  typedef struct packed {
+    oid_status_e status;
+    handle_t     handle;
+  } oid_kept_t;
+
+  typedef struct packed {
+    level_status_e status;
+    level_t        level;
+    level_rec_t    record;
+    price_t        price;
+    price_t        low;
+    price_t        high;
+  } level_first_t;
+
+  typedef struct packed {
+    level_status_e status;
+    level_t        level;
+    level_rec_t    record;
+    price_t        anchor;
+  } level_second_t;
+
+  typedef struct packed {
+    bucket_status_e status;
+    bucket_t        bucket;
+    slot_t          slot;
+    level_t         link_level;
+    logic           has_next;
+    bucket_t        next;
+    logic           found;
+    slot_t          pick;
+    slot_attr_t     attr;
+    slot_status_t   slot_status;
+  } bucket_kept_t;
+
+  typedef struct packed {
+    qty_t remaining;
+    logic aggressor_ended;
+    logic fillable;
+  } walk_kept_t;
+
+  typedef struct packed {
+    oid_kept_t     oid;
+    level_first_t  first;
+    level_second_t second;
+    bucket_kept_t  bucket;
+    walk_kept_t    walk;
+  } kept_t;
+
   // Level and bucket requests that take one order out of its level
   typedef struct packed {
-    level_req_t  level_req;
-    bucket_req_t bucket_req;
+    level_cmd_t  level_req;
+    bucket_cmd_t bucket_req;
     level_rec_t  after;
     logic        emptied;
   } removal_t;
+
+  // Rest at a level, or create the level first
+  typedef struct packed {
+    logic        bkt_valid;
+    bucket_cmd_t bkt;
+    logic        lvl_valid;
+    level_cmd_t  lvl;
+    logic        alloc;
+    state_e      state;
+  } rest_t;
 
   function automatic side_e opposite(side_e side);
     return (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
@@ -138,65 +284,6 @@ package ldw_update_pkg;
     return slot;
   endfunction
 
-  // Requests
-  function automatic oid_req_t oid_request(oid_op_e op, tag_t tag, instr_t instrument,
-                                           order_id_t order_id, handle_t handle);
-    oid_req_t req;
-    req.op = op;
-    req.tag = tag;
-    req.instrument = instrument;
-    req.order_id = order_id;
-    req.handle = handle;
-    return req;
-  endfunction
-
-  function automatic level_req_t level_request(level_op_e op, tag_t tag, instr_t instrument,
-                                               side_e side, price_t price, level_t level,
-                                               level_rec_t record);
-    level_req_t req;
-    req.op = op;
-    req.tag = tag;
-    req.instrument = instrument;
-    req.side = side;
-    req.price = price;
-    req.level = level;
-    req.record = record;
-    return req;
-  endfunction
-
-  function automatic bucket_req_t bucket_request(bucket_op_e op, tag_t tag, instr_t instrument,
-                                                 bucket_t bucket);
-    bucket_req_t req;
-    req = '0;
-    req.op = op;
-    req.tag = tag;
-    req.instrument = instrument;
-    req.bucket = bucket;
-    return req;
-  endfunction
-
-  // New order into a slot of the tail (BKT_INSERT) or of a fresh bucket (BKT_ALLOC)
-  function automatic bucket_req_t place_request(tag_t tag, instr_t instrument, level_t level,
-                                                level_rec_t record, logic level_exists,
-                                                slot_attr_t attr, qty_t quantity);
-    bucket_req_t req;
-    slot_t slot;
-    slot = level_exists ? first_free(record.tail_free) : '0;
-    if (level_exists && (record.tail_free != '0)) begin
-      req = bucket_request(BKT_INSERT, tag, instrument, record.tail);
-    end else begin
-      req = bucket_request(BKT_ALLOC, tag, instrument, '0);
-      req.prev_valid = level_exists;
-      req.prev = record.tail;
-    end
-    req.slot = slot;
-    req.level = level;
-    req.word.attr[slot] = attr;
-    req.word.status[slot].valid = 1'b1;
-    req.word.status[slot].quantity = quantity;
-    return req;
-  endfunction
-
   // Level record math
   function automatic level_rec_t fresh_level(instr_t instrument, side_e side, price_t price);
     level_rec_t record;
@@ -233,24 +320,215 @@ package ldw_update_pkg;
     return after;
   endfunction
 
-  function automatic removal_t remove_order(tag_t tag, level_t level, level_rec_t record,
-                                            handle_t handle, qty_t quantity);
+  // Requests
+  function automatic oid_cmd_t oid_request(oid_op_e op, instr_t instrument, order_id_t order_id,
+                                           handle_t handle);
+    oid_cmd_t req;
+    req.op = op;
+    req.instrument = instrument;
+    req.order_id = order_id;
+    req.handle = handle;
+    return req;
+  endfunction
+
+  function automatic level_cmd_t level_request(level_op_e op, instr_t instrument, side_e side,
+                                               price_t price, level_t level, level_rec_t record);
+    level_cmd_t req;
+    req.op = op;
+    req.instrument = instrument;
+    req.side = side;
+    req.price = price;
+    req.level = level;
+    req.record = record;
+    return req;
+  endfunction
+
+  function automatic bucket_cmd_t bucket_request(bucket_op_e op, instr_t instrument,
+                                                 bucket_t bucket);
+    bucket_cmd_t req;
+    req = '0;
+    req.op = op;
+    req.instrument = instrument;
+    req.bucket = bucket;
+    return req;
+  endfunction
+
+  // Status-only write of one slot
+  function automatic bucket_cmd_t status_write(instr_t instrument, handle_t handle,
+                                               slot_status_t status);
+    bucket_cmd_t req;
+    req = bucket_request(BKT_WRITE, instrument, handle.bucket);
+    req.slot = handle.slot;
+    req.write_status = 1'b1;
+    req.status = status;
+    return req;
+  endfunction
+
+  // New order into a slot of the tail (BKT_INSERT) or of a fresh bucket (BKT_ALLOC)
+  function automatic bucket_cmd_t place_request(instr_t instrument, level_t level,
+                                                level_rec_t record, logic level_exists,
+                                                slot_attr_t attr, qty_t quantity);
+    bucket_cmd_t req;
+    if (level_exists && (record.tail_free != '0)) begin
+      req = bucket_request(BKT_INSERT, instrument, record.tail);
+      req.slot = first_free(record.tail_free);
+    end else begin
+      req = bucket_request(BKT_ALLOC, instrument, '0);
+      req.prev_valid = level_exists;
+      req.prev = record.tail;
+    end
+    req.level = level;
+    req.attr = attr;
+    req.status.valid = 1'b1;
+    req.status.quantity = quantity;
+    return req;
+  endfunction
+
+  // The order rests at the level it found, or the level is created first
+  function automatic rest_t rest_step(logic found, level_t level, level_rec_t record,
+                                      instr_t instrument, side_e side, price_t price,
+                                      slot_attr_t attr, qty_t quantity);
+    rest_t rest;
+    rest = '0;
+    if (found) begin
+      rest.bkt_valid = 1'b1;
+      rest.bkt = place_request(instrument, level, record, 1'b1, attr, quantity);
+      rest.alloc = record.tail_free == '0;
+      rest.state = ST_REST_PLACE;
+    end else begin
+      rest.lvl_valid = 1'b1;
+      rest.lvl = level_request(LVL_CREATE, instrument, side, price, '0,
+                               fresh_level(instrument, side, price));
+      rest.state = ST_REST_CREATE;
+    end
+    return rest;
+  endfunction
+
+  // Server requests as they leave the executor
+  function automatic oid_req_t oid_wide(oid_cmd_t cmd, tag_t tag);
+    oid_req_t req;
+    req.op = cmd.op;
+    req.tag = tag;
+    req.instrument = cmd.instrument;
+    req.order_id = cmd.order_id;
+    req.handle = cmd.handle;
+    return req;
+  endfunction
+
+  function automatic level_req_t level_wide(level_cmd_t cmd, tag_t tag);
+    level_req_t req;
+    req.op = cmd.op;
+    req.tag = tag;
+    req.instrument = cmd.instrument;
+    req.side = cmd.side;
+    req.price = cmd.price;
+    req.level = cmd.level;
+    req.record = cmd.record;
+    return req;
+  endfunction
+
+  // Every slot of the word carries the one slot's fields, and only that slot's
+  // status is enabled, so the widening costs no logic.
+  function automatic bucket_req_t bucket_wide(bucket_cmd_t cmd, tag_t tag);
+    bucket_req_t req;
+    req = '0;
+    req.op = cmd.op;
+    req.tag = tag;
+    req.instrument = cmd.instrument;
+    req.bucket = cmd.bucket;
+    req.slot = cmd.slot;
+    req.enable.status[cmd.slot] = cmd.write_status;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      req.word.attr[s]   = cmd.attr;
+      req.word.status[s] = cmd.status;
+    end
+    req.level = cmd.level;
+    req.prev_valid = cmd.prev_valid;
+    req.prev = cmd.prev;
+    req.tail = cmd.tail;
+    req.count = cmd.count;
+    return req;
+  endfunction
+
+  // Fields of a bucket response that a later step reads. A covered-order
+  // check keeps the oldest live slot, every other step the slot it named.
+  function automatic bucket_kept_t bucket_keep(bucket_rsp_t rsp, logic check, slot_t slot);
+    bucket_kept_t kept;
+    slot_pick_t pick;
+    slot_t chosen;
+    pick = oldest_live(rsp.word);
+    chosen = check ? pick.slot : slot;
+    kept.status = rsp.status;
+    kept.bucket = rsp.bucket;
+    kept.slot = rsp.slot;
+    kept.link_level = rsp.word.link.level;
+    kept.has_next = rsp.word.link.has_next;
+    kept.next = rsp.word.link.next;
+    kept.found = pick.found;
+    kept.pick = pick.slot;
+    kept.attr = rsp.word.attr[chosen];
+    kept.slot_status = rsp.word.status[chosen];
+    return kept;
+  endfunction
+
+  // Identity of the order being placed. A requeued modify keeps the resting
+  // order's identity, and either way the stamp is the message's generation.
+  function automatic slot_attr_t attr_of(token_t tok, order_t order);
+    slot_attr_t attr;
+    if (tok.msg.msg_type == MSG_MODIFY) begin
+      attr = order.target_attr;
+    end else begin
+      attr.order_id = tok.msg.order_id;
+      attr.participant = tok.msg.participant;
+      attr.firm = tok.msg.firm;
+      attr.stp_key = tok.msg.stp_key;
+    end
+    attr.stamp = tok.snapshot.generation;
+    return attr;
+  endfunction
+
+  function automatic walk_cmd_t walk_command(tag_t tag, token_t tok, order_t order);
+    walk_cmd_t  cmd;
+    slot_attr_t attr;
+    cmd = '0;
+    cmd.tag = tag;
+    cmd.dry = order.dry;
+    cmd.seq_num = tok.msg.seq_num;
+    cmd.epoch = tok.snapshot.epoch;
+    cmd.generation = tok.snapshot.generation;
+    cmd.instrument = tok.msg.instrument;
+    cmd.side = order.order_side;
+    cmd.order_type = (tok.msg.msg_type == MSG_ADD) ? tok.msg.order_type : ORD_LIMIT;
+    attr = attr_of(tok, order);
+    cmd.order_id = attr.order_id;
+    cmd.participant = attr.participant;
+    cmd.firm = attr.firm;
+    cmd.stp_key = attr.stp_key;
+    cmd.policy = (tok.msg.policy != POL_DEFAULT) ? tok.msg.policy : tok.snapshot.part_policy;
+    cmd.scope = tok.snapshot.scope;
+    cmd.limit_price = tok.msg.price;
+    cmd.quantity = order.quantity;
+    cmd.level = order.best_level;
+    cmd.level_price = order.best_price;
+    return cmd;
+  endfunction
+
+  function automatic removal_t remove_order(level_t level, level_rec_t record, handle_t handle,
+                                            qty_t quantity);
     removal_t removal;
     removal.after   = level_remove(record, handle, quantity);
     removal.emptied = removal.after.order_count == '0;
     if (removal.emptied) begin
-      removal.level_req = level_request(LVL_DELETE, tag, record.instrument, record.side,
-                                        record.price, level, record);
-      removal.bucket_req = bucket_request(BKT_FREE_CHAIN, tag, record.instrument, record.head);
+      removal.level_req =
+          level_request(LVL_DELETE, record.instrument, record.side, record.price, level, record);
+      removal.bucket_req = bucket_request(BKT_FREE_CHAIN, record.instrument, record.head);
       removal.bucket_req.tail = record.tail;
       removal.bucket_req.count = record.bucket_count;
       removal.after.total_quantity = '0;
     end else begin
-      removal.level_req = level_request(LVL_WRITE, tag, record.instrument, record.side,
-                                        record.price, level, removal.after);
-      removal.bucket_req = bucket_request(BKT_WRITE, tag, record.instrument, handle.bucket);
-      removal.bucket_req.slot = handle.slot;
-      removal.bucket_req.enable.status[handle.slot] = 1'b1;
+      removal.level_req = level_request(LVL_WRITE, record.instrument, record.side, record.price,
+                                        level, removal.after);
+      removal.bucket_req = status_write(record.instrument, handle, '0);
     end
     return removal;
   endfunction
@@ -312,6 +590,10 @@ package ldw_update_pkg;
     return record;
   endfunction
 
+  function automatic logic [COUNT_SAT_W-1:0] saturated_count(logic [LEVEL_COUNT_W-1:0] count);
+    return (count > LEVEL_COUNT_W'({COUNT_SAT_W{1'b1}})) ? '1 : count[COUNT_SAT_W-1:0];
+  endfunction
+
   function automatic delta_t level_delta(token_t token, level_rec_t level, logic emptied);
     delta_t delta;
     delta = '0;
@@ -321,8 +603,7 @@ package ldw_update_pkg;
     delta.price = level.price;
     if (!emptied) begin
       delta.total_quantity = level.total_quantity;
-      delta.order_count = (level.order_count > LEVEL_COUNT_W'({COUNT_SAT_W{1'b1}}))
-          ? '1 : level.order_count[COUNT_SAT_W-1:0];
+      delta.order_count = saturated_count(level.order_count);
     end
     return delta;
   endfunction

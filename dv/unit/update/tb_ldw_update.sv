@@ -21,9 +21,11 @@ module tb_ldw_update;
   int ready_percent;
   string test_name = "update_smoke";
   bit covered_merge;
+  bit covered_reuse;
 
   initial void'($value$plusargs("test_name=%s", test_name));
   initial covered_merge = $test$plusargs("covered_merge");
+  initial covered_reuse = $test$plusargs("covered_reuse");
 
   ldw_token_if token_bus ();
   ldw_oid_if oid_bus ();
@@ -59,22 +61,14 @@ module tb_ldw_update;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL %s (watchdog at cycle %0d, tags held %b, idle %b, token %b tag %0d)",
                test_name, cycle, tag_busy, dut.ctx_idle, token_bus.valid, token_bus.token.tag);
-      $display("context 0 state %0d phase done %b", dut.g_context[0].u_context.state_q,
-               dut.g_context[0].u_context.phase_done);
-      $display("context 1 state %0d phase done %b", dut.g_context[1].u_context.state_q,
-               dut.g_context[1].u_context.phase_done);
-      $display("context 2 state %0d phase done %b", dut.g_context[2].u_context.state_q,
-               dut.g_context[2].u_context.phase_done);
-      $display("context 3 state %0d phase done %b", dut.g_context[3].u_context.state_q,
-               dut.g_context[3].u_context.phase_done);
-      $display("context 4 state %0d phase done %b", dut.g_context[4].u_context.state_q,
-               dut.g_context[4].u_context.phase_done);
-      $display("context 5 state %0d phase done %b", dut.g_context[5].u_context.state_q,
-               dut.g_context[5].u_context.phase_done);
-      $display("context 6 state %0d phase done %b", dut.g_context[6].u_context.state_q,
-               dut.g_context[6].u_context.phase_done);
-      $display("context 7 state %0d phase done %b", dut.g_context[7].u_context.state_q,
-               dut.g_context[7].u_context.phase_done);
+      $display("context 0 state %0d settled %b", dut.ctx_state[0], dut.ctx_settled[0]);
+      $display("context 1 state %0d settled %b", dut.ctx_state[1], dut.ctx_settled[1]);
+      $display("context 2 state %0d settled %b", dut.ctx_state[2], dut.ctx_settled[2]);
+      $display("context 3 state %0d settled %b", dut.ctx_state[3], dut.ctx_settled[3]);
+      $display("context 4 state %0d settled %b", dut.ctx_state[4], dut.ctx_settled[4]);
+      $display("context 5 state %0d settled %b", dut.ctx_state[5], dut.ctx_settled[5]);
+      $display("context 6 state %0d settled %b", dut.ctx_state[6], dut.ctx_settled[6]);
+      $display("context 7 state %0d settled %b", dut.ctx_state[7], dut.ctx_settled[7]);
       $display("walk busy %b pending %b owner %0d %0d", dut.walk_busy, dut.walk_pending,
                dut.walk_owner[0], dut.walk_owner[1]);
       $finish;
@@ -1299,6 +1293,64 @@ module tb_ldw_update;
     end
     filters[1]  = '0;
     state_of[8] = INST_OPEN;
+
+    // An add that reuses a covered order's ID gives its levels one delta each:
+    // resting at the covered order's level, sweeping it, and sweeping short of it
+    if (covered_reuse) begin
+      record_t r;
+      add_wait(8'd11, 64'd1100, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd11, 64'd1102, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd12, 64'd1203, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd12, 64'd1201, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd13, 64'd1305, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd13, 64'd1302, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd5);
+      add_wait(8'd13, 64'd1300, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd4);
+      filters[2] = '{
+          valid: 1'b1,
+          scope: MC_FIRM,
+          value: 16'd1,
+          instrument: 8'd0,
+          generation: 32'd4,
+          seq_num: '0,
+          epoch: '0
+      };
+      generation = 32'd4;
+
+      // Rests at the covered order's level: the rest delta carries both changes
+      tok = message(MSG_ADD, 8'd11, 64'd1102, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd3);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_BUY, 1'b1);
+      r.other = 64'd4;
+      r.price = 32'd100;
+      r.quantity = 32'd4;
+      expected_rec[11].push_back(r);
+      book[11].delete(ref_find(8'd11, 64'd1102));
+      issue(tok);
+      drain();
+
+      // Sweeps the covered order's level, whose delta is the walk's
+      tok = message(MSG_ADD, 8'd12, 64'd1201, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd2);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_SELL, 1'b1);
+      r.other = 64'd4;
+      r.price = 32'd100;
+      r.quantity = 32'd4;
+      expected_rec[12].push_back(r);
+      book[12].delete(ref_find(8'd12, 64'd1201));
+      issue(tok);
+      drain();
+
+      // The sweep ends before the covered order's level, so its delta is sent
+      tok = message(MSG_ADD, 8'd13, 64'd1300, SIDE_BUY, ORD_LIMIT, 32'd101, 32'd2);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_SELL, 1'b1);
+      r.other = 64'd4;
+      r.price = 32'd101;
+      r.quantity = 32'd4;
+      expected_rec[13].push_back(r);
+      book[13].delete(ref_find(8'd13, 64'd1300));
+      expected_dlt[13].push_back(ref_delta(8'd13, epoch, SIDE_SELL, 32'd101));
+      issue(tok);
+      drain();
+      filters[2] = '0;
+    end
 
     // Capacity: no level record, no bucket, and a remainder that cannot rest
     add_wait(8'd9, 64'd903, SIDE_SELL, ORD_LIMIT, 32'd105, 32'd2);

@@ -11,11 +11,13 @@ UPDATE_RTL_FILES := \
   rtl/common/ldw_dlt_if.sv \
   rtl/common/ldw_reanchor_if.sv \
   rtl/update/ldw_update_pkg.sv \
-  rtl/update/ldw_update_arbiter.sv \
-  rtl/update/ldw_update_phase.sv \
+  rtl/common/ldw_rr_arbiter.sv \
+  rtl/update/ldw_update_start.sv \
+  rtl/update/ldw_update_engine.sv \
   rtl/update/ldw_update_context.sv \
   rtl/update/ldw_update.sv \
-  rtl/update/ldw_update_checker.sv
+  rtl/update/ldw_update_checker.sv \
+  rtl/common/ldw_rr_arbiter_checker.sv
 
 TBS += tb_ldw_update
 tb_ldw_update_TOP := tb_ldw_update
@@ -34,3 +36,7 @@ update_smoke_seed2_ARGS := +seed=2
 TESTS += update_covered_merge
 update_covered_merge_TB := tb_ldw_update
 update_covered_merge_ARGS := +seed=1 +covered_merge
+
+TESTS += update_covered_reuse
+update_covered_reuse_TB := tb_ldw_update
+update_covered_reuse_ARGS := +seed=1 +covered_reuse
