@@ -6,7 +6,9 @@
 module ldw_update
   import ldw_pkg::*;
   import ldw_update_pkg::*;
-(
+#(
+    parameter int QUEUE_DEPTH = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -54,12 +56,11 @@ module ldw_update
   logic             [TAG_COUNT-1:0] ctx_walk_rsp_valid;
   walk_rsp_t        [TAG_COUNT-1:0] ctx_walk_rsp;
 
-  logic             [TAG_COUNT-1:0] ctx_rec_valid;
-  rec_beat_t        [TAG_COUNT-1:0] ctx_rec_beat;
+
   logic             [TAG_COUNT-1:0] ctx_rec_accept;
 
-  logic             [TAG_COUNT-1:0] ctx_dlt_valid;
-  delta_t           [TAG_COUNT-1:0] ctx_dlt;
+
+
   logic             [TAG_COUNT-1:0] ctx_dlt_accept;
 
   logic             [TAG_COUNT-1:0] ctx_reanchor_valid;
@@ -69,10 +70,14 @@ module ldw_update
   logic             [TAG_COUNT-1:0] ctx_release_request;
   logic             [TAG_COUNT-1:0] ctx_release_grant;
 
+  // Records and deltas leave through two short queues, which every step
+  // needs room in
+  logic                             queues_open;
+
   // Token intake: the tag names an idle context
   logic                             token_load;
 
-  assign token.ready = ctx_idle[token.token.tag];
+  assign token.ready = ctx_idle[token.token.tag] && queues_open;
   assign token_load  = token.valid && token.ready;
 
   // Step engine, one settled context per cycle
@@ -89,6 +94,8 @@ module ldw_update
   state_e step_state;
   order_t step_order;
   phase_t step_phase;
+  logic step_valid;
+  tag_t step_tag;
 
   // A load takes the engine first. The settled context keeps its grant and goes next cycle.
   ldw_rr_arbiter #(
@@ -97,13 +104,13 @@ module ldw_update
       .clk         (clk),
       .rst_n       (rst_n),
       .request     (ctx_settled),
-      .accept      (engine_valid && !token_load),
+      .accept      (engine_go),
       .grant_valid (engine_valid),
       .grant_index (engine_tag),
       .grant_onehot(engine_onehot)
   );
 
-  assign engine_go = engine_valid && !token_load;
+  assign engine_go = engine_valid && !token_load && queues_open;
   assign ctx_step  = engine_go ? engine_onehot : '0;
 
   ldw_update_engine u_engine (
@@ -128,6 +135,8 @@ module ldw_update
   assign step_state = token_load ? start_state : engine_state;
   assign step_order = token_load ? start_order : engine_order;
   assign step_phase = token_load ? start_phase : engine_phase;
+  assign step_valid = token_load || engine_go;
+  assign step_tag   = token_load ? token.token.tag : engine_tag;
 
   // Bucket responses keep the slot their step reads
   bucket_kept_t bkt_kept;
@@ -149,46 +158,46 @@ module ldw_update
     assign ctx_bkt_rsp_valid[t] = bucket.rsp_valid && (bucket.rsp.tag == TAG_W'(t));
 
     ldw_update_context u_context (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .load           (ctx_load[t]),
-        .token          (token.token),
-        .step           (ctx_step[t]),
-        .step_state     (step_state),
-        .step_order     (step_order),
-        .step_phase     (step_phase),
-        .release_grant  (ctx_release_grant[t]),
-        .state          (ctx_state[t]),
-        .tok            (ctx_tok[t]),
-        .order          (ctx_order[t]),
-        .kept           (ctx_kept[t]),
-        .fault_seen     (ctx_fault_seen[t]),
-        .settled        (ctx_settled[t]),
-        .oid_valid      (ctx_oid_valid[t]),
-        .oid_cmd        (ctx_oid_cmd[t]),
-        .oid_accept     (ctx_oid_accept[t]),
-        .oid_rsp_valid  (ctx_oid_rsp_valid[t]),
-        .oid_rsp        (oid.rsp),
-        .lvl_valid      (ctx_lvl_valid[t]),
-        .lvl_cmd        (ctx_lvl_cmd[t]),
-        .lvl_accept     (ctx_lvl_accept[t]),
-        .lvl_rsp_valid  (ctx_lvl_rsp_valid[t]),
-        .lvl_rsp        (level.rsp),
-        .bkt_valid      (ctx_bkt_valid[t]),
-        .bkt_cmd        (ctx_bkt_cmd[t]),
-        .bkt_accept     (ctx_bkt_accept[t]),
-        .bkt_rsp_valid  (ctx_bkt_rsp_valid[t]),
-        .bkt_rsp        (bkt_kept),
-        .bkt_fault      (bkt_fault),
-        .walk_request   (ctx_walk_request[t]),
-        .walk_grant     (ctx_walk_grant[t]),
-        .walk_rsp_valid (ctx_walk_rsp_valid[t]),
-        .walk_rsp       (ctx_walk_rsp[t]),
-        .rec_valid      (ctx_rec_valid[t]),
-        .rec_beat       (ctx_rec_beat[t]),
-        .rec_accept     (ctx_rec_accept[t]),
-        .dlt_valid      (ctx_dlt_valid[t]),
-        .dlt            (ctx_dlt[t]),
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .load          (ctx_load[t]),
+        .token         (token.token),
+        .step          (ctx_step[t]),
+        .step_state    (step_state),
+        .step_order    (step_order),
+        .step_phase    (step_phase),
+        .release_grant (ctx_release_grant[t]),
+        .state         (ctx_state[t]),
+        .tok           (ctx_tok[t]),
+        .order         (ctx_order[t]),
+        .kept          (ctx_kept[t]),
+        .fault_seen    (ctx_fault_seen[t]),
+        .settled       (ctx_settled[t]),
+        .oid_valid     (ctx_oid_valid[t]),
+        .oid_cmd       (ctx_oid_cmd[t]),
+        .oid_accept    (ctx_oid_accept[t]),
+        .oid_rsp_valid (ctx_oid_rsp_valid[t]),
+        .oid_rsp       (oid.rsp),
+        .lvl_valid     (ctx_lvl_valid[t]),
+        .lvl_cmd       (ctx_lvl_cmd[t]),
+        .lvl_accept    (ctx_lvl_accept[t]),
+        .lvl_rsp_valid (ctx_lvl_rsp_valid[t]),
+        .lvl_rsp       (level.rsp),
+        .bkt_valid     (ctx_bkt_valid[t]),
+        .bkt_cmd       (ctx_bkt_cmd[t]),
+        .bkt_accept    (ctx_bkt_accept[t]),
+        .bkt_rsp_valid (ctx_bkt_rsp_valid[t]),
+        .bkt_rsp       (bkt_kept),
+        .bkt_fault     (bkt_fault),
+        .walk_request  (ctx_walk_request[t]),
+        .walk_grant    (ctx_walk_grant[t]),
+        .walk_rsp_valid(ctx_walk_rsp_valid[t]),
+        .walk_rsp      (ctx_walk_rsp[t]),
+
+
+        .rec_accept(ctx_rec_accept[t]),
+
+
         .dlt_accept     (ctx_dlt_accept[t]),
         .reanchor_valid (ctx_reanchor_valid[t]),
         .reanchor_result(ctx_reanchor_result[t]),
@@ -285,47 +294,82 @@ module ldw_update
   assign bucket.req = bucket_wide(bkt_slice_cmd, bkt_slice_tag);
   assign bucket.rsp_ready = 1'b1;
 
-  // Record port
-  logic                 rec_grant_valid;
-  tag_t                 rec_grant;
-  logic [TAG_COUNT-1:0] rec_onehot;
+  // Record queue
+  typedef struct packed {
+    tag_t      tag;
+    rec_beat_t beat;
+  } rec_entry_t;
 
-  ldw_rr_arbiter #(
-      .COUNT(TAG_COUNT)
-  ) u_rec_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (ctx_rec_valid),
-      .accept      (rec_grant_valid && rec.ready),
-      .grant_valid (rec_grant_valid),
-      .grant_index (rec_grant),
-      .grant_onehot(rec_onehot)
+  logic rec_room;
+  rec_entry_t rec_head;
+  // Room is read from s_ready, so the fill levels are left unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] rec_count;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] dlt_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldw_fifo_flop #(
+      .WIDTH($bits(rec_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_rec_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(step_valid && step_phase.rec_valid),
+      .s_ready(rec_room),
+      .s_data ({step_tag, step_phase.rec}),
+      .m_valid(rec.valid),
+      .m_ready(rec.ready),
+      .m_data (rec_head),
+      .count  (rec_count)
   );
 
-  assign rec.valid = rec_grant_valid;
-  assign rec.beat = ctx_rec_beat[rec_grant];
-  assign ctx_rec_accept = rec.ready ? rec_onehot : '0;
+  assign rec.beat = rec_head.beat;
+  assign ctx_rec_accept = (rec.valid && rec.ready) ? TAG_COUNT'(1) << rec_head.tag : '0;
 
-  // Delta port
-  logic                 dlt_grant_valid;
-  tag_t                 dlt_grant;
-  logic [TAG_COUNT-1:0] dlt_onehot;
+  // Delta queue. A step can send two deltas, which share one entry and leave
+  // one after the other.
+  typedef struct packed {
+    tag_t   tag;
+    logic   two;
+    delta_t first;
+    delta_t second;
+  } dlt_entry_t;
 
-  ldw_rr_arbiter #(
-      .COUNT(TAG_COUNT)
-  ) u_dlt_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (ctx_dlt_valid),
-      .accept      (dlt_grant_valid && dlt.ready),
-      .grant_valid (dlt_grant_valid),
-      .grant_index (dlt_grant),
-      .grant_onehot(dlt_onehot)
+  logic       dlt_room;
+  dlt_entry_t dlt_head;
+  logic       dlt_head_valid;
+  logic       dlt_on_second;
+  logic       dlt_pop;
+
+  ldw_fifo_flop #(
+      .WIDTH($bits(dlt_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_dlt_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(step_valid && step_phase.dlt_valid),
+      .s_ready(dlt_room),
+      .s_data ({step_tag, step_phase.dlt_next_valid, step_phase.dlt, step_phase.dlt_next}),
+      .m_valid(dlt_head_valid),
+      .m_ready(dlt_pop),
+      .m_data (dlt_head),
+      .count  (dlt_count)
   );
 
-  assign dlt.valid = dlt_grant_valid;
-  assign dlt.delta = ctx_dlt[dlt_grant];
-  assign ctx_dlt_accept = dlt.ready ? dlt_onehot : '0;
+  assign dlt.valid = dlt_head_valid;
+  assign dlt.delta = dlt_on_second ? dlt_head.second : dlt_head.first;
+  assign dlt_pop = dlt.valid && dlt.ready && (!dlt_head.two || dlt_on_second);
+  assign ctx_dlt_accept = dlt_pop ? TAG_COUNT'(1) << dlt_head.tag : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dlt_on_second <= 1'b0;
+    end else if (dlt.valid && dlt.ready) begin
+      dlt_on_second <= dlt_head.two && !dlt_on_second;
+    end
+  end
+
+  assign queues_open = rec_room && dlt_room;
 
   // Re-anchor result, a pulse
   logic reanchor_grant_valid;

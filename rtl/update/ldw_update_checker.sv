@@ -15,8 +15,6 @@ module ldw_update_checker
     input logic [TAG_COUNT-1:0] ctx_step,
     input logic [TAG_COUNT-1:0] ctx_settled,
     input logic [TAG_COUNT-1:0] ctx_port_event,
-    input logic [TAG_COUNT-1:0] ctx_walk_grant,
-    input logic [TAG_COUNT-1:0] ctx_rec_valid,
     input logic                 bkt_slice_valid,
     input tag_t                 bkt_slice_tag,
 
@@ -89,9 +87,6 @@ module ldw_update_checker
   // A tag goes back only once its bucket request has left the slice
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> !(bkt_slice_valid && bkt_slice_tag == release_tag));
-
-  // A walk starts only after the context's records have gone
-  assert property (@(posedge clk) disable iff (!rst_n) (ctx_walk_grant & ctx_rec_valid) == '0);
 
   // Requests hold still until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,8 +167,6 @@ bind ldw_update ldw_update_checker u_update_checker (
     .ctx_port_event (ctx_oid_accept | ctx_lvl_accept | ctx_bkt_accept | ctx_rec_accept
         | ctx_dlt_accept | ctx_reanchor_accept | ctx_walk_grant | ctx_oid_rsp_valid
         | ctx_lvl_rsp_valid | ctx_bkt_rsp_valid | ctx_walk_rsp_valid),
-    .ctx_walk_grant(ctx_walk_grant),
-    .ctx_rec_valid(ctx_rec_valid),
     .bkt_slice_valid(bkt_slice_valid),
     .bkt_slice_tag(bkt_slice_tag),
     .oid_valid(oid.req_valid),

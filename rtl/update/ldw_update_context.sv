@@ -14,7 +14,10 @@ module ldw_update_context
     input logic   step,
     input state_e step_state,
     input order_t step_order,
+    // Records and deltas of a phase go to the shared queues
+    /* verilator lint_off UNUSEDSIGNAL */
     input phase_t step_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic   release_grant,
 
     output state_e state,
@@ -55,13 +58,8 @@ module ldw_update_context
     input  walk_rsp_t walk_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic      rec_valid,
-    output rec_beat_t rec_beat,
-    input  logic      rec_accept,
-
-    output logic   dlt_valid,
-    output delta_t dlt,
-    input  logic   dlt_accept,
+    input logic rec_accept,
+    input logic dlt_accept,
 
     output logic             reanchor_valid,
     output reanchor_result_e reanchor_result,
@@ -75,16 +73,16 @@ module ldw_update_context
   logic             lvl_index;
   logic             bkt_wait;
   logic             walk_wait;
-  logic             dlt_next_valid;
-  delta_t           dlt_next;
   logic             lvl_taken;
+  logic             rec_valid;
+  logic             dlt_valid;
   logic             done;
 
   assign lvl_taken = lvl_valid && lvl_accept;
 
   assign done = !oid_valid && !oid_wait && !lvl_valid && !lvl_next_valid && (lvl_wait == '0)
       && !bkt_valid && !bkt_wait && !walk_request && !walk_wait && !rec_valid && !dlt_valid
-      && !dlt_next_valid && !reanchor_valid;
+      && !reanchor_valid;
 
   assign settled = done && (state != ST_IDLE) && (state != ST_RELEASE);
 
@@ -122,7 +120,6 @@ module ldw_update_context
       walk_wait <= 1'b0;
       rec_valid <= 1'b0;
       dlt_valid <= 1'b0;
-      dlt_next_valid <= 1'b0;
       reanchor_valid <= 1'b0;
       fault_seen <= 1'b0;
     end else begin
@@ -144,10 +141,7 @@ module ldw_update_context
         walk_wait <= 1'b1;
       end
       if (rec_valid && rec_accept) rec_valid <= 1'b0;
-      if (dlt_valid && dlt_accept) begin
-        dlt_valid <= dlt_next_valid;
-        dlt_next_valid <= 1'b0;
-      end
+      if (dlt_valid && dlt_accept) dlt_valid <= 1'b0;
       if (reanchor_valid && reanchor_accept) reanchor_valid <= 1'b0;
 
       // Responses, with uncorrectable data noted
@@ -179,7 +173,6 @@ module ldw_update_context
         walk_request <= step_phase.walk;
         rec_valid <= step_phase.rec_valid;
         dlt_valid <= step_phase.dlt_valid;
-        dlt_next_valid <= step_phase.dlt_next_valid;
         reanchor_valid <= step_phase.reanchor_valid;
       end
       if (load) fault_seen <= 1'b0;
@@ -193,13 +186,9 @@ module ldw_update_context
       lvl_cmd <= step_phase.lvl;
       lvl_next <= step_phase.lvl_next;
       bkt_cmd <= step_phase.bkt;
-      rec_beat <= step_phase.rec;
-      dlt <= step_phase.dlt;
-      dlt_next <= step_phase.dlt_next;
       reanchor_result <= step_phase.reanchor_result;
-    end else begin
-      if (lvl_taken) lvl_cmd <= lvl_next;
-      if (dlt_valid && dlt_accept) dlt <= dlt_next;
+    end else if (lvl_taken) begin
+      lvl_cmd <= lvl_next;
     end
   end
 

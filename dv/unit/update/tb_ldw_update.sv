@@ -1305,6 +1305,9 @@ module tb_ldw_update;
       add_wait(8'd13, 64'd1305, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd5);
       add_wait(8'd13, 64'd1302, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd5);
       add_wait(8'd13, 64'd1300, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd4);
+      add_wait(8'd14, 64'd1402, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd100);
+      add_wait(8'd14, 64'd1405, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd50);
+      add_wait(8'd15, 64'd1501, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd4);
       filters[2] = '{
           valid: 1'b1,
           scope: MC_FIRM,
@@ -1347,6 +1350,34 @@ module tb_ldw_update;
       expected_rec[13].push_back(r);
       book[13].delete(ref_find(8'd13, 64'd1300));
       expected_dlt[13].push_back(ref_delta(8'd13, epoch, SIDE_SELL, 32'd101));
+      issue(tok);
+      drain();
+
+      // A post-only sell reusing the ID removes both covered bids of its level,
+      // which gets one delta
+      tok = message(MSG_ADD, 8'd14, 64'd1402, SIDE_SELL, ORD_POST_ONLY, 32'd1000, 32'd7);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_BUY, 1'b1);
+      r.other = 64'd4;
+      r.price = 32'd1000;
+      r.quantity = 32'd100;
+      expected_rec[14].push_back(r);
+      r.order_id = 64'd1405;
+      r.quantity = 32'd50;
+      expected_rec[14].push_back(r);
+      book[14].delete(ref_find(8'd14, 64'd1402));
+      book[14].delete(ref_find(8'd14, 64'd1405));
+      expected_dlt[14].push_back(ref_delta(8'd14, epoch, SIDE_BUY, 32'd1000));
+      issue(tok);
+      drain();
+
+      // The covered order was alone at its level, and the add rests there again
+      tok = message(MSG_ADD, 8'd15, 64'd1501, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd3);
+      r = ref_record(REC_MASS_CANCEL, tok, SIDE_BUY, 1'b1);
+      r.other = 64'd4;
+      r.price = 32'd1000;
+      r.quantity = 32'd4;
+      expected_rec[15].push_back(r);
+      book[15].delete(ref_find(8'd15, 64'd1501));
       issue(tok);
       drain();
       filters[2] = '0;

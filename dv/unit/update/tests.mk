@@ -12,6 +12,7 @@ UPDATE_RTL_FILES := \
   rtl/common/ldw_reanchor_if.sv \
   rtl/update/ldw_update_pkg.sv \
   rtl/common/ldw_rr_arbiter.sv \
+  rtl/common/ldw_fifo_flop.sv \
   rtl/update/ldw_update_start.sv \
   rtl/update/ldw_update_engine.sv \
   rtl/update/ldw_update_context.sv \
