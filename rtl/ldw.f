@@ -69,6 +69,7 @@ rtl/report/ldw_report_merge.sv
 rtl/report/ldw_report.sv
 rtl/update/ldw_update_pkg.sv
 rtl/update/ldw_update_start.sv
+rtl/update/ldw_update_rest.sv
 rtl/update/ldw_update_engine.sv
 rtl/update/ldw_update_context.sv
 rtl/update/ldw_update.sv

@@ -1,4 +1,4 @@
-// Helpers shared by the update contexts
+// Types and helpers of the message executor
 package ldw_update_pkg;
   import ldw_pkg::*;
 

@@ -14,6 +14,7 @@ UPDATE_RTL_FILES := \
   rtl/common/ldw_rr_arbiter.sv \
   rtl/common/ldw_fifo_flop.sv \
   rtl/update/ldw_update_start.sv \
+  rtl/update/ldw_update_rest.sv \
   rtl/update/ldw_update_engine.sv \
   rtl/update/ldw_update_context.sv \
   rtl/update/ldw_update.sv \
