@@ -1,8 +1,9 @@
 // Message executor. Every dispatch tag owns one entry of a context table, and
 // one shared step engine moves a settled context to its next phase each
-// cycle, with a token load taking the engine first. Requests, records and
-// deltas are kept compact per context and widened once per port after
-// round-robin arbitration. A crossing order takes whichever walk port is free.
+// cycle, with a token load taking the engine first. Requests wait compact in
+// their context and are widened once per port after round-robin arbitration,
+// while records and deltas wait in two short queues. A crossing order takes
+// whichever walk port is free.
 module ldw_update
   import ldw_pkg::*;
   import ldw_update_pkg::*;
@@ -56,11 +57,7 @@ module ldw_update
   logic             [TAG_COUNT-1:0] ctx_walk_rsp_valid;
   walk_rsp_t        [TAG_COUNT-1:0] ctx_walk_rsp;
 
-
   logic             [TAG_COUNT-1:0] ctx_rec_accept;
-
-
-
   logic             [TAG_COUNT-1:0] ctx_dlt_accept;
 
   logic             [TAG_COUNT-1:0] ctx_reanchor_valid;
@@ -158,46 +155,42 @@ module ldw_update
     assign ctx_bkt_rsp_valid[t] = bucket.rsp_valid && (bucket.rsp.tag == TAG_W'(t));
 
     ldw_update_context u_context (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .load          (ctx_load[t]),
-        .token         (token.token),
-        .step          (ctx_step[t]),
-        .step_state    (step_state),
-        .step_order    (step_order),
-        .step_phase    (step_phase),
-        .release_grant (ctx_release_grant[t]),
-        .state         (ctx_state[t]),
-        .tok           (ctx_tok[t]),
-        .order         (ctx_order[t]),
-        .kept          (ctx_kept[t]),
-        .fault_seen    (ctx_fault_seen[t]),
-        .settled       (ctx_settled[t]),
-        .oid_valid     (ctx_oid_valid[t]),
-        .oid_cmd       (ctx_oid_cmd[t]),
-        .oid_accept    (ctx_oid_accept[t]),
-        .oid_rsp_valid (ctx_oid_rsp_valid[t]),
-        .oid_rsp       (oid.rsp),
-        .lvl_valid     (ctx_lvl_valid[t]),
-        .lvl_cmd       (ctx_lvl_cmd[t]),
-        .lvl_accept    (ctx_lvl_accept[t]),
-        .lvl_rsp_valid (ctx_lvl_rsp_valid[t]),
-        .lvl_rsp       (level.rsp),
-        .bkt_valid     (ctx_bkt_valid[t]),
-        .bkt_cmd       (ctx_bkt_cmd[t]),
-        .bkt_accept    (ctx_bkt_accept[t]),
-        .bkt_rsp_valid (ctx_bkt_rsp_valid[t]),
-        .bkt_rsp       (bkt_kept),
-        .bkt_fault     (bkt_fault),
-        .walk_request  (ctx_walk_request[t]),
-        .walk_grant    (ctx_walk_grant[t]),
-        .walk_rsp_valid(ctx_walk_rsp_valid[t]),
-        .walk_rsp      (ctx_walk_rsp[t]),
-
-
-        .rec_accept(ctx_rec_accept[t]),
-
-
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .load           (ctx_load[t]),
+        .token          (token.token),
+        .step           (ctx_step[t]),
+        .step_state     (step_state),
+        .step_order     (step_order),
+        .step_phase     (step_phase),
+        .release_grant  (ctx_release_grant[t]),
+        .state          (ctx_state[t]),
+        .tok            (ctx_tok[t]),
+        .order          (ctx_order[t]),
+        .kept           (ctx_kept[t]),
+        .fault_seen     (ctx_fault_seen[t]),
+        .settled        (ctx_settled[t]),
+        .oid_valid      (ctx_oid_valid[t]),
+        .oid_cmd        (ctx_oid_cmd[t]),
+        .oid_accept     (ctx_oid_accept[t]),
+        .oid_rsp_valid  (ctx_oid_rsp_valid[t]),
+        .oid_rsp        (oid.rsp),
+        .lvl_valid      (ctx_lvl_valid[t]),
+        .lvl_cmd        (ctx_lvl_cmd[t]),
+        .lvl_accept     (ctx_lvl_accept[t]),
+        .lvl_rsp_valid  (ctx_lvl_rsp_valid[t]),
+        .lvl_rsp        (level.rsp),
+        .bkt_valid      (ctx_bkt_valid[t]),
+        .bkt_cmd        (ctx_bkt_cmd[t]),
+        .bkt_accept     (ctx_bkt_accept[t]),
+        .bkt_rsp_valid  (ctx_bkt_rsp_valid[t]),
+        .bkt_rsp        (bkt_kept),
+        .bkt_fault      (bkt_fault),
+        .walk_request   (ctx_walk_request[t]),
+        .walk_grant     (ctx_walk_grant[t]),
+        .walk_rsp_valid (ctx_walk_rsp_valid[t]),
+        .walk_rsp       (ctx_walk_rsp[t]),
+        .rec_accept     (ctx_rec_accept[t]),
         .dlt_accept     (ctx_dlt_accept[t]),
         .reanchor_valid (ctx_reanchor_valid[t]),
         .reanchor_result(ctx_reanchor_result[t]),
