@@ -19,7 +19,8 @@ Block diagram
 
                  +-------------+    +--------------+    +-------------+
     msg AXIS --->| ldw_ingress |--->| ldw_dispatch |--->| ldw_update  |---------------+
-                 +-------------+    +--------------+    | 8 contexts  |<--+           |
+                 +-------------+    +--------------+    | 8 contexts, |<--+           |
+                                                        | one engine  |   |           |
                                       ^      ^          +-------------+   |           v
                       hazard grants   |      |             |   |   |      |    +------------+
                  +------------+       |      |             v   v   v   +--+---+ | ldw_report |--> rpt AXIS
@@ -47,8 +48,9 @@ Units
        generation and filter opening, re-anchor tokens, purge grants
      - Flops
    * - ``ldw_update``
-     - One context per tag that runs add, cancel, modify, mass-cancel
-       acknowledgment and re-anchor against the servers
+     - A table of eight contexts, one per tag, and one shared step engine
+       that runs add, cancel, modify, mass-cancel acknowledgment and
+       re-anchor against the servers
      - Flops
    * - ``ldw_walk``, ``ldw_stp``
      - Two sweep contexts with the bucket pipeline, STP classification and
@@ -112,6 +114,102 @@ order-ID table, reads the best opposite price and looks up its own level in
 parallel, and then either rests the order or hands it to a walk context. A
 price-changing modify does every check that could reject it before it takes
 the order off its level, so a rejected modify leaves the book as it was.
+
+Executor
+--------
+
+``ldw_update`` runs each message as a series of phases. A phase issues at
+most one order-ID operation, two level operations, one bucket operation, one
+record beat, two deltas, a walk command or a re-anchor result. Once every
+request of the phase has been taken and every response has come back, the
+context is settled and ready for its next step. One step engine
+(``ldw_update_engine``) serves all eight contexts. Each cycle a round-robin
+arbiter picks one settled context, the engine reads that context's state and
+the response fields it kept through one 8:1 mux, and writes the next state and
+the next phase back. The engine is the only copy of the step logic, so a
+context holds only state.
+
+A token is loaded in the cycle it arrives. ``ldw_update_start`` builds the
+first phase from the token and uses the engine's write path, and a settled
+context that loses that cycle to the load keeps its grant and steps in the
+next one. A load and a step never name the same context, because a load needs
+an idle tag.
+
+.. list-table:: Kept per context
+   :header-rows: 1
+
+   * - Group
+     - Contents
+     - Bits
+   * - Control
+     - State, fault seen and sent, the phase tracker's pending and wait flags,
+       message flags
+     - 35
+   * - Token
+     - The token as loaded, written only by the load
+     - 380
+   * - Message
+     - Side, remaining quantity, order-ID entry, best opposite price and
+       level, own level, held delta, and the target order's handle,
+       attributes, quantity, level and level record
+     - 620
+   * - Responses
+     - Order-ID status and handle, two level responses, one slot of a bucket
+       response with its link fields, the walk's remainder
+     - 750
+   * - Pending requests
+     - One order-ID, two level and one bucket operation, without the tag
+     - 780
+
+Some fields are not kept at all because a response still holds them. The own
+level record is read from the probe or lookup response that found the level,
+since no level operation runs between that step and the placement, and the
+level record of a covered-order check is read from the check's level read in
+the same way. The attributes of the order being placed come from the token,
+or for a requeued modify from the target order.
+
+Each server port has its own ``ldw_rr_arbiter`` over the contexts' pending
+flags, and the tag is added to the request after the arbiter. A bucket
+operation of the executor carries one slot: its attributes, its status and,
+for a slot write, a status write enable. After the arbiter it goes through a
+one-entry register slice, so the bucket server's access mux and pending table
+start from a flop. Behind the slice the one slot is copied into every slot of
+the server's request word, which costs no logic. The server reads only the
+named slot for an insert and a slot write, and slot 0 for an allocation, and
+only the named status word is enabled for writing. Every bucket operation
+waits for its response, so a tag is never released while its request is in
+the slice.
+
+Records and deltas do not wait in the contexts. A step writes its record beat
+into a two-entry record queue and its one or two deltas into one entry of a
+two-entry delta queue, and the context's phase settles when its entry has left
+the queue. A step or a load proceeds only while both queues have room. A walk
+command is built when a walk port is bound to a context and is held in that
+port's register until the walk takes it.
+
+A message sends one delta per level. When a message removes an order whose
+level it may change again, it holds that level's delta and sends it at the
+end. The cases are a crossing requeue at its own price, several covered orders
+removed from one level, and an add that reuses the order ID of a covered
+order. The held delta is replaced when the same level changes again in the
+message, and dropped when the order rests at that level, because the rest
+delta carries both changes. An add that reused a covered order's ID and then
+walked cannot know whether the walk reached the held level, so at the end it
+looks the level up. Unchanged totals mean the walk did not touch the level,
+and the held delta is sent. Otherwise the walk has sent that level's delta
+already. For example, a buy of 2 at 100 that reuses the ID of a covered ask at
+100 with a live ask of 5 behind it removes the covered ask (level 100, one
+order, 5 lots, held), trades 2 against the live ask, finds 3 lots at 100 and
+drops the held delta, so the only delta for the level is the walk's.
+
+An uncorrectable response marks its context. Once the phase has settled, the
+next step ends the message with a ``FAULT`` record and gives back an order-ID
+entry that an add still owns. A held delta still goes out at the end. The lookup of a held level
+runs after the message's last record, so a fault there is handled like
+background work: no record is sent and the held delta goes out. Reset clears
+the state, every pending and wait flag, the arbiters, the walk bindings, the
+slice and the queues. A load writes every message field, so nothing from the
+previous message on the tag is read.
 
 Storage servers
 ---------------
@@ -206,13 +304,13 @@ Budgets
      - 3
    * - Order-ID insert, best-opposite read and level lookup in parallel
      - 8
-   * - Level record read and slot allocation
-     - 5
+   * - Level record read and slot allocation, with the bucket register slice
+     - 6
    * - Slot, record and order-ID writes accepted
      - 3
    * - Record build, FIFO and egress register
      - 4
    * - Total (requirement 36)
-     - 26
+     - 27
 
 The measured figure is in the README with the make target that measured it.

@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it. They worked
-concrete cases through it and reported only faults they could show. Each row
+The plan was reviewed twice by engineers who had no part in it, and the
+executor's restructure once more. They worked concrete cases through it and
+reported only faults they could show. Each row
 below gives the failing case, how bad it was, what changed in the design, and
 the test or run that covers it. Test names are ``make test-<name>`` targets,
 and formal runs are the proofs of ``make formal``. The status of every test
@@ -183,3 +184,112 @@ Second review
      - An update or purge request that has waited 16 cycles wins one access
        over walk reads. The purge limit of one access in four cycles holds.
      - ``bucket_arbitration``
+
+Executor review
+---------------
+
+The executor was rebuilt around one shared step engine and a table of small
+contexts, and its plan was reviewed before the RTL was written. The reviewer
+also worked through eight contexts settling in one cycle, four servers
+answering four contexts in one cycle, a fault and a reset in mid-phase, and a
+walk that ends while its context's record waits for the report port, and
+found them sound apart from the rows below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - A cancel's last phase has all five ports accept it in one cycle, and a
+       probe gets its order-ID and level responses in one cycle. A single
+       write mux per context entry would keep one of these writes and leave a
+       flag set, so a record is sent twice or the tag never settles.
+     - High
+     - Already so in the design: each pending flag is cleared by its own
+       port, each response group is written by its own server, and the
+       tracker applies every event of a cycle together. The engine writes
+       only a settled context, which has nothing in flight. The checker
+       asserts that no port event names the stepped context.
+     - ``update_smoke``, every top-level test (checker bound)
+   * - 21
+     - A post-only sell reuses the ID of covered bid X at 1,000, with covered
+       bid Y behind it. X's delta is held, then the covered-order check
+       removes Y and sends "level gone", and the held delta (one order) goes
+       out last.
+     - High
+     - No change. The covered-order check uses the same held delta, which is
+       replaced when the check removes an order from the held level, so the
+       level gets one delta with its final totals.
+     - ``update_covered_reuse``
+   * - 22
+     - The covered order was alone at its level, so the level is deleted
+       with a held "level gone". The add creates the level again, possibly
+       at another index, and the held delta goes out after the rest delta.
+     - High
+     - No change. Deltas merge on side and price, never on the level index.
+     - ``update_covered_reuse``
+   * - 23
+     - A fault after the covered order's removal ends the message before
+       the held delta is sent.
+     - High
+     - No change. The fault step ends the message in the finishing state,
+       which sends a held delta like any other message end.
+     - Not covered by a test, because the unit testbench injects no faults
+   * - 24
+     - The lookup of the held level after a walk can return an
+       uncorrectable hash set after the message's last record.
+     - Low
+     - The lookup is handled as background work: no ``FAULT`` record, and
+       the held delta is sent. A walk flag for the held level was not
+       adopted, because it changes the walk for a rare case.
+     - ``update_covered_reuse`` (lookup without fault)
+   * - 25
+     - A bucket operation that settles its phase when the slice takes it
+       lets the tag go while the operation is still in the slice.
+     - Medium
+     - Every executor bucket operation waits for its response. The checker
+       asserts that no tag is released while the slice holds it.
+     - Every top-level test (checker bound)
+   * - 26
+     - An uncorrectable attribute word of an empty slot, decoded at the
+       executor's port, ends a cancel with ``FAULT``.
+     - Medium
+     - No change. The bucket server already clears that flag for an empty
+       slot, and the executor reads the response flags as it did before.
+     - ``top_ecc_fault``
+   * - 27
+     - A held delta or another flag left from random state after reset sends
+       a delta on the first add of the tag.
+     - Low
+     - State, fault and held flags are reset, and a load writes every
+       message field. The phase tracker, walk ports, slice and queues are
+       reset.
+     - ``top_reset_traffic``
+   * - 28
+     - Copying the one slot into all four slots of the server's word would
+       give a new bucket three copies of the order if an allocation took its
+       status words from the request.
+     - Note
+     - No change. An allocation builds its word in the server with only
+       slot 0 valid, and a slot write enables only the named status word.
+     - ``top_bucket_reuse``
+   * - 29
+     - The token's valid reaches every entry's write enable because a load
+       takes the engine's write path.
+     - Note
+     - Kept. A second write path would add a mux to every context bit, and
+       the valid passes one gate before the enables.
+     - ``update_smoke``
+   * - 30
+     - The area margin of the plan was thin.
+     - Note
+     - The own and covered-check level records are read from the responses
+       that found them, the placed order's attributes from the token, and
+       records and deltas wait in two-entry queues. The unit is about 106,000
+       cells at the layout sizes.
+     - Cell count at the layout sizes
