@@ -290,6 +290,6 @@ found them sound apart from the rows below.
      - Note
      - The own and covered-check level records are read from the responses
        that found them, the placed order's attributes from the token, and
-       records and deltas wait in two-entry queues. The unit is about 106,000
-       cells at the layout sizes.
+       records and deltas wait in two-entry queues. At the layout sizes the
+       unit cell count fell from 225,262 to 104,950.
      - Cell count at the layout sizes
