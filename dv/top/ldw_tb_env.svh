@@ -351,6 +351,10 @@ class ldw_env;
     bit [31:0] status;
     int        polls = 0;
     if (loopback) return;
+
+    // The clear takes about OID_ROWS cycles and a poll at least one, so the
+    // full-size block needs more polls than the reduced one
+    if (timeout_polls < 2 * int'(model.oid_rows)) timeout_polls = 2 * int'(model.oid_rows);
     do begin
       read_reg(REG_STATUS, status);
       polls++;
@@ -543,6 +547,7 @@ class ldw_env;
       $display("note: %0d operations ran near capacity", model.near_capacity_warnings);
     sb.print_summary();
     $display("model peak: %0d resting orders, %0d levels", model.peak_orders, model.peak_levels);
+    $display("%0d messages taken in %0d cycles", next_index, ctrl.cycle);
     count = errors.size() + sb.errors.size();
     $display("%s: %0d records, %0d deltas checked (%0d background deltas), %0d trades", name,
              sb.records_checked, sb.deltas_checked, sb.purge_deltas, sb.trades_seen);

@@ -48,3 +48,19 @@ top_sustained_rate_long_ARGS := +seed=1 +test=sustained_rate +messages=200000 +m
 top_random_mix_long_TB := tb_ldw_top
 top_random_mix_long_ARGS := +seed=3 +test=random_mix +messages=50000 +max_cycles=8000000
 endif
+
+# Full storage sizes, for the sustained-rate target outside CI:
+# make test-top_sustained_rate_full LONG=1
+ifdef LONG
+TBS += tb_ldw_top_full
+tb_ldw_top_full_TOP := tb_top
+tb_ldw_top_full_FILES := $(LDW_TOP_FILES)
+tb_ldw_top_full_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -GINSTR_COUNT=256 -GPART_COUNT=1024 \
+  -GBUCKET_COUNT=16384 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096 -GOID_ROWS=16384
+$(BUILD)/tb_ldw_top_full/tb_ldw_top_full: $(LDW_TOP_DEPS)
+
+TESTS += top_sustained_rate_full
+top_sustained_rate_full_TB := tb_ldw_top_full
+top_sustained_rate_full_ARGS := +seed=1 +test=sustained_rate +messages=200000 +max_cycles=8000000
+endif
+
