@@ -22,6 +22,7 @@ class ldw_env;
   ldw_model                     model;
   ldw_scoreboard                sb;
   ldw_msg_builder               builder;
+  ldw_stim_cover                stim_cover;
 
   int unsigned                  instr_count;
   int unsigned                  part_count;
@@ -75,6 +76,7 @@ class ldw_env;
     model            = new(instr_count, part_count, bucket_count, level_count, oid_rows);
     sb               = new(model, instr_count);
     builder          = new();
+    stim_cover       = new();
     counter_layout();
   endfunction
 
@@ -153,6 +155,7 @@ class ldw_env;
     if (either && !model.tables_agree(ev.msg))
       error($sformatf(
             "message %s lies in a commit window but the tables differ for it", ev.msg.describe()));
+    stim_cover.sample(ev.msg, model);
     if (ev.msg.defect != FRAME_OK) o = model.framing(ev.msg, either);
     else o = model.process(ev.msg, either);
     sb.add_outcome(o);

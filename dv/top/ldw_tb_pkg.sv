@@ -7,6 +7,8 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_agents.svh"
   `include "dv/top/ldw_tb_model.svh"
   `include "dv/top/ldw_tb_scoreboard.svh"
+  `include "dv/top/ldw_tb_item.svh"
+  `include "dv/top/ldw_tb_stim_cover.svh"
   `include "dv/top/ldw_tb_env.svh"
   `include "dv/top/ldw_tb_tests.svh"
 endpackage
