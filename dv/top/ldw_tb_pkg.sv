@@ -11,4 +11,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_stim_cover.svh"
   `include "dv/top/ldw_tb_env.svh"
   `include "dv/top/ldw_tb_tests.svh"
+  `include "dv/top/ldw_tb_tests_random.svh"
 endpackage

@@ -64,3 +64,14 @@ top_sustained_rate_full_TB := tb_ldw_top_full
 top_sustained_rate_full_ARGS := +seed=1 +test=sustained_rate +messages=200000 +max_cycles=8000000
 endif
 
+# Constrained-random mix of everything, on three seeds
+TESTS += top_random_all_seed1 top_random_all_seed2 top_random_all_seed3
+$(foreach s,1 2 3,$(eval top_random_all_seed$(s)_TB := tb_ldw_top))
+$(foreach s,1 2 3,$(eval top_random_all_seed$(s)_ARGS := +seed=$(s) +test=random_all))
+
+# Long run, outside CI: make test-top_random_all_long LONG=1
+ifdef LONG
+TESTS += top_random_all_long
+top_random_all_long_TB := tb_ldw_top
+top_random_all_long_ARGS := +seed=4 +test=random_all +messages=40000 +max_cycles=20000000
+endif

@@ -1,0 +1,471 @@
+// Constrained-random top-level tests
+
+// Message mixes
+class ldw_msg_item_mass extends ldw_msg_item;
+  function new(ldw_stim_context stim);
+    super.new(stim);
+  endfunction
+
+  constraint c_msg_type {msg_type == MSG_MASS_CANCEL;}
+endclass
+
+class ldw_msg_item_sweep extends ldw_msg_item;
+  function new(ldw_stim_context stim);
+    super.new(stim);
+    weight_limit      = 40;
+    weight_market     = 15;
+    weight_ioc        = 30;
+    weight_fok        = 15;
+    weight_post_only  = 0;
+    weight_passive    = 0;
+    weight_crossing   = 80;
+    weight_low_edge   = 10;
+    weight_high_edge  = 10;
+    weight_below_band = 0;
+    weight_above_band = 0;
+    weight_five       = 0;
+    weight_ten        = 30;
+    weight_small      = 0;
+    weight_large      = 70;
+  endfunction
+
+  constraint c_msg_type {msg_type == MSG_ADD;}
+endclass
+
+// Crossing adds that take the participant, firm and STP key of a resting
+// order they reach, so they meet an own order in every scope
+class ldw_msg_item_own extends ldw_msg_item;
+  function new(ldw_stim_context stim);
+    super.new(stim);
+    weight_limit     = 35;
+    weight_market    = 15;
+    weight_ioc       = 25;
+    weight_fok       = 25;
+    weight_post_only = 0;
+  endfunction
+
+  constraint c_msg_type {msg_type == MSG_ADD;}
+  constraint c_faulty {faulty == 1'b0;}
+  constraint c_defect {defect == FRAME_OK;}
+
+  function void post_randomize();
+    ldw_order resting;
+    super.post_randomize();
+    resting = stim.resting(instrument, !side[0], pick);
+    if (resting == null || resting.side == side[0]) return;
+    participant = resting.participant;
+    firm        = resting.firm;
+    stp_key     = resting.stp_key;
+    price       = side[0] ? resting.price - price_offset : resting.price + price_offset;
+  endfunction
+endclass
+
+// Table changes for one commit: two instruments and maybe one participant
+class ldw_stim_tables;
+  int unsigned        instruments;
+  int unsigned        participants;
+
+  rand bit     [ 7:0] first;
+  rand bit     [ 7:0] second;
+  rand bit     [ 1:0] first_state;
+  rand bit     [ 1:0] second_state;
+  rand bit     [ 1:0] first_scope;
+  rand bit     [ 1:0] second_scope;
+  rand bit            participant_change;
+  rand bit     [15:0] participant;
+  rand bit     [ 2:0] policy;
+
+  function new(int unsigned instruments, int unsigned participants);
+    this.instruments  = instruments;
+    this.participants = participants;
+  endfunction
+
+  constraint c_instruments {
+    first < instruments;
+    second < instruments;
+    second != first;
+  }
+  constraint c_state {
+    first_state dist {
+      STATE_OPEN   := 5,
+      STATE_HALTED := 3,
+      STATE_CLOSED := 2
+    };
+    second_state dist {
+      STATE_OPEN   := 5,
+      STATE_HALTED := 3,
+      STATE_CLOSED := 2
+    };
+  }
+  constraint c_scope {
+    first_scope <= SCOPE_STP_GROUP;
+    second_scope <= SCOPE_STP_GROUP;
+  }
+  constraint c_participant {
+    participant_change dist {
+      0 := 1,
+      1 := 1
+    };
+    participant < participants;
+    policy inside {[POL_CANCEL_NEWEST : POL_SKIP]};
+  }
+endclass
+
+// Halts the first instrument, ahead of a re-anchor
+class ldw_stim_halt extends ldw_stim_tables;
+  function new(int unsigned instruments, int unsigned participants);
+    super.new(instruments, participants);
+  endfunction
+
+  constraint c_state {
+    first_state == STATE_HALTED;
+    second_state inside {STATE_OPEN, STATE_HALTED};
+  }
+endclass
+
+typedef enum int {
+  ACTION_TRAFFIC,
+  ACTION_COMMIT,
+  ACTION_REANCHOR,
+  ACTION_ECC,
+  ACTION_MASS_BURST,
+  ACTION_SWEEP,
+  ACTION_SELF_TRADE
+} stim_action_e;
+
+// One stretch of traffic: what runs beside it and how the streams are paced
+class ldw_stim_phase;
+  rand stim_action_e        action;
+  rand int unsigned         messages;
+  rand int unsigned         report_ready;
+  rand int unsigned         report_stall;
+  rand int unsigned         delta_ready;
+  rand int unsigned         delta_stall;
+  rand int unsigned         stall_max;
+  rand int unsigned         ingress_gap;
+
+  // Re-anchor
+  rand bit           [ 7:0] instrument;
+  rand bit                  side;
+  rand bit           [31:0] anchor;
+  rand bit                  halt_first;
+
+  // Bit flip
+  rand bit           [15:0] ram_pick;
+  rand int unsigned         flip_delay;
+
+  int unsigned              instruments;
+
+  function new(int unsigned instruments);
+    this.instruments = instruments;
+  endfunction
+
+  constraint c_action {
+    action dist {
+      ACTION_TRAFFIC    := 15,
+      ACTION_COMMIT     := 25,
+      ACTION_REANCHOR   := 12,
+      ACTION_ECC        := 10,
+      ACTION_MASS_BURST := 6,
+      ACTION_SWEEP      := 12,
+      ACTION_SELF_TRADE := 20
+    };
+  }
+  constraint c_messages {messages inside {[30 : 120]};}
+  constraint c_ready {
+    report_ready dist {
+      100 := 3,
+      [20 : 99] :/ 7
+    };
+    delta_ready dist {
+      100 := 3,
+      [20 : 99] :/ 7
+    };
+    report_stall dist {
+      0 := 1,
+      [1 : 20] :/ 1
+    };
+    delta_stall dist {
+      0 := 1,
+      [1 : 20] :/ 1
+    };
+    stall_max inside {[1 : 200]};
+    ingress_gap inside {[0 : 8]};
+  }
+
+  // Anchors that keep the centre of the book in band, and one that does
+  // not, which is refused whenever the side holds an order below it
+  constraint c_reanchor {
+    instrument < instruments;
+    anchor dist {
+      0    := 3,
+      256  := 2,
+      512  := 2,
+      960  := 2,
+      1100 := 1
+    };
+    halt_first dist {
+      0 := 1,
+      1 := 4
+    };
+  }
+  constraint c_flip {flip_delay inside {[0 : 300]};}
+endclass
+
+// Every kind of traffic at once, with commits of both tables, state changes,
+// re-anchors, mass-cancel bursts, corrected ECC errors, malformed messages
+// and random backpressure on both egress streams
+class ldw_test_random_all extends ldw_test;
+  int unsigned     messages                            = 2000;
+  int unsigned     instruments;
+  ldw_stim_context stim;
+  backdoor_ram_t   rams               [            $];
+
+  // Messages that may be sequenced on either side of a commit, or beside
+  // a re-anchor, keep off the instruments and the participant it touches
+  int              frozen_first                        = -1;
+  int              frozen_second                       = -1;
+  int              frozen_participant                  = -1;
+
+  int unsigned     sent;
+  int unsigned     action_count       [stim_action_e];
+  int unsigned     reanchor_results   [            4];
+  int unsigned     randomize_failures;
+
+  function new(ldw_env env, string name = "random_all");
+    super.new(env, name);
+    void'($value$plusargs("messages=%d", messages));
+    instruments = env.instr_count < 8 ? env.instr_count : 8;
+    stim        = new(env.model, env.builder, instruments);
+  endfunction
+
+  virtual function ldw_msg_item create_item();
+    ldw_msg_item item = new(stim);
+    return item;
+  endfunction
+
+  task send_item(ldw_msg_item item);
+    if (!item.randomize() with {
+          instrument != frozen_first;
+          instrument != frozen_second;
+          participant != frozen_participant;
+        }) begin
+      randomize_failures++;
+      env.error("message randomization failed");
+      return;
+    end
+    env.send(item);
+    sent++;
+    while (env.ingress.pending.size() > 8) @(posedge env.ctrl.clk);
+  endtask
+
+  task traffic(int unsigned count);
+    repeat (count) send_item(create_item());
+  endtask
+
+  task wait_ingress_idle();
+    while (env.ingress.busy()) @(posedge env.ctrl.clk);
+  endtask
+
+  task setup_tables();
+    int latency;
+    for (int i = 0; i < int'(instruments); i++) env.write_instrument(i, STATE_OPEN, 2'(i % 3));
+    for (int p = 0; p < int'(stim.participants); p++) env.write_participant(p, 1'b1, 3'(1 + p % 5));
+    env.write_participant(int'(stim.refused_participant), 1'b0, POL_CANCEL_NEWEST);
+    env.commit(latency);
+  endtask
+
+  // Traffic goes on during the commit, off the tables that change. The
+  // messages queued before the freeze are taken first, so none of them can
+  // fall in the window.
+  task commit_tables(ldw_stim_tables tables, int unsigned count);
+    bit committing = 1'b1;
+    int latency;
+
+    // The scoreboard keeps one commit window, which a new commit restarts,
+    // and the model copies the shadow tables when it applies a commit, a
+    // model delay after the block did. So the last window's records must all
+    // be compared and its commit applied before the shadows change again.
+    env.settle();
+    while (env.commit_open) @(posedge env.ctrl.clk);
+    env.write_instrument(tables.first, tables.first_state, tables.first_scope);
+    env.write_instrument(tables.second, tables.second_state, tables.second_scope);
+    if (tables.participant_change)
+      env.write_participant(int'(tables.participant), 1'b1, tables.policy);
+    frozen_first       = tables.first;
+    frozen_second      = tables.second;
+    frozen_participant = tables.participant_change ? int'(tables.participant) : -1;
+    wait_ingress_idle();
+    fork
+      begin
+        env.wait_cycles(env.snapshot_bound + 1);
+        env.commit(latency);
+        if (latency > 64) env.error($sformatf("commit latency %0d cycles is above 64", latency));
+        committing = 1'b0;
+      end
+      begin
+        for (int n = 0; n < int'(count) && committing; n++) send_item(create_item());
+        while (committing) @(posedge env.ctrl.clk);
+      end
+    join
+    unfreeze();
+  endtask
+
+  function void unfreeze();
+    frozen_first       = -1;
+    frozen_second      = -1;
+    frozen_participant = -1;
+  endfunction
+
+  task random_commit(int unsigned count);
+    ldw_stim_tables tables = new(instruments, stim.participants);
+    if (!tables.randomize()) env.error("table randomization failed");
+    commit_tables(tables, count);
+  endtask
+
+  // The model's result is compared with REANCHOR_CTRL by the environment
+  task random_reanchor(ldw_stim_phase phase);
+    ldw_stim_halt        halt = new(instruments, stim.participants);
+    int                  target = int'(phase.instrument);
+    bit           [31:0] result;
+    if (phase.halt_first && env.model.effective_state(target) != STATE_HALTED) begin
+      if (!halt.randomize() with {first == target;}) env.error("table randomization failed");
+      commit_tables(halt, phase.messages / 2);
+      env.wait_cycles(env.lag + 1);
+    end
+    frozen_first = target;
+    wait_ingress_idle();
+    fork
+      begin
+        env.reanchor(target, phase.side, phase.anchor);
+        env.read_reg(REG_REANCHOR_CTRL, result);
+        reanchor_results[result[5:4]]++;
+      end
+      traffic(phase.messages / 2);
+    join
+    unfreeze();
+  endtask
+
+  task random_flip(ldw_stim_phase phase);
+    backdoor_ram_t ram = rams[phase.ram_pick%rams.size()];
+    int            copy = int'(phase.ram_pick / 16) % ram.copies;
+    fork
+      traffic(phase.messages);
+      begin
+        env.wait_cycles(int'(phase.flip_delay));
+        env.flip(ram.ram, copy, 0, ram.words, 0);
+      end
+    join
+  endtask
+
+  task mass_burst(int unsigned count);
+    ldw_msg_item_mass mass;
+    repeat (5) begin
+      mass = new(stim);
+      send_item(mass);
+    end
+    traffic(count);
+  endtask
+
+  task sweep(int unsigned count);
+    ldw_msg_item_sweep aggressor;
+    traffic(count);
+    repeat (4) begin
+      aggressor = new(stim);
+      send_item(aggressor);
+    end
+  endtask
+
+  task self_trade(int unsigned count);
+    ldw_msg_item_own own;
+    for (int n = 0; n < int'(count); n++) begin
+      if (n % 3 == 0) begin
+        own = new(stim);
+        send_item(own);
+      end else begin
+        send_item(create_item());
+      end
+    end
+  endtask
+
+  // Only corrected errors were made, so nothing may be uncorrectable, and
+  // the sticky flags must agree with what was sent
+  task check_status();
+    bit [31:0] data;
+    bit [31:0] low;
+    bit [31:0] entries;
+    for (int r = 0; r < 16; r++)
+      env.expect_reg(REG_CNT_ECC_UNCORRECTABLE + 16'(4 * r), 0, $sformatf(
+                     "CNT_ECC_UNCORRECTABLE[%0d]", r));
+    for (int k = 0; k < 8; k++) env.expect_reg(REG_FAULT_HALT + 16'(4 * k), 0, "FAULT_HALT");
+    env.read_reg(REG_STATUS, data);
+    if (!env.loopback && data[2]) env.error("STATUS.OID_LOST set without an uncorrectable error");
+    env.read_reg(REG_INT_STATUS, data);
+    if (!env.loopback) begin
+      if (data[0]) env.error("INT_STATUS.ECC_UNCORRECTABLE set by single-bit flips");
+      if (data[2] != (env.model.cnt_seq_gaps != 0))
+        env.error($sformatf("INT_STATUS.SEQ_GAP %0d after %0d gaps", data[2], env.model.cnt_seq_gaps
+                  ));
+      if (data[3] != (env.model.cnt_framing != 0))
+        env.error($sformatf(
+                  "INT_STATUS.FRAMING %0d after %0d framing errors", data[3], env.model.cnt_framing
+                  ));
+    end
+    env.read_reg(REG_ERRLOG_COUNT, entries);
+    for (int i = 0; i < int'(entries); i++) begin
+      env.read_reg(REG_ERRLOG_DATA0, data);
+      env.read_reg(REG_ERRLOG_DATA1, low);
+      if (!(data[7:0] inside {8'd1, 8'd3, 8'd4}))
+        env.error($sformatf(
+                  "error log entry %0d: kind %0d RAM %0d address %0d", i, data[7:0], data[15:8], low
+                  ));
+      env.write_reg(REG_ERRLOG_POP, 0);
+    end
+  endtask
+
+  task body();
+    ldw_stim_phase phase = new(instruments);
+    env.backdoor_rams(rams);
+    setup_tables();
+    while (sent < messages) begin
+      if (!phase.randomize()) env.error("phase randomization failed");
+      env.reports.ready.set(int'(phase.report_ready), int'(phase.report_stall),
+                            int'(phase.stall_max));
+      env.deltas.ready.set(int'(phase.delta_ready), int'(phase.delta_stall), int'(phase.stall_max));
+      env.ingress.gap_max = int'(phase.ingress_gap);
+      action_count[phase.action]++;
+      case (phase.action)
+        ACTION_COMMIT: random_commit(phase.messages);
+        ACTION_REANCHOR: random_reanchor(phase);
+        ACTION_ECC: random_flip(phase);
+        ACTION_MASS_BURST: mass_burst(phase.messages);
+        ACTION_SWEEP: sweep(phase.messages);
+        ACTION_SELF_TRADE: self_trade(phase.messages);
+        default: traffic(phase.messages);
+      endcase
+    end
+
+    env.reports.ready.set(100);
+    env.deltas.ready.set(100);
+    env.settle();
+    env.check_counters();
+    check_status();
+    foreach (action_count[a]) $display("%s: %0d phases", a.name(), action_count[a]);
+    $display("re-anchors: %0d applied, %0d refused as not halted, %0d refused as out of band",
+             reanchor_results[REANCHOR_APPLIED], reanchor_results[REANCHOR_NOT_HALTED],
+             reanchor_results[REANCHOR_OUT_OF_BAND]);
+    $display("%0d messages sent, %0d words flipped, %0d STP meetings sampled", sent,
+             env.flip_words, env.stim_cover.stp_samples);
+  endtask
+endclass
+
+function automatic ldw_test make_random_test(string name, ldw_env env);
+  ldw_test_random_all random_all;
+  case (name)
+    "random_all": begin
+      random_all = new(env);
+      return random_all;
+    end
+    default: return null;
+  endcase
+endfunction
