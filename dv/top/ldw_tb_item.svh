@@ -95,6 +95,21 @@ class ldw_stim_context;
     end
     return null;
   endfunction
+
+  // A resting order on the other side that is an own order of the given one
+  // in its instrument's scope
+  function ldw_order own_partner(ldw_order o);
+    ldw_price_list list;
+    bit            s = !o.side;
+    if (!model.prices.exists({o.instrument, s})) return null;
+    list = model.prices[{o.instrument, s}];
+    foreach (list.prices[i]) begin
+      ldw_level lvl = model.levels[level_key(o.instrument, s, list.prices[i])];
+      foreach (lvl.orders[j])
+      if (model.is_own(o, lvl.orders[j], model.inst_scope[0][o.instrument])) return lvl.orders[j];
+    end
+    return null;
+  endfunction
 endclass
 
 // The simulator draws the bucket of every dist first and holds it as a hard
@@ -115,8 +130,8 @@ class ldw_msg_item extends ldw_msg;
   int unsigned              stp_keys;
   int unsigned              refused_participant;
 
-  rand bit                  faulty;
   rand field_fault_e        fault;
+  rand bit                  refused_in_table;
   rand price_kind_e         price_kind;
   rand bit           [ 2:0] price_offset;
   rand bit           [ 2:0] add_type;
@@ -134,7 +149,7 @@ class ldw_msg_item extends ldw_msg;
   int unsigned              weight_add           = 60;
   int unsigned              weight_cancel        = 12;
   int unsigned              weight_modify        = 15;
-  int unsigned              weight_mass_cancel   = 1;
+  int unsigned              weight_mass_cancel   = 2;
   int unsigned              weight_unknown_type  = 1;
   int unsigned              weight_limit         = 60;
   int unsigned              weight_market        = 5;
@@ -151,6 +166,9 @@ class ldw_msg_item extends ldw_msg;
   int unsigned              weight_ten           = 25;
   int unsigned              weight_small         = 40;
   int unsigned              weight_large         = 10;
+  int unsigned              weight_no_fault      = 100;
+  int unsigned              weight_fault         = 1;
+  int unsigned              weight_scope_fault   = 1;
 
   function new(ldw_stim_context stim);
     this.stim           = stim;
@@ -243,10 +261,21 @@ class ldw_msg_item extends ldw_msg;
       1 := 1
     };
   }
-  constraint c_faulty {
-    faulty dist {
-      0 := 96,
-      1 := 4
+  constraint c_fault {
+    fault dist {
+      FAULT_NONE        := weight_no_fault,
+      FAULT_SEQUENCE    := weight_fault,
+      FAULT_INSTRUMENT  := weight_fault,
+      FAULT_PARTICIPANT := weight_fault,
+      FAULT_SIDE        := weight_fault,
+      FAULT_ORDER_TYPE  := weight_fault,
+      FAULT_POLICY      := weight_fault,
+      FAULT_QUANTITY    := weight_fault,
+      FAULT_SCOPE       := weight_scope_fault
+    };
+    refused_in_table dist {
+      0 := 1,
+      1 := 1
     };
   }
   constraint c_defect {
@@ -264,23 +293,12 @@ class ldw_msg_item extends ldw_msg;
     };
   }
 
-  // Which field a faulty message breaks. A stale sequence number fits every
-  // message, so every draw of the selectors can be met.
-  constraint c_fault {
-    !faulty -> fault == FAULT_NONE;
-    faulty -> fault != FAULT_NONE;
-    instr_count >= 256 -> fault != FAULT_INSTRUMENT;
-    !(msg_type inside {[MSG_ADD : MSG_MASS_CANCEL]}) -> fault inside {FAULT_NONE, FAULT_SEQUENCE};
-    !(msg_type inside {MSG_ADD, MSG_MODIFY}) ->
-    !(fault inside {FAULT_PARTICIPANT, FAULT_ORDER_TYPE, FAULT_POLICY, FAULT_QUANTITY});
-    msg_type != MSG_ADD -> fault != FAULT_SIDE;
-    msg_type != MSG_MASS_CANCEL -> fault != FAULT_SCOPE;
-  }
-
-  // Fields
+  // Fields. A fault breaks its field in every message, and a message that
+  // does not use the field stays valid, so that the fault and the message
+  // type are drawn apart. An unknown instrument needs fewer than 256.
   constraint c_instrument {
-    fault != FAULT_INSTRUMENT -> instrument < instruments;
-    fault == FAULT_INSTRUMENT -> instrument >= instr_count;
+    fault != FAULT_INSTRUMENT || instr_count >= 256 -> instrument < instruments;
+    fault == FAULT_INSTRUMENT && instr_count < 256 -> instrument >= instr_count;
   }
   constraint c_side {
     fault != FAULT_SIDE -> side <= SIDE_SELL;
@@ -292,7 +310,7 @@ class ldw_msg_item extends ldw_msg;
     fault != FAULT_ORDER_TYPE && msg_type != MSG_MODIFY -> order_type == 8'(add_type);
     fault == FAULT_ORDER_TYPE && msg_type == MSG_MODIFY ->
     !(order_type inside {OT_LIMIT, OT_POST_ONLY});
-    fault == FAULT_ORDER_TYPE && msg_type == MSG_ADD -> order_type > OT_POST_ONLY;
+    fault == FAULT_ORDER_TYPE && msg_type != MSG_MODIFY -> order_type > OT_POST_ONLY;
   }
   constraint c_policy {
     fault != FAULT_POLICY && !override -> policy == POL_NONE;
@@ -316,7 +334,8 @@ class ldw_msg_item extends ldw_msg;
   // Small pools, so that orders collide in every scope
   constraint c_participant {
     fault != FAULT_PARTICIPANT -> participant < participants;
-    fault == FAULT_PARTICIPANT -> participant == refused_participant || participant >= part_count;
+    fault == FAULT_PARTICIPANT && refused_in_table -> participant == refused_participant;
+    fault == FAULT_PARTICIPANT && !refused_in_table -> participant >= part_count;
   }
   constraint c_pools {
     firm < firms;

@@ -4,6 +4,7 @@
 class ldw_msg_item_mass extends ldw_msg_item;
   function new(ldw_stim_context stim);
     super.new(stim);
+    weight_scope_fault = 8;
   endfunction
 
   constraint c_msg_type {msg_type == MSG_MASS_CANCEL;}
@@ -33,30 +34,44 @@ class ldw_msg_item_sweep extends ldw_msg_item;
 endclass
 
 // Crossing adds that take the participant, firm and STP key of a resting
-// order they reach, so they meet an own order in every scope
+// order they reach, and modifies that move an order onto an own order of
+// the other side, so that own orders meet in every scope
 class ldw_msg_item_own extends ldw_msg_item;
   function new(ldw_stim_context stim);
     super.new(stim);
-    weight_limit     = 35;
-    weight_market    = 15;
-    weight_ioc       = 25;
-    weight_fok       = 25;
-    weight_post_only = 0;
+    weight_add          = 70;
+    weight_cancel       = 0;
+    weight_modify       = 30;
+    weight_mass_cancel  = 0;
+    weight_unknown_type = 0;
+    weight_limit        = 35;
+    weight_market       = 15;
+    weight_ioc          = 25;
+    weight_fok          = 25;
+    weight_post_only    = 0;
   endfunction
 
-  constraint c_msg_type {msg_type == MSG_ADD;}
-  constraint c_faulty {faulty == 1'b0;}
+  constraint c_fault {fault == FAULT_NONE;}
   constraint c_defect {defect == FRAME_OK;}
+  constraint c_post_only_modify {post_only_modify == 1'b0;}
 
   function void post_randomize();
     ldw_order resting;
+    ldw_order partner;
     super.post_randomize();
     resting = stim.resting(instrument, !side[0], pick);
     if (resting == null || resting.side == side[0]) return;
-    participant = resting.participant;
-    firm        = resting.firm;
-    stp_key     = resting.stp_key;
-    price       = side[0] ? resting.price - price_offset : resting.price + price_offset;
+    if (msg_type == MSG_ADD) begin
+      participant = resting.participant;
+      firm        = resting.firm;
+      stp_key     = resting.stp_key;
+      price       = side[0] ? resting.price - price_offset : resting.price + price_offset;
+    end else begin
+      partner = stim.own_partner(resting);
+      if (partner == null) return;
+      order_id = partner.order_id;
+      price    = partner.side ? resting.price - price_offset : resting.price + price_offset;
+    end
   endfunction
 endclass
 
@@ -166,7 +181,7 @@ class ldw_stim_phase;
       ACTION_COMMIT     := 25,
       ACTION_REANCHOR   := 12,
       ACTION_ECC        := 10,
-      ACTION_MASS_BURST := 6,
+      ACTION_MASS_BURST := 8,
       ACTION_SWEEP      := 12,
       ACTION_SELF_TRADE := 20
     };
@@ -267,8 +282,17 @@ class ldw_test_random_all extends ldw_test;
     while (env.ingress.busy()) @(posedge env.ctrl.clk);
   endtask
 
+  // Bands start at 512, so that prices below the band can be sent
   task setup_tables();
     int latency;
+    for (int i = 0; i < int'(instruments); i++) env.write_instrument(i, STATE_HALTED, 2'(i % 3));
+    env.commit(latency);
+    env.wait_cycles(env.lag + 1);
+    for (int i = 0; i < int'(instruments); i++) begin
+      env.reanchor(i, SIDE_BUY, 512);
+      env.reanchor(i, SIDE_SELL, 512);
+    end
+    env.settle();
     for (int i = 0; i < int'(instruments); i++) env.write_instrument(i, STATE_OPEN, 2'(i % 3));
     for (int p = 0; p < int'(stim.participants); p++) env.write_participant(p, 1'b1, 3'(1 + p % 5));
     env.write_participant(int'(stim.refused_participant), 1'b0, POL_CANCEL_NEWEST);
