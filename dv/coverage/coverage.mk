@@ -6,6 +6,7 @@ COV_DIR := $(BUILD)/coverage
 # UNOPTFLAT can appear here and not in the plain build. It costs speed only.
 COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 COV_POINTS := dv/coverage/ldw_cover_points.sv
+COV_STIMULUS := dv/top/ldw_tb_stim_cover.svh
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_SCRIPT := dv/coverage/coverage_report.py
 COV_LINE_MIN ?= 90
@@ -74,4 +75,5 @@ coverage:
 	@$(if $(COV_STATUS_FILES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(JOBS) \
 	  $(COV_STATUS_FILES) || true)
 	@python3 $(COV_SCRIPT) --dir $(COV_DIR) --exclusions $(COV_EXCLUSIONS) --points $(COV_POINTS) \
+	  --stimulus $(COV_STIMULUS) \
 	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) $(TESTS)

@@ -11,6 +11,7 @@ from pathlib import Path
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY_RE = re.compile(r"^\s*(line|branch|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)")
 COVER_RE = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
+COVERGROUP_RE = re.compile(r"^\s*covergroup\s+(\w+)\s*;", re.MULTILINE)
 DESIGN_TYPES = ("line", "branch")
 AREA_GAP = 5
 AREA_COUNT = 15
@@ -57,8 +58,8 @@ def read_exclusions(path):
         if not text:
             continue
         words = text.split(None, 2)
-        if len(words) < 3 or words[0] not in ("file", "lines", "cover"):
-            fail(f"{path}:{number}: expected 'file|lines|cover TARGET REASON'")
+        if len(words) < 3 or words[0] not in ("file", "lines", "cover", "bin"):
+            fail(f"{path}:{number}: expected 'file|lines|cover|bin TARGET REASON'")
         kind, target = words[0], words[1]
         first, last = 0, 0
         if kind == "lines":
@@ -73,6 +74,8 @@ def read_exclusions(path):
 
 def excluded(fields, exclusions, points_file):
     for rule in exclusions:
+        if rule["kind"] == "bin":
+            continue
         if rule["kind"] == "cover":
             hit = fields["f"] == points_file and fields.get("o") == rule["target"]
         elif rule["kind"] == "file":
@@ -108,6 +111,7 @@ def main():
     parser.add_argument("--dir", required=True, help="coverage build directory")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True, help="cover-point source file")
+    parser.add_argument("--stimulus", required=True, help="stimulus covergroup source file")
     parser.add_argument("--line-min", type=float, required=True)
     parser.add_argument("--branch-min", type=float, required=True)
     parser.add_argument("tests", nargs="+")
@@ -141,7 +145,12 @@ def main():
     run(["verilator_coverage", "--write", str(build / "merged.dat")] + data_files)
     exclusions = read_exclusions(args.exclusions)
     kept, dropped = [], 0
+    stimulus = {}
     for fields, count in read_points(build / "merged.dat"):
+        if fields["f"] == args.stimulus and fields["t"] == "covergroup":
+            name = fields.get("h", "").replace("__vlAnonCG_", "", 1)
+            stimulus[name] = stimulus.get(name, 0) + count
+            continue
         design = fields["f"].startswith("rtl/") and fields["t"] in DESIGN_TYPES
         cover = fields["f"] == args.points and fields["t"] == "user"
         if not (design or cover):
@@ -153,6 +162,9 @@ def main():
         fields["page"] = fields.get("page", "").split("/", 1)[0] + "/" + module
         fields["h"] = module
         kept.append((fields, count))
+    for rule in exclusions:
+        if rule["kind"] == "bin" and rule["target"] in stimulus:
+            rule["used"] += 1
     for rule in exclusions:
         if not rule["used"]:
             problems.append(f"exclusion at {rule['where']} matches nothing")
@@ -202,6 +214,31 @@ def main():
             hits += 1
             print(f"  hit      {name} {counts[name]}")
     print(f"cover points hit: {hits} of {len(names)}")
+
+    # Stimulus bins, every covergroup in the source must be in the data
+    groups = COVERGROUP_RE.findall(Path(args.stimulus).read_text())
+    waived_bins = {rule["target"]: rule for rule in exclusions if rule["kind"] == "bin"}
+    print("stimulus bins:")
+    total_hit, total_bins = 0, 0
+    for group in groups:
+        names = sorted(name for name in stimulus if name.split(".", 1)[0] == group)
+        if not names:
+            print(f"  NO-DATA  {group}")
+            problems.append(f"covergroup {group} was never built")
+            continue
+        hit = 0
+        for name in names:
+            if name in waived_bins:
+                print(f"  excluded {name} ({waived_bins[name]['where']})")
+            elif stimulus[name] == 0:
+                print(f"  MISSED   {name}")
+                problems.append(f"stimulus bin {name} missed")
+            else:
+                hit += 1
+        print(f"  {group}: {hit} of {len(names)} bins hit")
+        total_hit += hit
+        total_bins += len(names)
+    print(f"stimulus bins hit: {total_hit} of {total_bins}")
 
     print("largest uncovered areas (missed points, file:lines):")
     for size, area in uncovered_areas(design):
