@@ -149,7 +149,7 @@ class ldw_msg_item extends ldw_msg;
   int unsigned              weight_add           = 60;
   int unsigned              weight_cancel        = 12;
   int unsigned              weight_modify        = 15;
-  int unsigned              weight_mass_cancel   = 2;
+  int unsigned              weight_mass_cancel   = 3;
   int unsigned              weight_unknown_type  = 1;
   int unsigned              weight_limit         = 60;
   int unsigned              weight_market        = 5;

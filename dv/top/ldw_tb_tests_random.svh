@@ -1,4 +1,4 @@
-// Constrained-random top-level tests
+// Constrained-random top-level tests, and directed cases reduced from them
 
 // Message mixes
 class ldw_msg_item_mass extends ldw_msg_item;
@@ -39,9 +39,9 @@ endclass
 class ldw_msg_item_own extends ldw_msg_item;
   function new(ldw_stim_context stim);
     super.new(stim);
-    weight_add          = 70;
+    weight_add          = 60;
     weight_cancel       = 0;
-    weight_modify       = 30;
+    weight_modify       = 40;
     weight_mass_cancel  = 0;
     weight_unknown_type = 0;
     weight_limit        = 35;
@@ -181,7 +181,7 @@ class ldw_stim_phase;
       ACTION_COMMIT     := 25,
       ACTION_REANCHOR   := 12,
       ACTION_ECC        := 10,
-      ACTION_MASS_BURST := 8,
+      ACTION_MASS_BURST := 10,
       ACTION_SWEEP      := 12,
       ACTION_SELF_TRADE := 20
     };
@@ -231,7 +231,7 @@ endclass
 // re-anchors, mass-cancel bursts, corrected ECC errors, malformed messages
 // and random backpressure on both egress streams
 class ldw_test_random_all extends ldw_test;
-  int unsigned     messages                            = 2000;
+  int unsigned     messages                            = 3000;
   int unsigned     instruments;
   ldw_stim_context stim;
   backdoor_ram_t   rams               [            $];
@@ -403,7 +403,7 @@ class ldw_test_random_all extends ldw_test;
   task self_trade(int unsigned count);
     ldw_msg_item_own own;
     for (int n = 0; n < int'(count); n++) begin
-      if (n % 3 == 0) begin
+      if (n % 2 == 0) begin
         own = new(stim);
         send_item(own);
       end else begin
@@ -483,12 +483,46 @@ class ldw_test_random_all extends ldw_test;
   endtask
 endclass
 
+// A re-anchor right behind a mass cancel that covers every order of the side.
+// The covered orders count as gone from the mass cancel's sequence point on,
+// so the new band must be applied although they are still being removed.
+class ldw_test_reanchor_covered extends ldw_test;
+  function new(ldw_env env);
+    super.new(env, "reanchor_covered");
+  endfunction
+
+  task body();
+    int latency;
+    env.write_instrument(3, STATE_HALTED, SCOPE_PARTICIPANT);
+    env.commit(latency);
+    env.wait_cycles(env.lag + 1);
+
+    // Sells below the new band
+    for (int i = 0; i < 300; i++) begin
+      env.send(builder.add(3, 64'(1 + i), SIDE_SELL, 32'(10 + i % 50), 5, 1));
+      while (env.ingress.pending.size() > 8) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+
+    // Re-anchor as soon as the mass cancel is taken
+    env.send(builder.mass_cancel(3, SCOPE_PARTICIPANT, 1));
+    while (env.ingress.busy()) @(posedge env.ctrl.clk);
+    env.reanchor(3, SIDE_SELL, 100);
+    env.settle();
+  endtask
+endclass
+
 function automatic ldw_test make_random_test(string name, ldw_env env);
-  ldw_test_random_all random_all;
+  ldw_test_random_all       random_all;
+  ldw_test_reanchor_covered reanchor_covered;
   case (name)
     "random_all": begin
       random_all = new(env);
       return random_all;
+    end
+    "reanchor_covered": begin
+      reanchor_covered = new(env);
+      return reanchor_covered;
     end
     default: return null;
   endcase

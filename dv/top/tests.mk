@@ -69,6 +69,11 @@ TESTS += top_random_all_seed1 top_random_all_seed2 top_random_all_seed3
 $(foreach s,1 2 3,$(eval top_random_all_seed$(s)_TB := tb_ldw_top))
 $(foreach s,1 2 3,$(eval top_random_all_seed$(s)_ARGS := +seed=$(s) +test=random_all))
 
+# Directed case reduced from a random failure
+TESTS += top_reanchor_covered
+top_reanchor_covered_TB := tb_ldw_top
+top_reanchor_covered_ARGS := +seed=1 +test=reanchor_covered
+
 # Long run, outside CI: make test-top_random_all_long LONG=1
 ifdef LONG
 TESTS += top_random_all_long

@@ -118,3 +118,4 @@ sizes passes `make gls` in Icarus from unknown state.
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
 | An add that reuses the order ID of a covered order can send two deltas for one level | The removal of the covered order sends its delta before the add rests at, or sweeps, the same level |
 | `ldw_level.sv` and `ldw_bucket.sv` exceed about 600 lines | Most of the excess is declarations and port maps of the RAM instances |
+| A re-anchor right behind a mass cancel can be refused for orders the mass cancel covers | The block refuses it as out of band while the covered orders are still being removed, although they count as gone from the mass cancel's sequence point (`top_reanchor_covered`, `top_random_all_long`) |
