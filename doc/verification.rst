@@ -102,9 +102,78 @@ scope of the record's epoch, quantity conservation per order, exactly one
 terminal record per ended order, and price-time priority of fills. The
 testbench itself is described in ``dv/top/README.rst``.
 
+Most tests are directed or draw their traffic procedurally. The
+constrained-random tests draw every message from a message item class with
+constraint blocks, which picks the message type, the order type, the side,
+a price near the touch (some crossing, some at a band edge and some outside
+the band), a lot, now and then a policy override, and participants, firms
+and STP keys from small pools so that own orders meet in every scope.
+``random_all`` mixes all of it at once with commits of both tables that move
+instruments between open, halted and closed, re-anchors, bursts of mass
+cancels in all four scopes, single-bit ECC errors, malformed messages and
+random backpressure on both egress streams. CI runs it on three seeds
+(``top_random_all_seed1`` to ``3``, 3,000 messages each), and
+``top_random_all_long`` runs 40,000 messages outside CI.
+``top_reanchor_covered`` is a directed case reduced from a failure of the
+long run.
+
 Tests use the reduced sizes of ``dv/top/tests.mk`` (16 instruments, 64
 participants, 1,024 buckets, 512 levels, 64 sets per hash bank, 512
-order-ID rows). The sustained-rate test uses all 256 instruments.
+order-ID rows). The sustained-rate test uses all 256 instruments, and
+``top_sustained_rate_full`` repeats it outside CI with 200,000 messages at
+the full sizes.
+
+Stimulus coverage
+~~~~~~~~~~~~~~~~~
+
+The stimulus covergroups sample every message the block takes, classified
+against the model's book and active tables just before the model applies
+it. Each group is sampled only for the messages it names, and a cross uses
+coverpoints that hold no invalid value. Together they are the test plan for
+the stimulus, and every bin must be hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Sampled for
+     - Bins
+   * - ``message_cg``
+     - Every message
+     - Framing: correct, bad ``tkeep``, early ``tlast``, late ``tlast``
+   * - ``framed_cg``
+     - Correctly framed messages
+     - Message type (add, cancel, modify, mass cancel, unknown), sequence
+       (next, gap, stale), instrument (known, unknown)
+   * - ``state_cg``
+     - Known type and instrument, not stale
+     - Message type crossed with the effective state (open, halted, closed)
+   * - ``add_cg``
+     - Adds, as for ``state_cg``
+     - Order type with invalid, side with invalid, policy override (none,
+       each of the five, invalid), quantity (0, 1, a lot of 5 or 10, up to
+       20, above 20), participant (valid, not valid, out of range),
+       duplicate ID, and the limit-priced types (limit, IOC, FOK,
+       post-only) crossed with the price class (passive, crossing, low edge,
+       high edge, below the band, above the band)
+   * - ``modify_cg``
+     - Modifies, as for ``state_cg``
+     - Order type (limit, post-only, invalid), target (unknown, lowered in
+       place, unchanged, repriced, raised), policy override, participant
+   * - ``cancel_cg``
+     - Cancels, as for ``state_cg``
+     - Target live or unknown
+   * - ``mass_cg``
+     - Mass cancels, as for ``state_cg``
+     - Scope with invalid, and the four scopes crossed with the effective
+       state
+   * - ``stp_cg``
+     - Valid adds and requeueing modifies on an open instrument whose price
+       reaches an own resting order
+     - Applied policy crossed with the instrument's scope, aggressor (limit,
+       market, IOC, FOK, modify) crossed with the applied policy, and for
+       decrement and cancel whether the first own order met has exactly the
+       aggressor's remaining quantity
 
 Formal proofs
 -------------
@@ -162,10 +231,12 @@ runs every test with its usual arguments and merges the runs with
 ``verilator_coverage``. Only files under ``rtl/`` count, so an RTL line that
 runs in a unit test or in a top-level test counts once. The target fails if
 line or branch coverage is below 90%, if a cover point of
-``dv/coverage/ldw_cover_points.sv`` is missed, or if a test fails that is not a
-known failure. Every exclusion is listed with its reason in
+``dv/coverage/ldw_cover_points.sv`` or a stimulus bin is missed, or if a test
+fails that is not a known failure. Every exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``: the bound checkers and two lines of the RAM
-simulation model, which are simulation only. Note that a run that ends in
+simulation model, which are simulation only. The stimulus bins come from the
+same database, because Verilator's ``get_coverage()`` returns 0, and the
+report lists every missed bin by name. Note that a run that ends in
 ``$fatal`` writes no coverage data.
 
 The cover points read the records at the ``ldw_top`` output (every STP policy
