@@ -715,7 +715,10 @@ sequenced into the engine like a message, behind every message that arrived
 before it, and runs when those on its instrument have finished. It is applied
 only when the instrument's effective state at that point is halted and every
 resting order of that side lies within the new band. Otherwise it is refused
-with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes.
+with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes. Orders
+covered by a mass cancel never count, so a re-anchor also waits until every
+filter opened before it was sequenced has closed, by which time those orders
+have left the book. The messages behind it on its instrument wait with it.
 
 Mass cancel
 -----------
