@@ -47,6 +47,7 @@ module ldw_cfg
            ldw_ecc_if.sink                         bucket_ecc,
     input  logic                                   clear_done,
     input  logic                                   oid_lost,
+    input  logic                                   background_loss,
     input  gen_t                                   generation,
     input  logic                                   framing_error,
     input  logic                                   sequence_gap,
@@ -211,6 +212,8 @@ module ldw_cfg
   logic                               oid_lost_q;
   logic                               oid_lost_sticky;
   logic                               loss_event;
+  logic                               background_lost_q;
+  logic                               background_loss_event;
   logic                               errlog_overflow;
   logic                               overflow_sticky;
   logic                               irq_q;
@@ -289,6 +292,10 @@ module ldw_cfg
   // Interrupt status, a new event wins over a clear
   assign loss_event = oid_lost && !oid_lost_q;
 
+  // A foreground loss is reported by its FAULT record, so only a background
+  // loss gets an error log entry of its own
+  assign background_loss_event = background_loss && !background_lost_q;
+
   always_comb begin
     int_set = '0;
     for (int p = 0; p < ECC_PORTS; p++) begin
@@ -309,11 +316,13 @@ module ldw_cfg
       int_status <= '0;
       oid_lost_q <= 1'b0;
       oid_lost_sticky <= 1'b0;
+      background_lost_q <= 1'b0;
       overflow_sticky <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       int_status <= (int_status & ~int_clear) | int_set;
       oid_lost_q <= oid_lost;
+      background_lost_q <= background_loss;
       oid_lost_sticky <= oid_lost_sticky || oid_lost;
       if (errlog_overflow) begin
         overflow_sticky <= 1'b1;
@@ -459,7 +468,7 @@ module ldw_cfg
       .sequence_gap (sequence_gap),
       .gap_sequence (gap_sequence),
       .framing_error(framing_error),
-      .loss_event   (loss_event),
+      .loss_event   (background_loss_event),
       .overflow     (errlog_overflow),
       .write_enable (write_fire),
       .write_address(aw_address),

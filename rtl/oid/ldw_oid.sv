@@ -21,7 +21,8 @@ module ldw_oid
            ldw_oid_del_if.server prg_del,
            ldw_ecc_if.source     ecc,
     output logic                 clear_done,
-    output logic                 oid_lost
+    output logic                 oid_lost,
+    output logic                 oid_lost_background
 );
 
   localparam int PENDING_SOURCES = 1 + SLOT_COUNT;
@@ -166,6 +167,7 @@ module ldw_oid
   handle_t                                                         d_rsp_handle;
   logic                                                            d_lost;
   logic                                                            table_lost;
+  logic                                                            table_lost_background;
 
   // ECC events
   logic                                                            table_event_valid;
@@ -611,15 +613,21 @@ module ldw_oid
   assign prg_rsp_push = d_valid && d_work.source == WORK_PRG;
   assign rsp_data = '{tag: d_work.tag, status: d_status, handle: d_rsp_handle};
 
+  // Lost entries. Only an update request answers its loss with a record. The
+  // purge port carries the handle moves of compaction, which send none, so
+  // a loss there is background like the queue and the kick engine.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_lost <= 1'b0;
+      table_lost_background <= 1'b0;
     end else if (d_lost) begin
       table_lost <= 1'b1;
+      if (d_work.source != WORK_UPD) table_lost_background <= 1'b1;
     end
   end
 
   assign oid_lost = table_lost || delq_lost;
+  assign oid_lost_background = table_lost_background || delq_lost;
 
   // ---------------------------------------------------------------------------
   // Pending counts. Port operations count from issue, so an insert or lookup

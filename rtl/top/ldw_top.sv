@@ -95,6 +95,7 @@ module ldw_top
   logic                       bucket_clear_done;
   logic                       clear_done;
   logic                       oid_lost;
+  logic                       background_loss;
   logic      [    BUCKET_W:0] free_count;
   gen_t                       generation;
   logic                       framing_error;
@@ -175,6 +176,7 @@ module ldw_top
       .bucket_ecc     (bucket_ecc),
       .clear_done     (clear_done),
       .oid_lost       (oid_lost),
+      .background_loss(background_loss),
       .generation     (generation),
       .framing_error  (framing_error),
       .sequence_gap   (sequence_gap),
@@ -256,15 +258,16 @@ module ldw_top
       .INSTR_COUNT(INSTR_COUNT),
       .OID_ROWS   (OID_ROWS)
   ) u_oid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .upd       (oid_upd),
-      .prg       (oid_prg),
-      .walk_del  (oid_walk_del),
-      .prg_del   (oid_prg_del),
-      .ecc       (oid_ecc),
-      .clear_done(oid_clear_done),
-      .oid_lost  (oid_lost)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .upd                (oid_upd),
+      .prg                (oid_prg),
+      .walk_del           (oid_walk_del),
+      .prg_del            (oid_prg_del),
+      .ecc                (oid_ecc),
+      .clear_done         (oid_clear_done),
+      .oid_lost           (oid_lost),
+      .oid_lost_background(background_loss)
   );
 
   ldw_level #(

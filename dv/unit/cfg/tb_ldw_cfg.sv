@@ -31,6 +31,7 @@ module tb_ldw_cfg #(
   logic                          irq_error;
   logic                          clear_done;
   logic                          oid_lost;
+  logic                          background_loss;
   gen_t                          generation;
   logic                          framing_error;
   logic                          sequence_gap;
@@ -79,6 +80,7 @@ module tb_ldw_cfg #(
       .bucket_ecc     (bucket_ecc.sink),
       .clear_done     (clear_done),
       .oid_lost       (oid_lost),
+      .background_loss(background_loss),
       .generation     (generation),
       .framing_error  (framing_error),
       .sequence_gap   (sequence_gap),
@@ -572,6 +574,9 @@ module tb_ldw_cfg #(
     repeat (3) @(negedge clk);
     expect_read(16'h0010, 32'h2C);
     expect_read(16'h0008, 32'h5);
+    expect_read(16'h0040, 2);
+    background_loss = 1'b1;
+    repeat (3) @(negedge clk);
     expect_read(16'h0040, 3);
     expect_read(16'h0044, 32'h3);
     expect_read(16'h0048, 32'h89AB_CDEF);
@@ -808,6 +813,7 @@ module tb_ldw_cfg #(
     araddr = '0;
     clear_done = 1'b1;
     oid_lost = 1'b0;
+    background_loss = 1'b0;
     generation = 32'h0000_1234;
     last_sequence = 64'hDEAD_BEEF_0000_0042;
     framing_error = 1'b0;

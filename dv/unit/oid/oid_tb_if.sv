@@ -20,6 +20,7 @@ interface oid_tb_if (
   logic                  rst_n;
   logic                  clear_done;
   logic                  oid_lost;
+  logic                  oid_lost_background;
   logic                  ecc_valid;
   ecc_event_t            ecc;
 

@@ -57,15 +57,16 @@ module tb_oid;
       .OID_ROWS       (OID_ROWS),
       .OID_DELETE_ROWS(OID_DELETE_ROWS)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (bus.rst_n),
-      .upd       (upd),
-      .prg       (prg),
-      .walk_del  (walk_del),
-      .prg_del   (prg_del),
-      .ecc       (ecc),
-      .clear_done(bus.clear_done),
-      .oid_lost  (bus.oid_lost)
+      .clk                (clk),
+      .rst_n              (bus.rst_n),
+      .upd                (upd),
+      .prg                (prg),
+      .walk_del           (walk_del),
+      .prg_del            (prg_del),
+      .ecc                (ecc),
+      .clear_done         (bus.clear_done),
+      .oid_lost           (bus.oid_lost),
+      .oid_lost_background(bus.oid_lost_background)
   );
 
   // Clock, cycle count and watchdog
@@ -602,6 +603,7 @@ module tb_oid;
     wait_idle();
     expect_event(1'b1, keys[1].instrument, "double flip, queued delete");
     if (!bus.oid_lost) env.error("oid_lost not set by background loss");
+    if (!bus.oid_lost_background) env.error("queued delete loss not taken as background");
     env.send(PORT_UPD, OID_LOOKUP, keys[1], '0);
     wait_idle();
     if (env.events.size() != 0) env.error("row still damaged after the rewrite");
@@ -712,10 +714,14 @@ module tb_oid;
     void'(locate(damaged, way, entry, row_index));
     flip_bit(way, entry, row_index, 4);
     flip_bit(way, entry, row_index, 33);
-    env.send(PORT_PRG, OID_LOOKUP, damaged, '0, 1'b1);
+    env.send(PORT_UPD, OID_LOOKUP, damaged, '0, 1'b1);
     wait_idle();
     expect_event(1'b1, damaged.instrument, "damaged entry, lookup");
     if (!bus.oid_lost) env.error("oid_lost not set by a foreground loss");
+    if (bus.oid_lost_background) env.error("foreground loss taken as background");
+    if (errlog_read_data != 32'd1) begin
+      env.error($sformatf("foreground loss: %0d error log entries, expected 1", errlog_read_data));
+    end
     if (stored_entry(way, entry, row_index).valid) env.error("damaged entry not rewritten invalid");
     env.model.table_.delete(damaged);
 
@@ -732,15 +738,31 @@ module tb_oid;
     keys.push_back(newcomer);
     check_all_keys(keys);
     if (env.events.size() != 0) env.error("ECC events after the rewrite");
+
+    // A handle move of compaction sends no record, so its loss is background
+    damaged = keys[1];
+    void'(locate(damaged, way, entry, row_index));
+    flip_bit(way, entry, row_index, 7);
+    flip_bit(way, entry, row_index, 21);
+    env.send(PORT_PRG, OID_SET_HANDLE, damaged, random_handle(), 1'b1);
+    wait_idle();
+    expect_event(1'b1, damaged.instrument, "damaged entry, handle move");
+    if (!bus.oid_lost_background) env.error("handle move loss not taken as background");
+    if (errlog_read_data != 32'd3) begin
+      env.error($sformatf("background loss: %0d error log entries, expected 3", errlog_read_data));
+    end
+    env.model.table_.delete(damaged);
+    keys.delete(1);
+    check_all_keys(keys);
   endtask
 
-  // Error log of the register map, fed by the server's events and its loss
-  // rising edge as in the configuration block
+  // Error log of the register map, fed by the server's events and the rising
+  // edge of its background loss as in the configuration block
   logic errlog_overflow;
   logic lost_seen;
   logic [AXIL_DATA_W-1:0] errlog_read_data;
 
-  always @(posedge clk) lost_seen <= bus.oid_lost;
+  always @(posedge clk) lost_seen <= bus.oid_lost_background;
 
   ldw_cfg_errlog #(
       .ECC_PORTS(1)
@@ -752,7 +774,7 @@ module tb_oid;
       .sequence_gap (1'b0),
       .gap_sequence ('0),
       .framing_error(1'b0),
-      .loss_event   (bus.oid_lost && !lost_seen),
+      .loss_event   (bus.oid_lost_background && !lost_seen),
       .overflow     (errlog_overflow),
       .write_enable (1'b0),
       .write_address('0),
@@ -863,12 +885,12 @@ module tb_oid;
                   "burst %0d: %0d events, %0d damaged words", b, seen_errors, expected_errors));
       end
 
-      // The loss adds one log entry of its own
+      // A lookup's loss is reported by its fault, so it adds no log entry
       if (b == 0) begin
-        if (errlog_read_data != AXIL_DATA_W'(expected_errors + 1)) begin
-          env.error(
-              $sformatf(
-              "error log holds %0d entries, expected %0d", errlog_read_data, expected_errors + 1));
+        if (errlog_read_data != AXIL_DATA_W'(expected_errors)) begin
+          env.error($sformatf(
+                    "error log holds %0d entries, expected %0d", errlog_read_data, expected_errors
+                    ));
         end
         if (overflow_cycles != 0) env.error("error log overflow below 16 entries");
       end else begin
