@@ -121,6 +121,8 @@ module ldw_purge_level
   logic                                           purge_need;
   logic                                           compact_need;
   filter_mask_t                                   head_mask;
+  epoch_t                                         head_epoch;
+  epoch_t                                         level_epoch;
   logic         [              1:0]               rec_beats;
   logic         [              1:0]               bkt_ops;
   logic                                           apply_done;
@@ -134,17 +136,21 @@ module ldw_purge_level
   logic                                           lvl_fire;
   logic                                           oid_fire;
 
-  // Scan head decision
+  // Scan head decision. A pass that loses orders only to damaged status words
+  // sends no record, so its delta takes the epoch of the oldest filter that
+  // brought the level in.
   always_comb begin
-    head_mask  = head.mask & joined;
-    purge_need = 1'b0;
+    filter_mask_t applies;
+    head_mask = head.mask & joined;
     for (int f = 0; f < FILTER_COUNT; f++) begin
-      if (head_mask[f] && (filters[f].scope != MC_INSTRUMENT
-          || filters[f].instrument == head.record.instrument)) begin
-        purge_need = 1'b1;
-      end
+      applies[f] = head_mask[f] && (filters[f].scope != MC_INSTRUMENT
+          || filters[f].instrument == head.record.instrument);
     end
-    purge_need = purge_need && head.record.valid;
+    purge_need = applies != '0 && head.record.valid;
+    head_epoch = '0;
+    for (int f = FILTER_COUNT - 1; f >= 0; f--) begin
+      if (applies[f] && (applies & older[f]) == '0) head_epoch = filters[f].epoch;
+    end
     compact_need = compact && may_merge && head.record.valid && head.record.bucket_count > 1
         && head.record.order_count <= {head.record.bucket_count - 1'b1, 2'b00};
   end
@@ -361,6 +367,7 @@ module ldw_purge_level
       level_mask <= head_mask;
       level_instrument <= head.record.instrument;
       level_compact <= compact_need;
+      level_epoch <= head_epoch;
     end
     if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
       record  <= lvl_rsp.record;
@@ -403,7 +410,7 @@ module ldw_purge_level
       changed <= 1'b0;
       chain_fault <= 1'b0;
       chain_cut <= 1'b0;
-      delta_epoch <= '0;
+      delta_epoch <= level_epoch;
     end else if (state == S_PLAN) begin
       more <= !link_bad && word.link.has_next && !plan_d.is_tail;
       next <= word.link.next;

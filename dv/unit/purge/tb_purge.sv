@@ -811,6 +811,25 @@ module tb_purge;
              total
              ));
       end
+      if (touched && want_order[l].size() == 0) begin
+        int pick;
+        pick = -1;
+        foreach (opened[f]) begin
+          if ((opened[f].scope != MC_INSTRUMENT || opened[f].instrument == start_level[l].instrument)
+              && (pick < 0 || gen_older(
+                  opened[f].generation, opened[pick].generation
+              )))
+            pick = f;
+        end
+        if (pick >= 0 && last.epoch != opened[pick].epoch) begin
+          fail($sformatf(
+               "level %0d delta epoch %0d, want %0d of the oldest filter",
+               l,
+               last.epoch,
+               opened[pick].epoch
+               ));
+        end
+      end
       if (left_orders[l].size() == 0) begin
         if (level_mem[l].valid) fail($sformatf("emptied level %0d still valid", l));
       end else begin
@@ -1004,6 +1023,15 @@ module tb_purge;
         bad_slots   = 4'b0101;
         bad_damaged = bad_slots;
         open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
+      end
+      "ecc_epoch": begin
+        // A filter that covers nothing, so the damaged level sends a delta
+        // without a record
+        bad_valid   = 1;
+        bad_bucket  = first_head;
+        bad_slots   = 4'b1111;
+        bad_damaged = bad_slots;
+        open_filter(MC_PARTICIPANT, 16'd9, '0, 32'd15);
       end
       "reuse": begin
         open_filter(MC_PARTICIPANT, 16'd1, '0, 32'd4);
