@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Draws the mutant lines once and writes mutants.tsv. Later draws only add rows.
+# Usage: draw.sh [COUNT [SEED]], with UNITS to draw from some units only
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 count=${1:-30}
 seed=${2:-ldw-mutants}
 table=dv/mutants/mutants.tsv
-units="ingress dispatch oid level bucket walk stp update purge report cfg"
+units=${UNITS:-ingress dispatch oid level bucket walk stp update purge report cfg}
 
 # Candidate lines: logic statements holding an operator from the fixed list
 candidates=$(mktemp)
@@ -52,7 +53,7 @@ mutate() {
 
 next_id=1
 if [ -f "$table" ]; then
-  next_id=$(( $(grep -c "^M" "$table") + 1 ))
+  next_id=$(( $(grep -o "^M[0-9]*" "$table" | tr -d M | sed 's/^0*//' | sort -n | tail -n 1) + 1 ))
 else
   printf 'id\tfile\tline\tclass\told\tnew\ttest\twaiver\n' > "$table"
 fi
