@@ -399,9 +399,19 @@ class ldw_test_status_recovery extends ldw_test;
       env.error($sformatf("level not deleted by the mass cancel: %s", left[i].describe()));
   endtask
 
+  // A level below the scan position is reached only after the scan wraps, so
+  // the removal has finished when its MASS_DONE has come
+  task wait_mass_done(int count);
+    for (int i = 0; i < 50000 && env.sb.type_seen[REC_MASS_DONE[3:0]] < count; i += 10)
+      env.wait_cycles(10);
+    if (env.sb.type_seen[REC_MASS_DONE[3:0]] < count)
+      env.error("MASS_DONE not seen within 50,000 cycles");
+  endtask
+
   task body();
     bit [31:0] data;
     int        orders = 0;
+    int        done;
 
     env.write_reg(REG_INT_ENABLE, 32'h1);
     rest_book(1);
@@ -411,9 +421,11 @@ class ldw_test_status_recovery extends ldw_test;
     // Only this instrument holds buckets while the status words are bad
     env.model.damage_orders(8'(damaged));
     flip_status(1'b0);
+    done = env.sb.type_seen[REC_MASS_DONE[3:0]];
     env.send(builder.mass_cancel(8'(damaged), SCOPE_INSTRUMENT, 0));
     env.settle();
     wait_deleted(1'b0);
+    wait_mass_done(done + 1);
     flip_status(1'b1);
 
     // Every resting order's status word was read by the removal
@@ -444,9 +456,11 @@ class ldw_test_status_recovery extends ldw_test;
     env.sb.by_rule[damaged] = 1'b1;
     flip_status(1'b0);
     env.send(builder.cancel(8'(damaged), 104));
+    done = env.sb.type_seen[REC_MASS_DONE[3:0]];
     env.send(builder.mass_cancel(8'(damaged), SCOPE_INSTRUMENT, 0));
     env.settle();
     wait_deleted(1'b1);
+    wait_mass_done(done + 1);
     flip_status(1'b1);
     if (!env.loopback && env.sb.faults_seen == 0) env.error("no FAULT record from the cancel");
     env.write_reg(REG_FAULT_HALT + 16'(4 * (damaged / 32)), 32'(1) << (damaged % 32));
