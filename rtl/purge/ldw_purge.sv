@@ -150,12 +150,13 @@ module ldw_purge
       .may_merge      (may_merge)
   );
 
-  always_comb begin
-    head_may_merge = 1'b0;
-    for (int i = 0; i < INSTR_COUNT; i++) begin
-      if (32'(head.record.instrument) == i) head_may_merge = may_merge[i];
-    end
-  end
+  // Indexed through a copy padded to every instrument code, so synthesis
+  // builds a mux tree. A chain of compares over all instruments took more
+  // than the whole cycle.
+  logic [(1 << INSTR_W)-1:0] may_merge_by_code;
+
+  assign may_merge_by_code = (1 << INSTR_W)'(may_merge);
+  assign head_may_merge = may_merge_by_code[head.record.instrument];
 
   assign scan_run = (joined != '0 || (compact && may_merge != '0)) && worker_idle;
 
