@@ -117,7 +117,11 @@ module ldw_cfg
   assign s_axil_wready = rst_n && !w_full;
   assign s_axil_bvalid = rst_n && b_full;
   assign s_axil_bresp = b_resp;
-  assign write_fire = aw_full && w_full && (!b_full || s_axil_bready);
+
+  // A write waits for an empty response register rather than for bready, to
+  // keep the port's input off the paths into the register banks. The next
+  // address cannot arrive sooner, so with bready high the rate is unchanged.
+  assign write_fire = aw_full && w_full && !b_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
