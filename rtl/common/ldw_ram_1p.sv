@@ -173,10 +173,15 @@ module ldw_ram_1p #(
       assign unused_row_bit = full_addr[MACRO_ADDR_WIDTH];
     end
 
-    // Tiles
+    // Tiles. With several rows, every row gets its own copy of the address,
+    // held at zero while the row is idle, so no address net reaches the
+    // macros of all rows.
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic macro_enable;
+      logic                        macro_enable;
+      logic [MACRO_ADDR_WIDTH-1:0] row_addr;
+
       assign macro_enable = en && row == ROW_WIDTH'(r);
+      assign row_addr = (ROWS > 1 && !macro_enable) ? '0 : macro_addr;
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         if (WORDS == 128 && BITS == 64) begin : g_128x64
@@ -184,7 +189,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -193,7 +198,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -202,7 +207,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -211,7 +216,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -220,7 +225,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -229,7 +234,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -238,7 +243,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -247,7 +252,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -256,7 +261,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -265,7 +270,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -274,7 +279,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -283,7 +288,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -292,7 +297,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -301,7 +306,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
@@ -310,7 +315,7 @@ module ldw_ram_1p #(
               .clk    (clk),
               .ce_in  (macro_enable),
               .we_in  (we),
-              .addr_in(macro_addr),
+              .addr_in(row_addr),
               .wd_in  (padded_wdata[c*BITS+:BITS]),
               .rd_out (row_rdata[r][c*BITS+:BITS])
           );
