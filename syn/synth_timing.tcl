@@ -31,6 +31,22 @@ foreach corner {WC BC} {
   report_checks -path_delay min -corner $corner -group_path_count 5 \
     -endpoint_path_count 1 -digits 1
 }
+
+# The worst endpoints often share one path, so we also list the worst path
+# between every pair of units or top-level ports, among the 20,000 worst
+# endpoints at the slow corner
+puts "Worst setup path per unit pair, corner WC"
+set pairs [dict create]
+foreach path [find_timing_paths -path_delay max -corner WC -group_path_count 20000 \
+    -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  set pair [regsub -all {\[[^]]*\]} "[lindex [split $start /] 0] [lindex [split $end /] 0]" ""]
+  if { ![dict exists $pairs $pair] && [dict size $pairs] < 20 } {
+    dict set pairs $pair 1
+    puts [format "%8.1f  %s -> %s" [get_property $path slack] $start $end]
+  }
+}
 sta::redirect_file_end
 
 # Summary
