@@ -36,7 +36,7 @@ if { ![file exists $drc_file] } {
 # Summary, one value per line
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
 puts $summary [format "cells %d" [llength [[ord::get_db_block] getInsts]]]
-puts $summary [format "area_um2 %.1f" [rsz::design_area]]
+puts $summary [format "area_um2 %.1f" [expr { [rsz::design_area] * 1e12 }]]
 puts $summary [format "unrouted_nets %d" $unrouted]
 puts $summary [format "drc_violations %d" $drc_count]
 foreach corner {WC BC} {

@@ -51,7 +51,7 @@ synth:
 	@grep -qx PASS $(SYN_FULL)/$(SYN_REPORTS)/synth_summary.txt
 
 # The partition as a flat-port module of its own
-$(SYN_PART_FILE): $(RTL_FILES) syn/partition.tcl FORCE
+$(SYN_PART_FILE): $(RTL_FILES) syn/partition.tcl
 	@test -n "$(PART_PATH_$(PART))" || { echo "pnr: unknown partition $(PART), one of $(PARTS)"; exit 1; }
 	@mkdir -p $(SYN_PNR)
 	LDW_PART_PATH='$(PART_PATH_$(PART))' LDW_PART_FILE=$@ LDW_SIZES='$(LDW_PNR_SIZES)' \
