@@ -19,7 +19,8 @@ Block diagram
 
                  +-------------+    +--------------+    +-------------+
     msg AXIS --->| ldw_ingress |--->| ldw_dispatch |--->| ldw_update  |---------------+
-                 +-------------+    +--------------+    | 8 contexts  |<--+           |
+                 +-------------+    +--------------+    | 8 contexts, |<--+           |
+                                                        | one engine  |   |           |
                                       ^      ^          +-------------+   |           v
                       hazard grants   |      |             |   |   |      |    +------------+
                  +------------+       |      |             v   v   v   +--+---+ | ldw_report |--> rpt AXIS
@@ -45,10 +46,11 @@ Units
    * - ``ldw_dispatch``
      - Snapshot point, queue, instrument hazards, eight tags, mass-cancel
        generation and filter opening, re-anchor tokens, purge grants
-     - Flops
+     - Payload RAM, slot headers in flops
    * - ``ldw_update``
-     - One context per tag that runs add, cancel, modify, mass-cancel
-       acknowledgment and re-anchor against the servers
+     - A table of eight contexts, one per tag, and one shared step engine
+       that runs add, cancel, modify, mass-cancel acknowledgment and
+       re-anchor against the servers
      - Flops
    * - ``ldw_walk``, ``ldw_stp``
      - Two sweep contexts with the bucket pipeline, STP classification and
@@ -71,7 +73,7 @@ Units
      - Flops
    * - ``ldw_report``
      - Per-cycle arbitration of producers into the report and delta FIFOs
-     - Two FIFOs
+     - Two FIFOs of two entries in flops
    * - ``ldw_cfg``
      - AXI4-Lite, shadow and active tables, epoch, fault halts, error log,
        counters, interrupt
@@ -113,6 +115,186 @@ parallel, and then either rests the order or hands it to a walk context. A
 price-changing modify does every check that could reject it before it takes
 the order off its level, so a rejected modify leaves the book as it was.
 
+Dispatch
+--------
+
+Dispatch holds up to 16 queued messages in slots. When a message enters, its
+payload (the parsed message with its snapshot, 334 bits) is written once into
+a single-port RAM at a free slot, and it never moves after that. The issue
+choice looks only at small slot headers in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header
+     - Bits
+     - Use
+   * - Queued
+     - 1 per slot
+     - The slot holds a message that has not been issued
+   * - Instrument
+     - 8 per slot
+     - Compared with the instruments of the busy tags, the purge grant and a
+       pending purge request
+   * - Generation
+     - 32 per slot
+     - Snapshot generation, for the tag it is issued to and the watermark
+   * - Entry order
+     - 120 in all
+     - One bit per pair of slots (i, j) with i below j, set when slot i
+       entered first
+
+A slot is eligible when it is queued and its instrument is free. The eligible
+slot that no other eligible slot entered before is issued when a tag is free
+and the token port is empty or being taken. The choice covers every queued
+slot, not only the eight oldest. Two messages on one instrument are always
+eligible together or not at all, so the older one always goes first. For
+example, with the purge holding instrument 0 and ten of its messages queued,
+a later message on instrument 1 is issued at once and the ten follow in order
+once the purge releases instrument 0.
+
+When a message enters slot k, the order bits that pair k with every other
+slot are written so that k is the youngest. Bits that involve a free slot are
+stale and are masked wherever they are read. The same order bits find the
+oldest queued slot, whose generation is the queue's part of the generation
+watermark.
+
+The RAM has one port, so a message write takes the port and an issue waits
+for the next cycle. Ingress delivers at most one message in four cycles, so
+this costs at most one issue cycle in four. The read at issue puts the payload
+on the token port in the next cycle, straight from the RAM. If update does not
+take the token in that cycle, a copy register holds the payload until it
+does. A message written in cycle n is issued in cycle n + 1 at the earliest
+and shown to update in cycle n + 2, as with a shifting queue.
+
+Report
+------
+
+``ldw_report`` merges the four record producers into the report stream and
+the three delta producers into the delta stream. Each stream has an
+``ldw_rr_arbiter`` that offers one producer per cycle to a two-entry flop FIFO,
+followed by an egress register. Two entries are the least that lets a push and
+a pop pass in one cycle, because the FIFO's ready is registered. A deeper FIFO
+would not raise the rate, which is one beat per cycle on each stream. Under
+backpressure the producers hold their beats.
+
+The FIFOs store only the bits the interface can make non-zero. The egress
+restores the rest as zero, and the report checker asserts that every producer
+leaves them zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Stored bits per entry
+     - Left out
+   * - Report
+     - 495
+     - Bits 7:4 of ``rec_type`` and 7:3 of ``flags`` in both records, and the
+       record count, which is kept as one bit
+   * - Delta
+     - 113
+     - The reserved byte and bits 7:1 of ``side``
+
+``MASS_CANCEL`` records are reported to the purge at the FIFO push, which is
+when their order on the stream is fixed.
+
+Executor
+--------
+
+``ldw_update`` runs each message as a series of phases. A phase issues at
+most one order-ID operation, two level operations, one bucket operation, one
+record beat, two deltas, a walk command or a re-anchor result. Once every
+request of the phase has been taken and every response has come back, the
+context is settled and ready for its next step. One step engine
+(``ldw_update_engine``) serves all eight contexts. Each cycle a round-robin
+arbiter picks one settled context, the engine reads that context's state and
+the response fields it kept through one 8:1 mux, and writes the next state and
+the next phase back. The engine is the only copy of the step logic, so a
+context holds only state.
+
+A token is loaded in the cycle it arrives. ``ldw_update_start`` builds the
+first phase from the token and uses the engine's write path, and a settled
+context that loses that cycle to the load keeps its grant and steps in the
+next one. A load and a step never name the same context, because a load needs
+an idle tag.
+
+.. list-table:: Kept per context
+   :header-rows: 1
+
+   * - Group
+     - Contents
+     - Bits
+   * - Control
+     - State, fault seen and sent, the phase tracker's pending and wait flags,
+       message flags
+     - 35
+   * - Token
+     - The token as loaded, written only by the load
+     - 380
+   * - Message
+     - Side, remaining quantity, order-ID entry, best opposite price and
+       level, own level, held delta, and the target order's handle,
+       attributes, quantity, level and level record
+     - 620
+   * - Responses
+     - Order-ID status and handle, two level responses, one slot of a bucket
+       response with its link fields, the walk's remainder
+     - 750
+   * - Pending requests
+     - One order-ID, two level and one bucket operation, without the tag
+     - 780
+
+Some fields are not kept at all because a response still holds them. The own
+level record is read from the probe or lookup response that found the level,
+since no level operation runs between that step and the placement, and the
+level record of a covered-order check is read from the check's level read in
+the same way. The attributes of the order being placed come from the token,
+or for a requeued modify from the target order.
+
+Each server port has its own ``ldw_rr_arbiter`` over the contexts' pending
+flags, and the tag is added to the request after the arbiter. A bucket
+operation of the executor carries one slot: its attributes, its status and,
+for a slot write, a status write enable. After the arbiter it goes through a
+one-entry register slice, so the bucket server's access mux and pending table
+start from a flop. Behind the slice the one slot is copied into every slot of
+the server's request word, which costs no logic. The server reads only the
+named slot for an insert and a slot write, and slot 0 for an allocation, and
+only the named status word is enabled for writing. Every bucket operation
+waits for its response, so a tag is never released while its request is in
+the slice.
+
+Records and deltas do not wait in the contexts. A step writes its record beat
+into a two-entry record queue and its one or two deltas into one entry of a
+two-entry delta queue, and the context's phase settles when its entry has left
+the queue. A step or a load proceeds only while both queues have room. A walk
+command is built when a walk port is bound to a context and is held in that
+port's register until the walk takes it.
+
+A message sends one delta per level. When a message removes an order whose
+level it may change again, it holds that level's delta and sends it at the
+end. The cases are a crossing requeue at its own price, several covered orders
+removed from one level, and an add that reuses the order ID of a covered
+order. The held delta is replaced when the same level changes again in the
+message, and dropped when the order rests at that level, because the rest
+delta carries both changes. An add that reused a covered order's ID and then
+walked cannot know whether the walk reached the held level, so at the end it
+looks the level up. Unchanged totals mean the walk did not touch the level,
+and the held delta is sent. Otherwise the walk has sent that level's delta
+already. For example, a buy of 2 at 100 that reuses the ID of a covered ask at
+100 with a live ask of 5 behind it removes the covered ask (level 100, one
+order, 5 lots, held), trades 2 against the live ask, finds 3 lots at 100 and
+drops the held delta, so the only delta for the level is the walk's.
+
+An uncorrectable response marks its context. Once the phase has settled, the
+next step ends the message with a ``FAULT`` record and gives back an order-ID
+entry that an add still owns. A held delta still goes out at the end. The lookup of a held level
+runs after the message's last record, so a fault there is handled like
+background work: no record is sent and the held delta goes out. Reset clears
+the state, every pending and wait flag, the arbiters, the walk bindings, the
+slice and the queues. A load writes every message field, so nothing from the
+previous message on the tag is read.
+
 Storage servers
 ---------------
 
@@ -128,6 +310,13 @@ stash and the kick victim are in flops and are searched with every lookup. A
 kick chain starts only when a stash entry is free for its last victim, so it
 never has to be undone.
 
+Any operation that reads a row, a client's or background work, rewrites the
+entries that do not decode as invalid in its own write cycle, so a damaged
+entry is met only once. The pipeline and the delete queue each keep the
+damaged words of four reads, and one event per word goes to the error log.
+Issue stops while the reads in flight could fill that buffer, and the delete
+queue stops popping rows when fewer than two places are free.
+
 The level server keeps a bitmap word of 64 prices per (instrument, side, word)
 and a 32-bit summary of non-empty words. Bit positions are price modulo 2,048,
 so a re-anchor moves no bits and searches run on a circular window from the
@@ -138,6 +327,44 @@ banks of 8-way sets with independent hashes, and a create goes to the emptier
 of the two candidate sets. With one bank a full pool would overflow a set
 about four times in five.
 
+Inside ``ldw_level`` every operation goes down one fixed pipeline.
+``ldw_level_issue`` picks one port head per cycle, ``ldw_level_ports`` drives
+the hash, side and bitmap RAMs in the stages each operation owns,
+``ldw_level_events`` turns the ECC flags of every read into events, and
+``ldw_level_respond`` queues the answers per port. An answer fills at most one
+of record, price and low/high, so the queue keeps them in one shared field
+with a two-bit kind and rebuilds the full response on the way out. The anchor
+is kept only for the update port, because walk and purge never read it. The
+issue stage counts the operations in flight against each queue's free
+entries, and an entry that leaves in the same cycle counts as free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer queue
+     - Entries
+     - Reason
+   * - Update
+     - 7
+     - A short operation holds its entry for six cycles, so seven keep one
+       operation a cycle going
+   * - Walk
+     - 4
+     - A walk context asks for a level only when it enters one, while the
+       bucket reads of the sweep run on their own port
+   * - Purge
+     - 4
+     - The purge removes orders at no more than one bucket access in four
+       cycles, so its record reads need not run at one per cycle
+   * - ECC events, per RAM
+     - 10
+     - Nine for the events of operations already issued when the hold rises,
+       and one so that a lone event does not hold the issue stage
+
+Each RAM of the level server already has its own address mux, and at full
+size the widest (the level records) spreads over about 40 macros, so no
+address net there needs a copy.
+
 The bucket store has one port shared by nine RAMs: the link word, four slot
 attribute words and four slot status words of one bucket. Walk write-backs
 come first, then walk reads (round robin), then update, then purge, which gets
@@ -145,6 +372,22 @@ at most one access in four cycles. A request from update or purge that has
 waited 16 cycles wins one access over walk reads, because a steady stream of
 long sweeps would otherwise hold a purge, and with it an instrument, for as
 long as the sweeps last.
+
+``ldw_bucket_walk_request`` and ``ldw_bucket_client_request`` decode each
+port's request into a store access together with the checks it must pass, and
+``ldw_bucket_respond`` forms the update and purge answers and queues them. An
+answer queue has two entries. A client is granted only while its queue will
+have room when the answer arrives, counting the answer in the read stage and
+one leaving in the same cycle, so a client that always takes its answers can
+still be granted every cycle.
+
+The shared access reaches about 200 macro address pins at full size. To keep
+that off one net, each of the nine RAMs gets its own copy of the address,
+held at zero while that RAM is idle. A plain copy would be merged again by
+synthesis, while the gate makes every copy a different function. The
+pending-row table takes its bucket from the granted client's request instead
+of the shared access, so an update request does not pass through the walk and
+write-back selection on its way there.
 
 Walk
 ----
@@ -159,6 +402,104 @@ applies them to the remaining quantity. A changed bucket is written back once,
 in the other context's read slot. When a context enters a level it asks for
 the next level, so level changes overlap the sweep. A FOK order runs the same
 pipeline with write-back and records suppressed before it executes.
+
+Each bucket passes three registers on its way through a context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds
+   * - Token
+     - The read answer: bucket word, bucket number, one fault bit and the
+       first, last and tail marks
+   * - Stage A
+     - The slots in time order with their action, quantity, order ID and
+       covering filter generation, the prefix sums and the stop marks
+   * - Back end
+     - The stage B result, held while the back end sends it
+
+Classification and stage A share a cycle, and stage B has no register of its
+own. Its result goes straight into the back end's register, which takes it
+when the previous bucket is sent. The token register has one entry, so a read
+is sent only when the register is empty or stage A is free, in which case the
+token moves on in the same cycle as the read. Both conditions are registers,
+so the fill's ready never reaches the bucket request.
+
+The back end sends its records, deletes, deltas and level writes through
+small FIFOs, one per port. An entry carries only what changes from bucket to
+bucket: a record holds its outcome (trade, mass cancel or STP), the two end
+flags, the resting order ID, one 32-bit value and the quantity, and the level
+price is held once per beat. The command's fields (epoch, instrument,
+aggressor order ID, side, policy and scope) are added as the entry leaves
+the FIFO. This is safe because the context answers only once every FIFO is
+empty, so the command register does not change under a waiting entry. For
+example, a trade record leaves the FIFO as 132 bits and reaches the report
+port as 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Entries
+     - Entry
+   * - Level entries from the front end
+     - 2
+     - Level number, price, head, tail, free tail slots and the three counts
+   * - Records
+     - 2
+     - Up to two records of one bucket and the level price
+   * - Order-ID deletes
+     - 2
+     - Bucket number and, per slot in time order, a valid bit, the slot and
+       the order ID
+   * - Bucket writes and frees
+     - 2
+     - Link and status words with their enables, or a chain to free
+   * - Level writes
+     - 1
+     - Write or delete, with the new record
+   * - Deltas
+     - 1
+     - Price, total quantity and order count
+
+Two record entries hold both beats of a bucket, so the back end can take the
+next bucket while the shared record port, which serves the two contexts in
+turn, takes them. The other FIFOs see at most one entry per bucket or per
+level, except the bucket operations, which can come five in a row when the
+sweep leaves a level (the held write-back and run free of the last bucket,
+then the survivor's write-back, its run free and the chain free of the
+consumed head buckets).
+
+Mass-cancel purge
+-----------------
+
+The purge reads the level pool in a circle, a few records ahead of its
+worker. The worker takes a level under its instrument's hazard when a joined
+filter may cover its orders, or when buckets are below the low-water mark and
+the level may hold a pair of neighbouring buckets that fit in one. It walks
+the chain once, sends the records and order-ID deletes of covered orders,
+unlinks empty buckets, moves the orders of a bucket into its predecessor when
+they fit, and then writes or deletes the level record.
+
+The count rule for compaction (at most four orders per bucket beyond the
+first) does not prove that a pair fits. Buckets of 3, 2 and 3 orders pass it,
+but no neighbours merge, and taking that level on every turn would hold back
+its instrument's messages for nothing. We therefore keep one bit per
+instrument that says it may have new holes. A bucket write by update that
+clears a slot, any write or chain free by a walk, and a slot clear by the
+purge itself set the bit. It is dropped once the worker has seen every level
+after it was set, which takes one or two turns of the scan, so a quiet book
+is compacted at most twice and then left alone.
+
+The worker counts the orders it keeps, and the level's order count and total
+quantity are taken from that count at the end of the walk. A slot whose status
+word does not decode counts as empty and is written back empty. When its
+attribute word decodes, an order-ID delete with the slot's handle is queued,
+which the server ignores if no entry holds that handle. A bucket with a bad
+link word, or with a bad attribute word under a valid status, is left as it
+is. A bad link also ends the walk, and then the level keeps its recorded
+totals less the removed orders and is never deleted.
 
 Server latencies
 ----------------
@@ -190,7 +531,8 @@ operation to its response.
 
 The level server holds back later operations on the same (instrument, side)
 for a few cycles after a create, delete or re-anchor, and while any of its ECC
-event queues is close to full, so no event is lost.
+event queues is close to full, so no event is lost. The order-ID server holds
+back issue in the same way.
 
 Budgets
 -------
@@ -206,13 +548,13 @@ Budgets
      - 3
    * - Order-ID insert, best-opposite read and level lookup in parallel
      - 8
-   * - Level record read and slot allocation
-     - 5
+   * - Level record read and slot allocation, with the bucket register slice
+     - 6
    * - Slot, record and order-ID writes accepted
      - 3
    * - Record build, FIFO and egress register
      - 4
    * - Total (requirement 36)
-     - 26
+     - 27
 
 The measured figure is in the README with the make target that measured it.

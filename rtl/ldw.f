@@ -30,13 +30,15 @@ rtl/level/ldw_level_side.sv
 rtl/level/ldw_level_pool.sv
 rtl/level/ldw_level_ecc.sv
 rtl/level/ldw_level_issue.sv
+rtl/level/ldw_level_ports.sv
+rtl/level/ldw_level_respond.sv
+rtl/level/ldw_level_events.sv
 rtl/level/ldw_level.sv
 rtl/walk/ldw_walk_pkg.sv
 rtl/stp/ldw_stp.sv
 rtl/walk/ldw_walk_front.sv
 rtl/walk/ldw_walk_fill.sv
 rtl/walk/ldw_walk_emit.sv
-rtl/walk/ldw_walk_arbiter.sv
 rtl/walk/ldw_walk_context.sv
 rtl/walk/ldw_walk.sv
 rtl/oid/ldw_oid_pkg.sv
@@ -48,16 +50,21 @@ rtl/oid/ldw_oid_pending.sv
 rtl/oid/ldw_oid_stash.sv
 rtl/oid/ldw_oid_kick.sv
 rtl/oid/ldw_oid_decide.sv
+rtl/oid/ldw_oid_events.sv
 rtl/oid/ldw_oid.sv
 rtl/purge/ldw_purge_pkg.sv
 rtl/purge/ldw_purge_filters.sv
 rtl/purge/ldw_purge_scan.sv
 rtl/purge/ldw_purge_level.sv
+rtl/purge/ldw_purge_holes.sv
 rtl/purge/ldw_purge.sv
 rtl/bucket/ldw_bucket_arbiter.sv
 rtl/bucket/ldw_bucket_freelist.sv
 rtl/bucket/ldw_bucket_pending.sv
 rtl/bucket/ldw_bucket_ecc.sv
+rtl/bucket/ldw_bucket_walk_request.sv
+rtl/bucket/ldw_bucket_client_request.sv
+rtl/bucket/ldw_bucket_respond.sv
 rtl/bucket/ldw_bucket.sv
 rtl/ingress/ldw_ingress.sv
 rtl/dispatch/ldw_dispatch.sv
@@ -68,8 +75,9 @@ rtl/cfg/ldw_cfg.sv
 rtl/report/ldw_report_merge.sv
 rtl/report/ldw_report.sv
 rtl/update/ldw_update_pkg.sv
-rtl/update/ldw_update_arbiter.sv
-rtl/update/ldw_update_phase.sv
+rtl/update/ldw_update_start.sv
+rtl/update/ldw_update_rest.sv
+rtl/update/ldw_update_engine.sv
 rtl/update/ldw_update_context.sv
 rtl/update/ldw_update.sv
 rtl/top/ldw_top.sv

@@ -16,6 +16,7 @@ module tb_purge;
     slot_attr_t attr;
     qty_t       quantity;
     bucket_t    bucket;
+    slot_t      slot;
   } order_t;
 
   typedef struct {
@@ -63,20 +64,39 @@ module tb_purge;
       .LEVEL_COUNT (TB_LEVEL_COUNT),
       .BUCKET_COUNT(TB_BUCKET_COUNT)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .hazard         (hazard.purge),
-      .filters        (filters),
-      .lvl            (lvl_bus.client),
-      .bkt            (bkt_bus.client),
-      .oid            (oid_bus.client),
-      .del            (del_bus.client),
-      .rec            (rec_bus.producer),
-      .dlt            (dlt_bus.producer),
-      .seen_valid     (seen_valid),
-      .seen_generation(seen_generation),
-      .free_count     (free_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hazard           (hazard.purge),
+      .filters          (filters),
+      .lvl              (lvl_bus.client),
+      .bkt              (bkt_bus.client),
+      .oid              (oid_bus.client),
+      .del              (del_bus.client),
+      .rec              (rec_bus.producer),
+      .dlt              (dlt_bus.producer),
+      .seen_valid       (seen_valid),
+      .seen_generation  (seen_generation),
+      .free_count       (free_count),
+      .upd_bucket_valid (hole_valid),
+      .upd_bucket_req   (hole_req),
+      .walk_bucket_valid('0),
+      .walk_bucket_req  ('0)
   );
+
+  // Cancels elsewhere, seen as bucket writes that clear a slot
+  logic hole_valid;
+  bucket_req_t hole_req;
+
+  task automatic cancel_seen(instr_t instrument);
+    @(negedge clk);
+    hole_req = '0;
+    hole_req.op = BKT_WRITE;
+    hole_req.instrument = instrument;
+    hole_req.enable.status = 4'b0010;
+    hole_valid = 1'b1;
+    @(negedge clk);
+    hole_valid = 1'b0;
+  endtask
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -218,15 +238,18 @@ module tb_purge;
     end
   end
 
-  // Uncorrectable status word on one bucket, which the purge must leave alone
-  bit              bad_valid;
-  bucket_t         bad_bucket;
-  bucket_t         first_head;
+  // Uncorrectable status words on one bucket, until written or freed
+  bit                               bad_valid;
+  bucket_t                          bad_bucket;
+  logic            [SLOT_COUNT-1:0] bad_slots;
+  bit                               bad_link;
+  int                               bad_level;
+  bucket_t                          first_head;
 
   // Bucket server, one purge access in four cycles
-  bucket_pending_t bucket_queue[$];
-  int              bucket_gap;
-  int              merges;
+  bucket_pending_t                  bucket_queue[$];
+  int                               bucket_gap;
+  int                               merges;
 
   task automatic free_chain(bucket_t head, bucket_t tail, int count);
     bucket_t b;
@@ -234,6 +257,10 @@ module tb_purge;
     for (int i = 0; i < count; i++) begin
       if (bucket_free[b]) fail($sformatf("bucket %0d freed twice", b));
       bucket_free[b] = 1;
+      if (bad_valid && b == bad_bucket) begin
+        bad_slots = '0;
+        bad_link  = 0;
+      end
       if (i == count - 1) begin
         if (b != tail) fail($sformatf("chain free ends at %0d, not at tail %0d", b, tail));
       end else begin
@@ -269,7 +296,10 @@ module tb_purge;
           BKT_READ: begin
             if (bucket_free[req.bucket]) fail($sformatf("read of free bucket %0d", req.bucket));
             rsp.word = bucket_mem[req.bucket];
-            if (bad_valid && req.bucket == bad_bucket) rsp.uncorrectable.status = 4'b0001;
+            if (bad_valid && req.bucket == bad_bucket) begin
+              rsp.uncorrectable.status = bad_slots;
+              rsp.uncorrectable.link   = bad_link;
+            end
           end
           BKT_WRITE: begin
             if (bucket_free[req.bucket]) fail($sformatf("write of free bucket %0d", req.bucket));
@@ -278,6 +308,10 @@ module tb_purge;
             for (int s = 0; s < SLOT_COUNT; s++) begin
               if (req.enable.attr[s]) bucket_mem[req.bucket].attr[s] = req.word.attr[s];
               if (req.enable.status[s]) bucket_mem[req.bucket].status[s] = req.word.status[s];
+            end
+            if (bad_valid && req.bucket == bad_bucket) begin
+              bad_slots &= ~req.enable.status;
+              if (req.enable.link) bad_link = 0;
             end
           end
           BKT_FREE_CHAIN: free_chain(req.bucket, req.tail, int'(req.count));
@@ -292,9 +326,12 @@ module tb_purge;
     end
   end
 
-  // Order-ID server: handle moves and queued deletes
-  oid_pending_t oid_queue    [$];
-  int           handle_moves;
+  // Order-ID server: handle moves and queued deletes. A delete from a damaged
+  // slot may name an order that is not there, which the server ignores.
+  oid_pending_t                  oid_queue       [$];
+  int                            handle_moves;
+  int                            damaged_deletes;
+  logic         [SLOT_COUNT-1:0] bad_damaged;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -325,7 +362,12 @@ module tb_purge;
         for (int s = 0; s < SLOT_COUNT; s++) begin
           oid_delete_t entry;
           entry = del_bus.row[s];
-          if (entry.valid) begin
+          if (entry.valid && bad_valid && entry.handle.bucket == bad_bucket
+              && bad_damaged[entry.handle.slot] && !oid_table.exists(
+                  oid_key(entry.instrument, entry.order_id)
+              )) begin
+            damaged_deletes++;
+          end else if (entry.valid) begin
             if (!oid_table.exists(
                     oid_key(entry.instrument, entry.order_id)
                 ) || oid_table[oid_key(
@@ -383,6 +425,7 @@ module tb_purge;
   order_t     left_orders [TB_LEVEL_COUNT] [$];
   record_t    want_records[    order_id_t];
   order_id_t  want_order  [TB_LEVEL_COUNT] [$];
+  order_id_t  dropped     [             $];
   filter_t    opened      [             $];
   int         injected    [         gen_t];
 
@@ -459,7 +502,8 @@ module tb_purge;
           s = word.link.order[p];
           if (word.status[s].valid) begin
             start_orders[index].push_back('{id: word.attr[s].order_id, attr: word.attr[s],
-                                          quantity: word.status[s].quantity, bucket: buckets[c]});
+                                          quantity: word.status[s].quantity, bucket: buckets[c],
+                                          slot: s});
             oid_table[oid_key(record.instrument, word.attr[s].order_id)] = '{
                 valid: 1'b1, bucket: buckets[c], slot: s};
             record.order_count++;
@@ -478,9 +522,73 @@ module tb_purge;
     end
   endtask
 
+  // One level of instrument 1 whose buckets hold 3, 2 and 3 orders. It meets
+  // the count rule for compaction, but no neighbouring pair fits one bucket.
+  localparam int IDLE_LEVEL = 5;
+
+  task automatic build_idle_book();
+    level_rec_t record;
+    int         live    [3] = '{3, 2, 3};
+    int         next_id;
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      level_mem[l] = '0;
+      start_orders[l].delete();
+    end
+    for (int b = 0; b < TB_BUCKET_COUNT; b++) begin
+      bucket_mem[b]  = '0;
+      bucket_free[b] = 1;
+    end
+    oid_table.delete();
+    record = '0;
+    record.valid = 1'b1;
+    record.instrument = 8'd1;
+    record.price = price_t'(1000);
+    next_id = 500;
+    for (int c = 0; c < 3; c++) begin
+      bucket_word_t word;
+      word = '0;
+      for (int p = 0; p < SLOT_COUNT; p++) word.link.order[p] = slot_t'(p);
+      word.link.level = level_t'(IDLE_LEVEL);
+      word.link.has_next = c < 2;
+      word.link.next = bucket_t'(c + 1);
+      for (int s = 0; s < live[c]; s++) begin
+        word.status[s].valid = 1'b1;
+        word.status[s].quantity = qty_t'(10 + next_id % 7);
+        word.attr[s].order_id = order_id_t'(next_id);
+        word.attr[s].participant = part_t'(1);
+        word.attr[s].firm = firm_t'(10);
+        word.attr[s].stamp = gen_t'(1);
+        start_orders[IDLE_LEVEL].push_back('{id: word.attr[s].order_id, attr: word.attr[s],
+                                           quantity: word.status[s].quantity,
+                                           bucket: bucket_t'(c), slot: slot_t'(s)});
+        oid_table[oid_key(record.instrument, word.attr[s].order_id)] = '{
+            valid: 1'b1, bucket: bucket_t'(c), slot: slot_t'(s)};
+        record.order_count++;
+        record.total_quantity += LEVEL_TOTAL_W'(word.status[s].quantity);
+        next_id++;
+      end
+      bucket_mem[c]  = word;
+      bucket_free[c] = 0;
+    end
+    record.head = '0;
+    record.tail = bucket_t'(2);
+    record.tail_free = 4'b1000;
+    record.bucket_count = CHAIN_COUNT_W'(3);
+    level_mem[IDLE_LEVEL] = record;
+  endtask
+
+  // Cycles in which the purge holds a hazard
+  longint hold_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) hold_cycles <= 0;
+    else if (held) hold_cycles <= hold_cycles + 1;
+  end
+
   // Expected removals: every covered order once, named by its oldest filter
   task automatic expect_removals();
     want_records.delete();
+    dropped.delete();
     for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
       start_level[l] = level_mem[l];
       left_orders[l].delete();
@@ -499,7 +607,10 @@ module tb_purge;
             if (pick < 0 || gen_older(opened[f].generation, opened[pick].generation)) pick = f;
           end
         end
-        if (pick < 0 || (bad_valid && o.bucket == bad_bucket)) begin
+        // A bad link ends the walk, so its bucket and those behind it stay
+        if (bad_valid && o.bucket == bad_bucket && bad_slots[o.slot]) begin
+          dropped.push_back(o.id);
+        end else if (pick < 0 || (bad_link && l == bad_level && o.bucket >= bad_bucket)) begin
           left_orders[l].push_back(o);
         end else begin
           record_t r;
@@ -664,12 +775,17 @@ module tb_purge;
     for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
       int                         index;
       bit                         touched;
+      bit                         lost_here;
       delta_t                     last;
       logic   [LEVEL_TOTAL_W-1:0] total;
       index   = 0;
       touched = 0;
       total   = '0;
       foreach (left_orders[l][i]) total += LEVEL_TOTAL_W'(left_orders[l][i].quantity);
+      lost_here = 0;
+      foreach (start_orders[l][i]) begin
+        foreach (dropped[k]) lost_here |= start_orders[l][i].id == dropped[k];
+      end
       foreach (got_deltas[d]) begin
         if (start_orders[l].size() != 0 && got_deltas[d].price == start_level[l].price
             && got_deltas[d].instrument == start_level[l].instrument) begin
@@ -678,8 +794,12 @@ module tb_purge;
         end
       end
       if (start_orders[l].size() == 0) continue;
-      if (want_order[l].size() != 0 && !touched) fail($sformatf("no delta for level %0d", l));
-      if (want_order[l].size() == 0 && touched) fail($sformatf("delta for untouched level %0d", l));
+      if ((want_order[l].size() != 0 || lost_here) && !touched) begin
+        fail($sformatf("no delta for level %0d", l));
+      end
+      if (want_order[l].size() == 0 && !lost_here && touched) begin
+        fail($sformatf("delta for untouched level %0d", l));
+      end
       if (touched && (last.order_count != 16'(left_orders[l].size()) || last.total_quantity != total
           || last.side != 8'(start_level[l].side))) begin
         fail($sformatf(
@@ -698,6 +818,7 @@ module tb_purge;
         bucket_t    b;
         int         chain;
         bit         visited;
+        bit         past_bad;
         record = level_mem[l];
         if (!record.valid) fail($sformatf("level %0d deleted with orders left", l));
         // Only a level the purge visits has its empty buckets unlinked
@@ -708,14 +829,16 @@ module tb_purge;
         end
         b = record.head;
         chain = 0;
+        past_bad = 0;
         while (1) begin
           bucket_word_t word;
           word = bucket_mem[b];
           chain++;
+          if (scenario == "ecc_link" && l == bad_level && b == bad_bucket) past_bad = 1;
           if (bucket_free[b]) fail($sformatf("level %0d links free bucket %0d", l, b));
           if (linked[b]) fail($sformatf("bucket %0d linked twice", b));
           linked[b] = 1;
-          if (visited && b != record.tail && word.status[0].valid + word.status[1].valid
+          if (visited && !past_bad && b != record.tail && word.status[0].valid + word.status[1].valid
               + word.status[2].valid + word.status[3].valid == 0) begin
             fail($sformatf("all-hole bucket %0d left ahead of the tail", b));
           end
@@ -770,11 +893,26 @@ module tb_purge;
         fail($sformatf("order-ID entry of order %0d left", id));
       end
     end
+    foreach (dropped[k]) begin
+      for (int i = 0; i < TB_INSTR_COUNT; i++) begin
+        if (oid_table.exists(oid_key(instr_t'(i), dropped[k]))) begin
+          fail($sformatf("order-ID entry of damaged order %0d left", dropped[k]));
+        end
+      end
+    end
   endtask
+
+  function automatic int valid_levels();
+    int count;
+    count = 0;
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) count += int'(level_mem[l].valid);
+    return count;
+  endfunction
 
   initial begin
     int buckets_before;
     int buckets_after;
+    int levels_of_zero;
     if (!$value$plusargs("test=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("test_name=%s", test_name)) test_name = {"purge_", scenario};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -783,14 +921,22 @@ module tb_purge;
     errors = 0;
     force_low = 0;
     bad_valid = 0;
+    bad_link = 0;
     inject_valid = 1'b0;
     inject_generation = '0;
+    hole_valid = 1'b0;
+    hole_req = '0;
     hazard.open_valid = 1'b0;
     hazard.open_filter = '0;
     hazard.oldest_valid = 1'b1;
     hazard.oldest_generation = '0;
     rst_n = 1'b0;
     build_book();
+    if (scenario == "compact_idle" || scenario == "ecc_compact") build_idle_book();
+    levels_of_zero = 0;
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      levels_of_zero += int'(level_mem[l].valid && level_mem[l].instrument == '0);
+    end
     buckets_before = 0;
     for (int b = 0; b < TB_BUCKET_COUNT; b++) buckets_before += int'(!bucket_free[b]);
     if ($test$plusargs("DUMP")) for (int l = 0; l < TB_LEVEL_COUNT; l++) dump_level(l);
@@ -813,14 +959,50 @@ module tb_purge;
       end
       "compact": begin
         force_low = 1;
+        for (int i = 0; i < TB_INSTR_COUNT; i++) cancel_seen(instr_t'(i));
         open_filter(MC_FIRM, 16'd10, '0, 32'd9);
       end
       "compact_only": begin
         force_low = 1;
+        for (int i = 0; i < TB_INSTR_COUNT; i++) cancel_seen(instr_t'(i));
+      end
+      "compact_idle": begin
+        force_low = 1;
+        cancel_seen(8'd1);
+      end
+      "ecc_compact": begin
+        // The middle bucket keeps one order, which then fits the head bucket
+        bad_valid   = 1;
+        bad_bucket  = bucket_t'(1);
+        bad_slots   = 4'b0001;
+        bad_damaged = bad_slots;
+        force_low   = 1;
+        cancel_seen(8'd1);
+      end
+      "ecc_link": begin
+        // The second bucket of a level of instrument 0 has a bad link word
+        bad_level = -1;
+        for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+          if (level_mem[l].valid && level_mem[l].instrument == '0 && level_mem[l].bucket_count > 1
+              && (bad_level < 0 || level_mem[l].bucket_count > level_mem[bad_level].bucket_count))
+            bad_level = l;
+        end
+        if (bad_level < 0) begin
+          $display("FAIL %s: no chain of two buckets on instrument 0", test_name);
+          $finish;
+        end
+        bad_valid = 1;
+        bad_link = 1;
+        bad_slots = '0;
+        bad_damaged = '0;
+        bad_bucket = bucket_mem[level_mem[bad_level].head].link.next;
+        open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
       "ecc": begin
-        bad_valid  = 1;
-        bad_bucket = first_head;
+        bad_valid   = 1;
+        bad_bucket  = first_head;
+        bad_slots   = 4'b0101;
+        bad_damaged = bad_slots;
         open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
       "reuse": begin
@@ -854,8 +1036,17 @@ module tb_purge;
     @(negedge clk);
     hazard.oldest_valid = 1'b0;
 
-    if (opened.size() == 0) repeat (20000) @(posedge clk);
-    else wait_done(opened.size(), 100000);
+    if (scenario == "compact_idle") begin
+      // Nothing can merge, so the level is left alone
+      repeat (20000) @(posedge clk);
+      $display("compact_idle: %0d grants, hazard held %0d of %0d cycles", grants, hold_cycles,
+               cycle);
+      if (grants > 2) fail($sformatf("hazard taken %0d times with nothing to merge", grants));
+    end else if (opened.size() == 0) begin
+      repeat (20000) @(posedge clk);
+    end else begin
+      wait_done(opened.size(), 100000);
+    end
     settle();
     if ($test$plusargs("DUMP")) for (int l = 0; l < TB_LEVEL_COUNT; l++) dump_level(l);
     check_records();
@@ -884,10 +1075,24 @@ module tb_purge;
 
     buckets_after = 0;
     for (int b = 0; b < TB_BUCKET_COUNT; b++) buckets_after += int'(!bucket_free[b]);
-    if ((scenario == "compact" || scenario == "compact_only") && (merges == 0 || handle_moves == 0))
+
+    // Every level of the cancelled instrument goes, the damaged one too
+    if (scenario == "ecc") begin
+      if (valid_levels() != LEVELS_USED - levels_of_zero) begin
+        fail($sformatf(
+             "%0d levels after the purge, want %0d", valid_levels(), LEVELS_USED - levels_of_zero));
+      end
+      if (bad_slots != '0) fail("damaged status words left in place");
+      if (dropped.size() == 0) fail("no order in a damaged slot");
+    end
+    if ((scenario == "compact" || scenario == "compact_only" || scenario == "ecc_compact")
+        && (merges == 0 || handle_moves == 0))
       fail("no bucket was merged");
-    if (!(scenario == "compact" || scenario == "compact_only") && merges != 0)
-      fail("merge above the low-water mark");
+    if (scenario == "ecc_compact" && (bad_slots != '0 || dropped.size() != 1))
+      fail("damaged slot not recovered by compaction");
+    if (!(scenario == "compact" || scenario == "compact_only" || scenario == "ecc_compact")
+        && merges != 0)
+      fail("merge above the low-water mark or with nothing to merge");
     $display("%s: %0d records, %0d deltas, %0d grants, buckets %0d -> %0d, %0d merges", test_name,
              got_records.size(), got_deltas.size(), grants, buckets_before, buckets_after, merges);
 
