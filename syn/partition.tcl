@@ -25,7 +25,8 @@ set channel [open $list_file]
 set part_module ""
 foreach line [split [read $channel] "\n"] {
   set module [string trim $line]
-  if { [string match "*\$ldw_top.$part_path" $module] } {
+  set suffix "\$ldw_top.$part_path"
+  if { [string range $module end-[expr { [string length $suffix] - 1 }] end] eq $suffix } {
     set part_module $module
   }
 }

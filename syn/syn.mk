@@ -7,9 +7,12 @@ SYN_CORES ?= 4
 SYN_DIR := $(abspath syn)
 
 # make pnr lays out one partition at a time, each an instance under ldw_top
-# at the reduced sizes: PART names it. Routing takes about an hour per 30,000
+# at the reduced sizes: PART names it. ldw_update is over the partition limit,
+# so its engine, its load step and one of its eight identical context entries
+# are laid out instead. Routing takes about an hour per 30,000
 # cells and 18 GB per 60,000, so a larger partition is stopped before floorplan.
-PARTS := ingress dispatch cfg report oid level bucket purge update walk_context
+PARTS := ingress dispatch cfg report oid level bucket purge update_context update_engine \
+  update_start walk_context
 PART_PATH_ingress := u_ingress
 PART_PATH_dispatch := u_dispatch
 PART_PATH_cfg := u_cfg
@@ -18,7 +21,9 @@ PART_PATH_oid := u_oid
 PART_PATH_level := u_level
 PART_PATH_bucket := u_bucket
 PART_PATH_purge := u_purge
-PART_PATH_update := u_update
+PART_PATH_update_context := u_update.g_context[0].u_context
+PART_PATH_update_engine := u_update.u_engine
+PART_PATH_update_start := u_update.u_start
 PART_PATH_walk_context := u_walk.u_context0
 PART ?= cfg
 SYN_CELL_LIMIT ?= 60000
