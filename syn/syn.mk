@@ -7,10 +7,11 @@ SYN_CORES ?= 4
 SYN_DIR := $(abspath syn)
 
 # make pnr lays out one partition at a time, each an instance under ldw_top
-# at the reduced sizes: PART names it. ldw_update is over the partition limit,
-# so its engine, its load step and one of its eight identical context entries
-# are laid out instead. Routing takes about an hour per 30,000
-# cells and 18 GB per 60,000, so a larger partition is stopped before floorplan.
+# at the reduced sizes: PART names it. ldw_update is over the partition
+# limit, so its engine, its load step and one of its eight identical context
+# entries are laid out instead, and PART=update gives the whole unit for
+# make pnr-synth. Routing takes about an hour per 30,000 cells and 18 GB per
+# 60,000, so a larger partition is stopped before floorplan.
 PARTS := ingress dispatch cfg report oid level bucket purge update_context update_engine \
   update_start walk_context
 PART_PATH_ingress := u_ingress
@@ -21,6 +22,7 @@ PART_PATH_oid := u_oid
 PART_PATH_level := u_level
 PART_PATH_bucket := u_bucket
 PART_PATH_purge := u_purge
+PART_PATH_update := u_update
 PART_PATH_update_context := u_update.g_context[0].u_context
 PART_PATH_update_engine := u_update.u_engine
 PART_PATH_update_start := u_update.u_start
