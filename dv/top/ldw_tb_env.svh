@@ -22,6 +22,7 @@ class ldw_env;
   ldw_model                     model;
   ldw_scoreboard                sb;
   ldw_msg_builder               builder;
+  ldw_stim_cover                stim_cover;
 
   int unsigned                  instr_count;
   int unsigned                  part_count;
@@ -75,6 +76,7 @@ class ldw_env;
     model            = new(instr_count, part_count, bucket_count, level_count, oid_rows);
     sb               = new(model, instr_count);
     builder          = new();
+    stim_cover       = new();
     counter_layout();
   endfunction
 
@@ -153,6 +155,7 @@ class ldw_env;
     if (either && !model.tables_agree(ev.msg))
       error($sformatf(
             "message %s lies in a commit window but the tables differ for it", ev.msg.describe()));
+    stim_cover.sample(ev.msg, model);
     if (ev.msg.defect != FRAME_OK) o = model.framing(ev.msg, either);
     else o = model.process(ev.msg, either);
     sb.add_outcome(o);
@@ -351,6 +354,10 @@ class ldw_env;
     bit [31:0] status;
     int        polls = 0;
     if (loopback) return;
+
+    // The clear takes about OID_ROWS cycles and a poll at least one, so the
+    // full-size block needs more polls than the reduced one
+    if (timeout_polls < 2 * int'(model.oid_rows)) timeout_polls = 2 * int'(model.oid_rows);
     do begin
       read_reg(REG_STATUS, status);
       polls++;
@@ -543,6 +550,7 @@ class ldw_env;
       $display("note: %0d operations ran near capacity", model.near_capacity_warnings);
     sb.print_summary();
     $display("model peak: %0d resting orders, %0d levels", model.peak_orders, model.peak_levels);
+    $display("%0d messages taken in %0d cycles", next_index, ctrl.cycle);
     count = errors.size() + sb.errors.size();
     $display("%s: %0d records, %0d deltas checked (%0d background deltas), %0d trades", name,
              sb.records_checked, sb.deltas_checked, sb.purge_deltas, sb.trades_seen);

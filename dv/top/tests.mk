@@ -55,3 +55,35 @@ STORAGE_TESTS := covered_reuse covered_many oid_fault_rewrite oid_lost_entry oid
 TESTS += $(STORAGE_TESTS:%=top_%)
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Full storage sizes, for the sustained-rate target outside CI:
+# make test-top_sustained_rate_full LONG=1
+ifdef LONG
+TBS += tb_ldw_top_full
+tb_ldw_top_full_TOP := tb_top
+tb_ldw_top_full_FILES := $(LDW_TOP_FILES)
+tb_ldw_top_full_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -GINSTR_COUNT=256 -GPART_COUNT=1024 \
+  -GBUCKET_COUNT=16384 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096 -GOID_ROWS=16384
+$(BUILD)/tb_ldw_top_full/tb_ldw_top_full: $(LDW_TOP_DEPS)
+
+TESTS += top_sustained_rate_full
+top_sustained_rate_full_TB := tb_ldw_top_full
+top_sustained_rate_full_ARGS := +seed=1 +test=sustained_rate +messages=200000 +max_cycles=8000000
+endif
+
+# Constrained-random mix of everything, on three seeds
+TESTS += top_random_all_seed1 top_random_all_seed2 top_random_all_seed3
+$(foreach s,1 2 3,$(eval top_random_all_seed$(s)_TB := tb_ldw_top))
+$(foreach s,1 2 3,$(eval top_random_all_seed$(s)_ARGS := +seed=$(s) +test=random_all))
+
+# Directed case reduced from a random failure
+TESTS += top_reanchor_covered
+top_reanchor_covered_TB := tb_ldw_top
+top_reanchor_covered_ARGS := +seed=1 +test=reanchor_covered
+
+# Long run, outside CI: make test-top_random_all_long LONG=1
+ifdef LONG
+TESTS += top_random_all_long
+top_random_all_long_TB := tb_ldw_top
+top_random_all_long_ARGS := +seed=4 +test=random_all +messages=40000 +max_cycles=20000000
+endif
