@@ -7,9 +7,13 @@ SYN_CORES ?= 4
 SYN_DIR := $(abspath syn)
 
 # make pnr lays out one partition at a time, each an instance under ldw_top
-# at the reduced sizes: PART names it. Routing takes about an hour per 30,000
-# cells and 18 GB per 60,000, so a larger partition is stopped before floorplan.
-PARTS := ingress dispatch cfg report oid level bucket purge update walk_context
+# at the reduced sizes: PART names it. ldw_update is over the partition
+# limit, so its engine, its load step and one of its eight identical context
+# entries are laid out instead, and PART=update gives the whole unit for
+# make pnr-synth. Routing takes about an hour per 30,000 cells and 18 GB per
+# 60,000, so a larger partition is stopped before floorplan.
+PARTS := ingress dispatch cfg report oid level bucket purge update_context update_engine \
+  update_start walk_context
 PART_PATH_ingress := u_ingress
 PART_PATH_dispatch := u_dispatch
 PART_PATH_cfg := u_cfg
@@ -19,6 +23,9 @@ PART_PATH_level := u_level
 PART_PATH_bucket := u_bucket
 PART_PATH_purge := u_purge
 PART_PATH_update := u_update
+PART_PATH_update_context := u_update.g_context[0].u_context
+PART_PATH_update_engine := u_update.u_engine
+PART_PATH_update_start := u_update.u_start
 PART_PATH_walk_context := u_walk.u_context0
 PART ?= cfg
 SYN_CELL_LIMIT ?= 60000
@@ -51,7 +58,7 @@ synth:
 	@grep -qx PASS $(SYN_FULL)/$(SYN_REPORTS)/synth_summary.txt
 
 # The partition as a flat-port module of its own
-$(SYN_PART_FILE): $(RTL_FILES) syn/partition.tcl FORCE
+$(SYN_PART_FILE): $(RTL_FILES) syn/partition.tcl
 	@test -n "$(PART_PATH_$(PART))" || { echo "pnr: unknown partition $(PART), one of $(PARTS)"; exit 1; }
 	@mkdir -p $(SYN_PNR)
 	LDW_PART_PATH='$(PART_PATH_$(PART))' LDW_PART_FILE=$@ LDW_SIZES='$(LDW_PNR_SIZES)' \
