@@ -23,7 +23,8 @@ module ldw_dispatch_formal
     input logic          token_ready,
     input logic          token_release,
     input tag_t          release_tag,
-    input logic          reject_ready
+    input logic          reject_ready,
+    input filter_t       filters            [FILTER_COUNT]
 );
 
   ldw_msg_if msg_if ();
@@ -62,6 +63,7 @@ module ldw_dispatch_formal
       .tables    (table_if),
       .reanchor  (reanchor_if),
       .hazard    (hazard_if),
+      .filters   (filters),
       .token     (token_if),
       .reject_rec(reject_if),
       .generation(generation)
@@ -204,8 +206,9 @@ module ldw_dispatch_formal
   always_comb begin
     passed_older = 1'b0;
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      if (u_dispatch.queued[j] && !u_dispatch.eligible[j]
-          && u_dispatch.entered_before(j, int'(u_dispatch.issue_index))) begin
+      if (u_dispatch.queued[j] && !u_dispatch.eligible[j] && u_dispatch.entered_before(
+              j, int'(u_dispatch.issue_index)
+          )) begin
         passed_older = 1'b1;
       end
     end

@@ -3,7 +3,8 @@
 // oldest queued slot whose instrument is free takes a free tag, chosen on small
 // slot headers (queued, instrument, entry order), and its payload is read by
 // slot index into the token. Unordered rejects leave as REJECT records without
-// a tag.
+// a tag. A re-anchor waits in its slot until every filter opened before it has
+// closed, and the later slots of its instrument wait behind it.
 module ldw_dispatch
   import ldw_pkg::*;
 #(
@@ -15,6 +16,7 @@ module ldw_dispatch
            ldw_table_if.reader      tables,
            ldw_reanchor_if.dispatch reanchor,
            ldw_hazard_if.dispatch   hazard,
+    input  filter_t                 filters   [FILTER_COUNT],
            ldw_token_if.source      token,
            ldw_rec_if.producer      reject_rec,
     output gen_t                    generation
@@ -295,12 +297,25 @@ module ldw_dispatch
 
   assign hazard.grant = grant_q;
 
+  // Serial generation compares
+  function automatic gen_t older_of(gen_t a, gen_t b);
+    return gen_older(b, a) ? b : a;
+  endfunction
+
+  function automatic gen_t older_if(logic a_valid, gen_t a, logic b_valid, gen_t b);
+    if (!a_valid) return b;
+    if (!b_valid) return a;
+    return older_of(a, b);
+  endfunction
+
   // Slot headers and entry order. One bit per slot pair (low, high) is set
   // when the low slot entered first. Bits of free slots are stale and are
   // masked wherever they are read.
   logic   [QUEUE_DEPTH-1:0] queued;
   instr_t [QUEUE_DEPTH-1:0] slot_instrument;
   gen_t   [QUEUE_DEPTH-1:0] slot_generation;
+  logic   [QUEUE_DEPTH-1:0] slot_reanchor;
+  logic   [    INDEX_W-1:0] insert_index;
   logic   [      PAIRS-1:0] low_first;
 
   function automatic int pair_index(int low, int high);
@@ -336,6 +351,61 @@ module ldw_dispatch
     return index;
   endfunction
 
+  // Oldest open filter
+  logic filter_open_q;
+  gen_t filter_oldest_q;
+
+  always_ff @(posedge clk) begin
+    logic open;
+    gen_t oldest;
+    open   = 1'b0;
+    oldest = '0;
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      oldest = older_if(open, oldest, filters[f].valid, filters[f].generation);
+      open   = open || filters[f].valid;
+    end
+    if (!rst_n) begin
+      filter_open_q <= 1'b0;
+    end else begin
+      filter_open_q <= open;
+    end
+    filter_oldest_q <= oldest;
+  end
+
+  // Re-anchor wait. The flag works from the filters two cycles back, so a
+  // re-anchor enters with it set. A filter that opens later has a newer
+  // generation and cannot hold it, and one that closes only frees it late.
+  logic [QUEUE_DEPTH-1:0] reanchor_wait;
+  logic [QUEUE_DEPTH-1:0] wait_behind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reanchor_wait <= '0;
+    end else begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        reanchor_wait[j] <= queued[j] && slot_reanchor[j] && filter_open_q &&
+            !gen_older(slot_generation[j], filter_oldest_q);
+      end
+      if (in_to_queue) begin
+        reanchor_wait[insert_index] <= in_kind == TOKEN_REANCHOR;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      wait_behind[j] = reanchor_wait[j];
+      for (int k = 0; k < QUEUE_DEPTH; k++) begin
+        if (k != j && reanchor_wait[k] && slot_instrument[k] == slot_instrument[j]
+            && entered_before(
+                k, j
+            )) begin
+          wait_behind[j] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Issue choice
   logic [QUEUE_DEPTH-1:0] eligible;
   logic [QUEUE_DEPTH-1:0] issue_pick;
@@ -343,11 +413,10 @@ module ldw_dispatch
   logic [    INDEX_W-1:0] issue_index;
   logic                   issue;
   logic                   token_valid_q;
-  logic [    INDEX_W-1:0] insert_index;
 
   always_comb begin
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      eligible[j] = queued[j] && !instrument_held(slot_instrument[j]);
+      eligible[j] = queued[j] && !instrument_held(slot_instrument[j]) && !wait_behind[j];
     end
     // We take issue_found from the pick, not from eligible, so an issue never
     // goes to a held instrument even from a state with a broken entry order.
@@ -400,6 +469,7 @@ module ldw_dispatch
     if (in_to_queue) begin
       slot_instrument[insert_index] <= in_msg.instrument;
       slot_generation[insert_index] <= snap.generation;
+      slot_reanchor[insert_index]   <= in_kind == TOKEN_REANCHOR;
     end
   end
 
@@ -501,16 +571,6 @@ module ldw_dispatch
   // Generation watermark. Two pipeline stages of serial compares. The
   // current generation takes part, so a stale result is never younger than
   // any message that entered since the sample.
-  function automatic gen_t older_of(gen_t a, gen_t b);
-    return gen_older(b, a) ? b : a;
-  endfunction
-
-  function automatic gen_t older_if(logic a_valid, gen_t a, logic b_valid, gen_t b);
-    if (!a_valid) return b;
-    if (!b_valid) return a;
-    return older_of(a, b);
-  endfunction
-
   logic [TAG_COUNT/2-1:0] pair_valid;
   gen_t [TAG_COUNT/2-1:0] pair_oldest;
   logic [            1:0] half_valid;

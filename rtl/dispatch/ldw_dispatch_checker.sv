@@ -24,6 +24,9 @@ module ldw_dispatch_checker
     input logic      [          $clog2(QUEUE_DEPTH)-1:0] issue_index,
     input logic      [                  QUEUE_DEPTH-1:0] queued,
     input instr_t    [                  QUEUE_DEPTH-1:0] slot_instrument,
+    input gen_t      [                  QUEUE_DEPTH-1:0] slot_generation,
+    input logic      [                  QUEUE_DEPTH-1:0] slot_reanchor,
+    input filter_t                                       filters         [FILTER_COUNT],
     input logic      [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
     input logic      [        $clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic      [                    TAG_COUNT-1:0] tag_busy,
@@ -97,6 +100,18 @@ module ldw_dispatch_checker
     end
   end
 
+  // A re-anchor never issues while a filter at or before its generation is open
+  always_comb begin
+    if (rst_n && issue && slot_reanchor[issue_index]) begin
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        a_reanchor_after_filters :
+        assert (!filters[f].valid || gen_older(
+            slot_generation[issue_index], filters[f].generation
+        ));
+      end
+    end
+  end
+
 endmodule
 
 bind ldw_dispatch ldw_dispatch_checker #(
@@ -122,6 +137,9 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .issue_index     (issue_index),
     .queued          (queued),
     .slot_instrument (slot_instrument),
+    .slot_generation (slot_generation),
+    .slot_reanchor   (slot_reanchor),
+    .filters         (filters),
     .low_first       (low_first),
     .queue_count     (queue_count),
 

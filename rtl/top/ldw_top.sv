@@ -137,6 +137,7 @@ module ldw_top
       .tables    (tables),
       .reanchor  (reanchor),
       .hazard    (hazard),
+      .filters   (filters),
       .token     (issue),
       .reject_rec(dispatch_rec),
       .generation(generation)

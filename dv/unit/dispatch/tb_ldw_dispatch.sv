@@ -6,9 +6,10 @@ module tb_ldw_dispatch;
   localparam int PARTICIPANTS = 8;
   localparam int WATCHDOG_CYCLES = 200000;
 
-  logic clk;
-  logic rst_n;
-  gen_t generation;
+  logic    clk;
+  logic    rst_n;
+  gen_t    generation;
+  filter_t filters    [FILTER_COUNT];
 
   ldw_msg_if msg_bus ();
   ldw_table_if table_bus ();
@@ -24,6 +25,7 @@ module tb_ldw_dispatch;
       .tables    (table_bus.reader),
       .reanchor  (reanchor_bus.dispatch),
       .hazard    (hazard_bus.dispatch),
+      .filters   (filters),
       .token     (token_bus.source),
       .reject_rec(rec_bus.producer),
       .generation(generation)
@@ -62,16 +64,16 @@ module tb_ldw_dispatch;
     reject_e       reject;
   } sent_t;
 
-  parsed_msg_t   msg_queue           [          $];
+  parsed_msg_t   msg_queue           [           $];
   sent_t         expected_by_id      [longint];
-  longint        order_by_instrument [INSTRUMENTS] [$];
-  longint        unordered_expected  [          $];
+  longint        order_by_instrument [ INSTRUMENTS] [$];
+  longint        unordered_expected  [           $];
   gen_t          model_generation;
-  int            held_tags           [          $];
-  int            hold_left           [  TAG_COUNT];
-  int            tag_serial          [  TAG_COUNT];
-  logic          tag_out             [  TAG_COUNT];
-  int            tag_instrument      [  TAG_COUNT];
+  int            held_tags           [           $];
+  int            hold_left           [   TAG_COUNT];
+  int            tag_serial          [   TAG_COUNT];
+  logic          tag_out             [   TAG_COUNT];
+  int            tag_instrument      [   TAG_COUNT];
   int            errors;
   int            cycle;
   int            tokens_seen;
@@ -80,7 +82,11 @@ module tb_ldw_dispatch;
   int            hold_max;
   int            msg_valid_percent;
   logic          open_ready_force;
-  int            last_epoch_seen     [INSTRUMENTS];
+  logic          open_ready_q;
+  int            filter_left         [FILTER_COUNT];
+  int            filter_hold_max;
+  logic          filter_hold_forever;
+  int            last_epoch_seen     [ INSTRUMENTS];
   longint        reanchor_id;
   logic          reanchor_pending;
   reanchor_cmd_t reanchor_cmd;
@@ -93,7 +99,7 @@ module tb_ldw_dispatch;
   int            purge_hold_min;
   int            purge_hold_max;
   logic          drive_in_reset;
-  longint        token_order         [          $];
+  longint        token_order         [           $];
   int            msg_accepts;
 
   // Reference for the snapshot of one message, taken in sequence order
@@ -253,6 +259,15 @@ module tb_ldw_dispatch;
             errors++;
           end
           last_epoch_seen[instrument] = int'(k.snapshot.epoch);
+          if (s.is_reanchor) begin
+            foreach (filters[f]) begin
+              if (filters[f].valid && !gen_older(s.generation, filters[f].generation)) begin
+                $display("ERROR re-anchor %0d issued while filter %0d is open", id,
+                         filters[f].generation);
+                errors++;
+              end
+            end
+          end
         end
       end
       // one release per cycle
@@ -278,7 +293,7 @@ module tb_ldw_dispatch;
   // Purge side model
   always @(posedge clk) begin
     hazard_bus.release_valid <= 1'b0;
-    hazard_bus.open_ready <= open_ready_force;
+    open_ready_q <= open_ready_force;
     if (!rst_n) begin
       hazard_bus.grant_req <= 1'b0;
       purge_busy = 1'b0;
@@ -304,6 +319,38 @@ module tb_ldw_dispatch;
           purge_busy = 1'b0;
         end else begin
           purge_hold_left--;
+        end
+      end
+    end
+  end
+
+  // Filter model. A filter opens on the dispatch handshake into the lowest
+  // free slot and closes after a random hold.
+  always_comb begin
+    hazard_bus.open_ready = 1'b0;
+    foreach (filters[f]) begin
+      if (!filters[f].valid) hazard_bus.open_ready = open_ready_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (filters[f]) filters[f] <= '0;
+    end else begin
+      logic opened;
+      opened = 1'b0;
+      foreach (filters[f]) begin
+        if (!filters[f].valid) begin
+          if (hazard_bus.open_valid && hazard_bus.open_ready && !opened) begin
+            filters[f] <= hazard_bus.open_filter;
+            filters[f].valid <= 1'b1;
+            filter_left[f] = $urandom_range(0, filter_hold_max);
+            opened = 1'b1;
+          end
+        end else if (filter_left[f] == 0 && !filter_hold_forever) begin
+          filters[f].valid <= 1'b0;
+        end else if (filter_left[f] != 0) begin
+          filter_left[f]--;
         end
       end
     end
@@ -462,6 +509,8 @@ module tb_ldw_dispatch;
     hold_max = 10;
     msg_valid_percent = 100;
     open_ready_force = 1'b1;
+    filter_hold_max = 40;
+    filter_hold_forever = 1'b0;
     reanchor_pending = 1'b0;
     commit_wait = 0;
     commit_wait_max = 0;
@@ -511,6 +560,65 @@ module tb_ldw_dispatch;
         purge_instrument = 1;
         hazard_bus.grant_req = 1'b1;
         wait_drain();
+      end
+      "dispatch_reanchor_filter": begin
+        // A re-anchor on instrument 3 behind an open mass-cancel filter
+        // waits with the later cancel of its instrument, while a message on
+        // instrument 4 passes. Both go once the filter closes.
+        longint first_id;
+        longint want[$];
+        token_ready_percent = 100;
+        hold_max = 2;
+        filter_hold_forever = 1'b1;
+        msg_queue.push_back(make_msg(3, MSG_MASS_CANCEL));
+        first_id = serial - 1;
+        wait (filters[0].valid);
+        reanchor_id = serial++;
+        reanchor_instrument = 3;
+        reanchor_cmd = '{side: SIDE_SELL, anchor: 32'(reanchor_id)};
+        reanchor_pending = 1'b1;
+        wait (!reanchor_pending);
+        msg_queue.push_back(make_msg(3, MSG_CANCEL));
+        msg_queue.push_back(make_msg(4, MSG_ADD));
+        repeat (200) @(posedge clk);
+        want = '{first_id, first_id + 3};
+        if (token_order != want) begin
+          $display("ERROR token order %p with the filter open, expected %p", token_order, want);
+          errors++;
+        end
+        filter_hold_forever = 1'b0;
+        wait_drain();
+        want = '{first_id, first_id + 3, first_id + 1, first_id + 2};
+        if (token_order != want) begin
+          $display("ERROR token order %p after the filter closed, expected %p", token_order, want);
+          errors++;
+        end
+
+        // A filter opened after the re-anchor does not hold it
+        token_order.delete();
+        hold_max = 60;
+        filter_hold_forever = 1'b1;
+        msg_queue.push_back(make_msg(3, MSG_ADD));
+        first_id = serial - 1;
+        repeat (6) @(posedge clk);
+        reanchor_id = serial++;
+        reanchor_pending = 1'b1;
+        reanchor_cmd = '{side: SIDE_BUY, anchor: 32'(reanchor_id)};
+        wait (!reanchor_pending);
+        msg_queue.push_back(make_msg(5, MSG_MASS_CANCEL));
+        repeat (200) @(posedge clk);
+        begin
+          longint got[$];
+          got = token_order;
+          got.sort();
+          want = '{first_id, first_id + 1, first_id + 2};
+          if (got != want) begin
+            $display("ERROR tokens %p with a newer filter open, expected %p in any order",
+                     token_order, want);
+            errors++;
+          end
+        end
+        filter_hold_forever = 1'b0;
       end
       "dispatch_random": begin
         token_ready_percent = 60;

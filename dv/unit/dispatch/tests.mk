@@ -19,7 +19,7 @@ tb_ldw_dispatch_FILES := \
 tb_ldw_dispatch_FLAGS := -Wno-lint -Wno-style -Wno-SIDEEFFECT
 
 TESTS += dispatch_latency dispatch_hazard dispatch_random dispatch_random_seed2 \
-  dispatch_queue_full dispatch_oldest dispatch_commit dispatch_reset
+  dispatch_queue_full dispatch_oldest dispatch_commit dispatch_reset dispatch_reanchor_filter
 dispatch_latency_TB := tb_ldw_dispatch
 dispatch_hazard_TB := tb_ldw_dispatch
 dispatch_random_TB := tb_ldw_dispatch
@@ -32,3 +32,4 @@ dispatch_commit_TB := tb_ldw_dispatch
 dispatch_commit_ARGS := +seed=3
 dispatch_reset_TB := tb_ldw_dispatch
 dispatch_reset_ARGS := +seed=4
+dispatch_reanchor_filter_TB := tb_ldw_dispatch
