@@ -4,7 +4,8 @@
 // slot headers (queued, instrument, entry order), and its payload is read by
 // slot index into the token. Unordered rejects leave as REJECT records without
 // a tag. A re-anchor waits in its slot until every filter opened before it has
-// closed, and the later slots of its instrument wait behind it.
+// closed, and the later slots of its instrument wait behind it. We hold one
+// re-anchor at a time.
 module ldw_dispatch
   import ldw_pkg::*;
 #(
@@ -54,22 +55,27 @@ module ldw_dispatch
   reanchor_cmd_t in_reanchor;
   logic          in_advance;
   logic          in_load;
+  logic          reanchor_queued;
+  logic          reanchor_room;
+  logic          reanchor_take;
 
   assign in_load = !in_valid || in_advance;
-  assign reanchor.cmd_ready = rst_n && in_load;
-  assign msg_in.ready = rst_n && in_load && !reanchor.cmd_valid;
+  assign reanchor_room = !reanchor_queued && !(in_valid && in_kind == TOKEN_REANCHOR);
+  assign reanchor_take = reanchor.cmd_valid && reanchor_room;
+  assign reanchor.cmd_ready = rst_n && in_load && reanchor_room;
+  assign msg_in.ready = rst_n && in_load && !reanchor_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else if (in_load) begin
-      in_valid <= reanchor.cmd_valid || msg_in.valid;
+      in_valid <= reanchor_take || msg_in.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_load) begin
-      if (reanchor.cmd_valid) begin
+      if (reanchor_take) begin
         in_kind <= TOKEN_REANCHOR;
         in_msg <= '0;
         in_msg.instrument <= reanchor.cmd_instrument;
@@ -314,7 +320,6 @@ module ldw_dispatch
   logic   [QUEUE_DEPTH-1:0] queued;
   instr_t [QUEUE_DEPTH-1:0] slot_instrument;
   gen_t   [QUEUE_DEPTH-1:0] slot_generation;
-  logic   [QUEUE_DEPTH-1:0] slot_reanchor;
   logic   [    INDEX_W-1:0] insert_index;
   logic   [      PAIRS-1:0] low_first;
 
@@ -375,34 +380,17 @@ module ldw_dispatch
   // Re-anchor wait. The flag works from the filters two cycles back, so a
   // re-anchor enters with it set. A filter that opens later has a newer
   // generation and cannot hold it, and one that closes only frees it late.
-  logic [QUEUE_DEPTH-1:0] reanchor_wait;
-  logic [QUEUE_DEPTH-1:0] wait_behind;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reanchor_wait <= '0;
-    end else begin
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        reanchor_wait[j] <= queued[j] && slot_reanchor[j] && filter_open_q &&
-            !gen_older(slot_generation[j], filter_oldest_q);
-      end
-      if (in_to_queue) begin
-        reanchor_wait[insert_index] <= in_kind == TOKEN_REANCHOR;
-      end
-    end
-  end
+  logic   [    INDEX_W-1:0] reanchor_index;
+  instr_t                   reanchor_instrument;
+  gen_t                     reanchor_generation;
+  logic                     reanchor_wait;
+  logic   [QUEUE_DEPTH-1:0] reanchor_ahead;
+  logic   [QUEUE_DEPTH-1:0] wait_behind;
 
   always_comb begin
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      wait_behind[j] = reanchor_wait[j];
-      for (int k = 0; k < QUEUE_DEPTH; k++) begin
-        if (k != j && reanchor_wait[k] && slot_instrument[k] == slot_instrument[j]
-            && entered_before(
-                k, j
-            )) begin
-          wait_behind[j] = 1'b1;
-        end
-      end
+      wait_behind[j] = reanchor_queued && reanchor_wait && !reanchor_ahead[j]
+          && slot_instrument[j] == reanchor_instrument;
     end
   end
 
@@ -469,7 +457,38 @@ module ldw_dispatch
     if (in_to_queue) begin
       slot_instrument[insert_index] <= in_msg.instrument;
       slot_generation[insert_index] <= snap.generation;
-      slot_reanchor[insert_index]   <= in_kind == TOKEN_REANCHOR;
+    end
+  end
+
+  // Re-anchor slot. Slots queued ahead of it may pass while it waits.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reanchor_queued <= 1'b0;
+      reanchor_wait   <= 1'b0;
+      reanchor_ahead  <= '0;
+    end else begin
+      reanchor_wait <= reanchor_queued && filter_open_q && !gen_older(
+          reanchor_generation, filter_oldest_q
+      );
+      if (issue) begin
+        reanchor_ahead[issue_index] <= 1'b0;
+        if (issue_index == reanchor_index) begin
+          reanchor_queued <= 1'b0;
+        end
+      end
+      if (in_to_queue && in_kind == TOKEN_REANCHOR) begin
+        reanchor_queued <= 1'b1;
+        reanchor_wait   <= 1'b1;
+        reanchor_ahead  <= queued;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_to_queue && in_kind == TOKEN_REANCHOR) begin
+      reanchor_index <= insert_index;
+      reanchor_instrument <= in_msg.instrument;
+      reanchor_generation <= snap.generation;
     end
   end
 

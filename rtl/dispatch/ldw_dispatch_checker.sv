@@ -25,7 +25,8 @@ module ldw_dispatch_checker
     input logic      [                  QUEUE_DEPTH-1:0] queued,
     input instr_t    [                  QUEUE_DEPTH-1:0] slot_instrument,
     input gen_t      [                  QUEUE_DEPTH-1:0] slot_generation,
-    input logic      [                  QUEUE_DEPTH-1:0] slot_reanchor,
+    input logic                                          reanchor_queued,
+    input logic      [          $clog2(QUEUE_DEPTH)-1:0] reanchor_index,
     input filter_t                                       filters         [FILTER_COUNT],
     input logic      [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
     input logic      [        $clog2(QUEUE_DEPTH+1)-1:0] queue_count,
@@ -102,7 +103,7 @@ module ldw_dispatch_checker
 
   // A re-anchor never issues while a filter at or before its generation is open
   always_comb begin
-    if (rst_n && issue && slot_reanchor[issue_index]) begin
+    if (rst_n && issue && reanchor_queued && issue_index == reanchor_index) begin
       for (int f = 0; f < FILTER_COUNT; f++) begin
         a_reanchor_after_filters :
         assert (!filters[f].valid || gen_older(
@@ -138,7 +139,8 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .queued          (queued),
     .slot_instrument (slot_instrument),
     .slot_generation (slot_generation),
-    .slot_reanchor   (slot_reanchor),
+    .reanchor_queued (reanchor_queued),
+    .reanchor_index  (reanchor_index),
     .filters         (filters),
     .low_first       (low_first),
     .queue_count     (queue_count),

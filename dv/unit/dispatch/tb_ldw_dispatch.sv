@@ -562,17 +562,26 @@ module tb_ldw_dispatch;
         wait_drain();
       end
       "dispatch_reanchor_filter": begin
-        // A re-anchor on instrument 3 behind an open mass-cancel filter
-        // waits with the later cancel of its instrument, while a message on
-        // instrument 4 passes. Both go once the filter closes.
+        // A re-anchor on instrument 3 behind an open mass-cancel filter waits
+        // with the later cancel of its instrument. The add on instrument 3
+        // ahead of it leaves once the purge lets the instrument go, and the
+        // add on instrument 4 passes. The rest go once the filter closes.
         longint first_id;
         longint want[$];
         token_ready_percent = 100;
         hold_max = 2;
         filter_hold_forever = 1'b1;
+        purge_hold_min = 100;
+        purge_hold_max = 100;
         msg_queue.push_back(make_msg(3, MSG_MASS_CANCEL));
         first_id = serial - 1;
-        wait (filters[0].valid);
+        wait (tokens_seen == 1);
+        purge_instrument = 3;
+        hazard_bus.grant_instrument = instr_t'(3);
+        hazard_bus.grant_req = 1'b1;
+        wait (purge_busy);
+        msg_queue.push_back(make_msg(3, MSG_ADD));
+        wait (msg_queue.size() == 0);
         reanchor_id = serial++;
         reanchor_instrument = 3;
         reanchor_cmd = '{side: SIDE_SELL, anchor: 32'(reanchor_id)};
@@ -580,19 +589,21 @@ module tb_ldw_dispatch;
         wait (!reanchor_pending);
         msg_queue.push_back(make_msg(3, MSG_CANCEL));
         msg_queue.push_back(make_msg(4, MSG_ADD));
-        repeat (200) @(posedge clk);
-        want = '{first_id, first_id + 3};
+        repeat (300) @(posedge clk);
+        want = '{first_id, first_id + 4, first_id + 1};
         if (token_order != want) begin
           $display("ERROR token order %p with the filter open, expected %p", token_order, want);
           errors++;
         end
         filter_hold_forever = 1'b0;
         wait_drain();
-        want = '{first_id, first_id + 3, first_id + 1, first_id + 2};
+        want = '{first_id, first_id + 4, first_id + 1, first_id + 2, first_id + 3};
         if (token_order != want) begin
           $display("ERROR token order %p after the filter closed, expected %p", token_order, want);
           errors++;
         end
+        purge_hold_min = 1;
+        purge_hold_max = 30;
 
         // A filter opened after the re-anchor does not hold it
         token_order.delete();
