@@ -98,7 +98,21 @@ and fails on a partition without one.
 
 | Partition | Instance | Cells after synthesis (`make pnr-synth`) |
 |---|---|---|
-@PARTTABLE@
+| `ingress` | `u_ingress` | 10,835 (before the port budgets changed) |
+| `dispatch` | `u_dispatch` | 17,462 |
+| `cfg` | `u_cfg` | 33,653 |
+| `report` | `u_report` | not synthesized on its own yet |
+| `oid` | `u_oid` | not synthesized on its own yet |
+| `level` | `u_level` | 60,869, over the limit |
+| `bucket` | `u_bucket` | not synthesized on its own yet |
+| `purge` | `u_purge` | not synthesized on its own yet |
+| `update_context` | `u_update.g_context[0].u_context` | not synthesized on its own yet |
+| `update_engine` | `u_update.u_engine` | not synthesized on its own yet |
+| `update_start` | `u_update.u_start` | not synthesized on its own yet |
+| `walk_context` | `u_walk.u_context0` | 43,918 |
+
+The whole `ldw_top` at these sizes is 578,392 cells after synthesis (the
+first step of `make gls`), against the 600,000 of the plan.
 
 `ldw_update` as a whole is 131,140 cells, over the 60,000-cell partition
 limit, so its engine, its load step and one of its eight identical context
@@ -121,13 +135,32 @@ unit it has about 30,600 port bits.
 | Test plan cover points and stimulus bins | all | @POINTS@ | `make coverage` |
 | Formal proofs | all pass | @FORMAL@ | `make formal` |
 | Mutants | all caught, at most two waived | @MUTANTS@ | `make mutants` |
-| `ldw_update` at the `make pnr` sizes | at most 150,000 cells | 131,140 cells | `make pnr-synth PART=...` is per partition, see above |
+| `ldw_update` at the `make pnr` sizes | at most 150,000 cells | 131,140 cells | `make pnr-synth PART=update` |
 | Partitions laid out | every partition | @LAYOUT@ | `make pnr PART=<name>`, `make pnr-table` |
-
-@SYNTH@
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-@KNOWN@
+| Layout is not complete | `ingress` is laid out and passes every check (see the partition table). `cfg` was routed three times; the first two detailed routes were stopped by the machine running out of memory while other builds ran, and the third was still running when these results were taken. The other partitions were not laid out yet, because each takes about an hour per 30,000 cells. So release 1.0 is not declared |
+| The `level` partition is 60,869 cells, just over the 60,000-cell limit | `make pnr-synth PART=level` stops it before floorplan. Its answer queues or its RAM port muxes have to shrink a little further, or it has to be split into its sub-blocks |
+| The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues and context-table muxes have about 30,600 port bits. The engine, the load step and one context entry are partitions of their own |
+| The `cfg` table lookups pass through the unit without a register | `tables.part_index` to `part_entry` and `tables.inst_index` to `inst_entry` take more than the 225 ps that the SDC gives a pass-through, by 333 ps at the full sizes (partition synthesis, before placement) |
+| `make synth` was not run on the final RTL | The last full-size run, before the long-path fixes and the executor rework, gave 949,845 cells, 524 macros and -959.8 ps of setup slack at the slow corner, on a compare chain in the purge scan that has since been replaced by a mux tree (+544.9 ps in the purge partition at full size). The other worst paths were +120 ps or better |
+| `make gls` was not run on the final RTL | The netlist changed with the executor rework. The earlier netlist passed |
+| A re-anchor right behind a mass cancel can be refused for orders the mass cancel covers | @REANCHOR@ |
+| The walk response bound is proven for level answers within 12 cycles | Under load the level server answers in 8 to 17 cycles for reads and writes and 11 to 19 for next and delete, so most top-level sweeps fall outside the proven environment, and the simulation check `a_response_time` skips those commands (`make formal`, `make test-walk_response_time`) |
+| Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | Every skip produces a record and the report port takes two records per cycle for both contexts together. With two own orders per bucket the rate of one bucket every two cycles per context is met (`make test-walk_skip_rate`) |
+| The purge leaves a bucket with a bad link word, or a bad attribute word under a valid status, as it is | A bad link also ends the walk of the level, which then keeps its recorded totals less the removed orders and is never deleted. The specification does not cover these cases |
+| A compaction pass that drops a damaged order with no mass cancel open sends its delta with epoch 0 | The purge does not see the active epoch |
+| Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark, and an instrument with a busy sweep stays marked |
+| An executor fault right after a covered order's removal has no test | The unit testbench injects no faults (design review row 23) |
+| Two cases of the storage-error rules are open in the specification | An add that reuses a lost order ID while that order still rests, and whether a mass cancel removes damaged orders outside its scope. The book model fails a test that meets either rather than guess |
+| The two-deltas defect of an add that reuses a covered order's ID cannot be seen at the ports | A first delta looks like a legal background removal at the boundary before the add, so `top_covered_reuse` passed before the fix too. `make test-update_covered_reuse` catches it |
+| The compaction hazard defect is not seen at the ports at these sizes | `top_compaction_idle` passed before the fix too. `make test-purge_compact_idle` catches it (370 hazard grants before, 2 after) |
+| The book model applies a commit's shadow copy 32 cycles after the block does | A shadow write inside that gap would leak into the earlier commit, and the scoreboard keeps one commit window. `top_random_all` settles before every commit to stay clear of both |
+| Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (dv/top/README.rst) |
+| Some stimulus bins are hit only once or twice over the three CI seeds | A change in design timing could leave one unhit, which `make coverage` reports as a failure |
+| In the level and bucket servers `req_ready` depends on `rsp_ready` in the same cycle | Every consumer ties `rsp_ready` high today, so the path is not live |
+| `ldw_oid.sv` (about 670 lines), `ldw_purge_level.sv` (about 690) and `ldw_level.sv` (about 700, 610 of logic) exceed about 600 lines | Most of the excess is declarations and port maps |
+| Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
