@@ -101,7 +101,9 @@ increments the generation and opens its filter in the same cycle, and a
 commit is applied between two messages by a one-cycle copy of the shadow
 tables. A re-anchor command enters the queue here as a token on its
 instrument, so it can never overtake a message that was accepted before the
-halt.
+halt. It then waits until every mass-cancel filter opened before it has
+closed, because orders that a filter covers must not count against the new
+band, and the later messages of its instrument wait behind it.
 
 Dispatch issues the oldest queued entry whose instrument is free when a tag is
 free. The tag holds the instrument until update has handed every record,

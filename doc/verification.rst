@@ -288,7 +288,11 @@ each row gives the old text, the new text and the test that must catch it.
 ``dv/mutants/run.sh`` applies each row to a copy of the tree and runs its
 test. A build error or a time-out is never a kill, while the testbench's own
 cycle watchdog is one. A row leaves the table only if it does not build or
-its line is gone, and later draws only add rows.
+its line is gone, and later draws only add rows. When the executor and the
+bucket store were rebuilt, seven rows lost their lines, and seven new rows
+were drawn from the same units with a second seed (``UNITS=update
+dv/mutants/draw.sh 3 ldw-mutants-2`` and likewise for the bucket store and the
+walk).
 
 Coverage
 --------
