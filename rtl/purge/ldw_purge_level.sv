@@ -548,14 +548,18 @@ module ldw_purge_level
 
   // Order-ID deletes, one row per bucket
   // A damaged slot whose attributes decode is deleted too. The server
-  // ignores it unless an entry still holds this exact handle.
+  // ignores it unless an entry still holds this exact handle. Slots left out
+  // are sent as zero, because a hole's attributes can be unwritten RAM data.
   assign del.valid = state == S_APPLY && plan.deleted != '0 && !del_sent;
   always_comb begin
     for (int s = 0; s < SLOT_COUNT; s++) begin
-      del.row[s].valid = plan.deleted[s];
-      del.row[s].instrument = level_instrument;
-      del.row[s].order_id = word.attr[s].order_id;
-      del.row[s].handle = '{valid: 1'b1, bucket: plan.bucket, slot: SLOT_W'(s)};
+      del.row[s] = '0;
+      if (plan.deleted[s]) begin
+        del.row[s].valid = 1'b1;
+        del.row[s].instrument = level_instrument;
+        del.row[s].order_id = word.attr[s].order_id;
+        del.row[s].handle = '{valid: 1'b1, bucket: plan.bucket, slot: SLOT_W'(s)};
+      end
     end
   end
 

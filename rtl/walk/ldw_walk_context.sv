@@ -469,15 +469,19 @@ module ldw_walk_context
     end
   end
 
+  // An empty slot goes out as zero. Its order ID can be unwritten bucket data,
+  // and the delete queue's SECDED decoder would spread those unknown bits.
   always_comb begin
     for (int p = 0; p < SLOT_COUNT; p++) begin
       del.row[p] = '0;
-      del.row[p].valid = del_head.valid[p];
-      del.row[p].instrument = command.instrument;
-      del.row[p].order_id = del_head.order_id[p];
-      del.row[p].handle.valid = del_head.valid[p];
-      del.row[p].handle.bucket = del_head.bucket;
-      del.row[p].handle.slot = del_head.slot[p];
+      if (del_head.valid[p]) begin
+        del.row[p].valid = 1'b1;
+        del.row[p].instrument = command.instrument;
+        del.row[p].order_id = del_head.order_id[p];
+        del.row[p].handle.valid = 1'b1;
+        del.row[p].handle.bucket = del_head.bucket;
+        del.row[p].handle.slot = del_head.slot[p];
+      end
     end
   end
 
