@@ -130,13 +130,13 @@ unit it has about 30,600 port bits.
 | Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 547 cycles | `make test-top_sweep_target` |
 | FOK version of the same sweep | no requirement | 1,072 cycles | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Line coverage of `rtl/` | 90% | @LINE@ | `make coverage` |
-| Branch coverage of `rtl/` | 90% | @BRANCH@ | `make coverage` |
-| Test plan cover points and stimulus bins | all | @POINTS@ | `make coverage` |
-| Formal proofs | all pass | @FORMAL@ | `make formal` |
-| Mutants | all caught, at most two waived | @MUTANTS@ | `make mutants` |
+| Line coverage of `rtl/` | 90% | 99.4% (902 of 907 points) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.6% (1,203 of 1,220 points) | `make coverage` |
+| Test plan cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 stimulus bins | `make coverage` |
+| Formal proofs | all pass | 7 of 7 | `make formal` |
+| Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | `ldw_update` at the `make pnr` sizes | at most 150,000 cells | 131,140 cells | `make pnr-synth PART=update` |
-| Partitions laid out | every partition | @LAYOUT@ | `make pnr PART=<name>`, `make pnr-table` |
+| Partitions laid out | every partition | 1 of 12 (`ingress`: every net routed, no DRC violation, setup slack +90.1 ps at the slow and +160.2 ps at the fast corner, hold slack +28.8 ps and +25.8 ps, 30,590 cells, 1,754 square microns) | `make pnr PART=<name>`, `make pnr-table` |
 
 ## Known issues
 
@@ -147,8 +147,8 @@ unit it has about 30,600 port bits.
 | The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues and context-table muxes have about 30,600 port bits. The engine, the load step and one context entry are partitions of their own |
 | The `cfg` table lookups pass through the unit without a register | `tables.part_index` to `part_entry` and `tables.inst_index` to `inst_entry` take more than the 225 ps that the SDC gives a pass-through, by 333 ps at the full sizes (partition synthesis, before placement) |
 | `make synth` was not run on the final RTL | The last full-size run, before the long-path fixes and the executor rework, gave 949,845 cells, 524 macros and -959.8 ps of setup slack at the slow corner, on a compare chain in the purge scan that has since been replaced by a mux tree (+544.9 ps in the purge partition at full size). The other worst paths were +120 ps or better |
-| `make gls` was not run on the final RTL | The netlist changed with the executor rework. The earlier netlist passed |
-| A re-anchor right behind a mass cancel can be refused for orders the mass cancel covers | @REANCHOR@ |
+| `make gls` has not passed on the final RTL | On the netlist before the last fix, `m_axis_rpt_tvalid` and `m_axis_dlt_tvalid` went unknown during traffic. Unwritten bucket data in the empty slots of an order-ID delete row reached the delete queue's SECDED decoder, and its unknown syndrome spread to the order-ID server's valids and from there to the executor. The walk and the purge now send empty slots as zero. Forcing that on the old netlist made `make gls` pass, but the flow was not run again on the fixed RTL. Its synthesis step gave 578,392 cells for the whole block |
+| `top_random_all_long` has not run since the re-anchor fix | It failed after about 7,900 messages when the block refused a re-anchor for orders that a mass cancel covered. That cause is fixed (a re-anchor now waits until every filter opened before it has closed, `make test-top_reanchor_covered`), but the long run (`make test-top_random_all_long LONG=1`) did not finish again in time, so it stays in dv/known_failures.txt |
 | The walk response bound is proven for level answers within 12 cycles | Under load the level server answers in 8 to 17 cycles for reads and writes and 11 to 19 for next and delete, so most top-level sweeps fall outside the proven environment, and the simulation check `a_response_time` skips those commands (`make formal`, `make test-walk_response_time`) |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | Every skip produces a record and the report port takes two records per cycle for both contexts together. With two own orders per bucket the rate of one bucket every two cycles per context is met (`make test-walk_skip_rate`) |
 | The purge leaves a bucket with a bad link word, or a bad attribute word under a valid status, as it is | A bad link also ends the walk of the level, which then keeps its recorded totals less the removed orders and is never deleted. The specification does not cover these cases |
