@@ -98,7 +98,7 @@ and fails on a partition without one.
 
 | Partition | Instance | Cells after synthesis (`make pnr-synth`) |
 |---|---|---|
-| `ingress` | `u_ingress` | 10,835 (before the port budgets changed) |
+| `ingress` | `u_ingress` | 11,306 |
 | `dispatch` | `u_dispatch` | 17,462 |
 | `cfg` | `u_cfg` | 33,653 |
 | `report` | `u_report` | not synthesized on its own yet |
@@ -131,7 +131,7 @@ unit it has about 30,600 port bits.
 | FOK version of the same sweep | no requirement | 1,072 cycles | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
 | Line coverage of `rtl/` | 90% | 99.4% (902 of 907 points) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.6% (1,203 of 1,220 points) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.6% (1,207 of 1,224 points) | `make coverage` |
 | Test plan cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 stimulus bins | `make coverage` |
 | Formal proofs | all pass | 7 of 7 | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -142,7 +142,7 @@ unit it has about 30,600 port bits.
 
 | Item | Reason |
 |---|---|
-| Layout is not complete | `ingress` is laid out and passes every check (see the partition table). `cfg` was routed three times; the first two detailed routes were stopped by the machine running out of memory while other builds ran, and the third was still running when these results were taken. The other partitions were not laid out yet, because each takes about an hour per 30,000 cells. So release 1.0 is not declared |
+| Layout is not complete | `ingress` is laid out and passes every check (see the results). `cfg` was started three times. The first two detailed routes were stopped by the machine running out of memory while other builds ran, and the third was still in detailed routing when these results were written. The other partitions were not laid out yet, because each takes about an hour per 30,000 cells, so release 1.0 is not declared |
 | The `level` partition is 60,869 cells, just over the 60,000-cell limit | `make pnr-synth PART=level` stops it before floorplan. Its answer queues or its RAM port muxes have to shrink a little further, or it has to be split into its sub-blocks |
 | The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues and context-table muxes have about 30,600 port bits. The engine, the load step and one context entry are partitions of their own |
 | The `cfg` table lookups pass through the unit without a register | `tables.part_index` to `part_entry` and `tables.inst_index` to `inst_entry` take more than the 225 ps that the SDC gives a pass-through, by 333 ps at the full sizes (partition synthesis, before placement) |
