@@ -15,17 +15,65 @@ set output_max 1725
 set input_min 50
 set output_min 50
 
+# Table lookups. The dispatch unit drives the instrument and participant
+# indices straight from a register and cfg returns the active table entry and
+# the instrument's fault halt without one, so these ports get their own
+# shares: the index leaves the reader within 150 ps of the edge (a
+# clock-to-output and one buffer), cfg has 1,250 ps between its wires and the
+# reader 1,075 ps after the entry arrives (150 + 325 + 1,250 + 325 + 1,075 is
+# one cycle). The patterns match only in the cfg and dispatch partitions.
+set table_index_max 475
+set table_entry_max 1400
+set table_reader_max 1075
+set table_driver_max 150
+set table_inputs {}
+set table_outputs {}
+foreach port [get_ports -quiet {tables.inst_index* tables.part_index*}] {
+  if {[get_property $port direction] == "input"} {
+    lappend table_inputs $port
+  } else {
+    lappend table_outputs $port
+  }
+}
+foreach port [get_ports -quiet {tables.inst_entry* tables.part_entry* tables.fault_halt*}] {
+  if {[get_property $port direction] == "output"} {
+    lappend table_outputs $port
+  } else {
+    lappend table_inputs $port
+  }
+}
+
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk $inputs
+set outputs [all_outputs]
+set plain_inputs [delete_from_list $inputs $table_inputs]
+set plain_outputs [delete_from_list $outputs $table_outputs]
+set_input_delay -max $input_max -clock clk $plain_inputs
 set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_output_delay -max $output_max -clock clk $plain_outputs
+set_output_delay -min $output_min -clock clk $outputs
+
+# In cfg the index is an input and the entry an output, in dispatch the other
+# way round
+foreach port $table_inputs {
+  if {[string match {*_index*} [get_name $port]]} {
+    set_input_delay -max $table_index_max -clock clk $port
+  } else {
+    set_input_delay -max [expr { $clock_period - $table_reader_max }] -clock clk $port
+  }
+}
+foreach port $table_outputs {
+  if {[string match {*_index*} [get_name $port]]} {
+    set_output_delay -max [expr { $clock_period - $table_driver_max }] -clock clk $port
+  } else {
+    set_output_delay -max $table_entry_max -clock clk $port
+  }
+}
 
 # A ready that a unit computes from the valids it receives passes through it
 # without a register. Such a path has the sender's and receiver's shares as
 # above and 225 ps inside this unit, with 50 ps of wire on each side, so it
 # still fits in one cycle. At most one unit on any path may pass a signal
-# through this way.
+# through this way. A table lookup is timed by the clock alone.
 set feedthrough_max 225
 set_max_delay [expr { $input_max + $feedthrough_max + $output_max }] \
-  -from $inputs -to [all_outputs]
+  -from $plain_inputs -to $plain_outputs

@@ -68,6 +68,9 @@ $(SYN_PART_FILE): $(RTL_FILES) syn/partition.tcl
 
 pnr-synth: $(SYN_PART_FILE)
 	$(ORFS_PART) synth
+	@rm -f $(PART_REPORTS)/synth_summary.txt
+	$(ORFS_PART) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	@cat $(PART_REPORTS)/synth_summary.txt
 	@cells=$$(grep ' cells$$' $(PART_REPORTS)/synth_stat.txt | tail -n 1 | awk '{print $$1}'); \
 	echo "pnr: partition $(PART) has $$cells cells after synthesis, limit $(SYN_CELL_LIMIT)"; \
 	[ -n "$$cells" ] && [ $$cells -le $(SYN_CELL_LIMIT) ]
