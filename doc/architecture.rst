@@ -484,6 +484,16 @@ the chain once, sends the records and order-ID deletes of covered orders,
 unlinks empty buckets, moves the orders of a bucket into its predecessor when
 they fit, and then writes or deletes the level record.
 
+The worker is ``ldw_purge_level``. Every bucket of the chain takes four
+steps: a read, a classify step that registers which slots are covered and by
+which filter, a plan step that registers the bucket's action, and an apply
+step that hands the records, order-ID deletes, bucket writes and handle moves
+to their servers. The coverage and the plan are computed in
+``ldw_purge_plan``, which holds no state. ``ldw_purge_filters`` keeps the four
+filter slots and sends their ``MASS_DONE`` records, ``ldw_purge_scan`` reads
+the pool ahead of the worker, and ``ldw_purge_holes`` keeps the
+per-instrument bits described below.
+
 The count rule for compaction (at most four orders per bucket beyond the
 first) does not prove that a pair fits. Buckets of 3, 2 and 3 orders pass it,
 but no neighbours merge, and taking that level on every turn would hold back

@@ -176,128 +176,29 @@ module ldw_purge_level
   assign grant_req = state == S_GRANT;
   assign grant_instrument = level_instrument;
 
-  // Slot coverage by the level's joined filters. The oldest covering filter
-  // names the mass cancel, as in the walk.
-  always_comb begin
-    logic [SLOT_COUNT-1:0][FILTER_COUNT-1:0] hit;
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      for (int f = 0; f < FILTER_COUNT; f++) begin
-        hit[s][f] = level_mask[f] && filter_in_scope(filters[f], word.attr[s], level_instrument) &&
-            gen_older(word.attr[s].stamp, filters[f].generation);
-      end
-    end
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      slot_hit[s] = !pinned && word.status[s].valid && !damaged[s] && hit[s] != '0;
-      slot_filter[s] = '0;
-      for (int f = FILTER_COUNT - 1; f >= 0; f--) begin
-        if (hit[s][f] && (hit[s] & older[f]) == '0) slot_filter[s] = FILTER_W'(f);
-      end
-    end
-  end
-
-  // Bucket plan
-  always_comb begin
-    slot_mask_t  valid_mask;
-    slot_mask_t  live;
-    slot_mask_t  free;
-    slot_count_t live_count;
-    slot_count_t prev_count;
-    slot_list_t  prev_order;
-    slot_list_t  order;
-    slot_count_t placed;
-    logic        unlink;
-    logic        merge;
-
-    // A status word that does not decode counts as an empty slot
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      valid_mask[s] = word.status[s].valid && !damaged[s];
-    end
-    live = valid_mask & ~covered;
-    live_count = slot_popcount(live);
-    prev_count = slot_popcount(prev_live);
-
-    plan_d = '0;
-    plan_d.bucket = current;
-    plan_d.is_tail = current == record.tail;
-    plan_d.prev_valid = prev_valid;
-    plan_d.prev = prev;
-    plan_d.cleared = covered | damaged;
-    plan_d.deleted = covered | (damaged & ~attr_bad);
-    plan_d.live = live;
-    plan_d.live_count = live_count;
-    plan_d.record_slot = time_ordered(word.link.order, covered);
-    plan_d.record_count = slot_popcount(covered);
-    plan_d.move_from = time_ordered(word.link.order, live);
-    plan_d.move_count = live_count;
-
-    unlink = !pinned && live == '0 && !plan_d.is_tail;
-    merge = !unlink && level_compact && prev_valid && !prev_pinned && !pinned
-        && {1'b0, prev_count} + {1'b0, live_count} <= ($bits(slot_count_t) + 1)'(SLOT_COUNT);
-    if (unlink) begin
-      plan_d.action = ACT_UNLINK;
-    end else if (merge) begin
-      plan_d.action = ACT_MERGE;
-    end else if (plan_d.cleared != '0) begin
-      plan_d.action = ACT_WRITE;
-    end else begin
-      plan_d.action = ACT_KEEP;
-    end
-
-    // Moved orders take the predecessor's free slots, lowest first
-    free   = ~prev_live;
-    placed = '0;
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      if (free[s] && placed < live_count) begin
-        plan_d.move_to[placed[SLOT_W-1:0]] = SLOT_W'(s);
-        plan_d.move_mask[s] = 1'b1;
-        placed = placed + 1'b1;
-      end
-    end
-
-    // Merged time order: unused free slots, the predecessor's orders, then
-    // the moved orders
-    prev_order = time_ordered(prev_link.order, prev_live);
-    order = '0;
-    placed = '0;
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      if (free[s] && !plan_d.move_mask[s]) begin
-        order[placed[SLOT_W-1:0]] = SLOT_W'(s);
-        placed = placed + 1'b1;
-      end
-    end
-    for (int p = 0; p < SLOT_COUNT; p++) begin
-      if (slot_count_t'(p) < prev_count) begin
-        order[placed[SLOT_W-1:0]] = prev_order[p];
-        placed = placed + 1'b1;
-      end
-    end
-    for (int p = 0; p < SLOT_COUNT; p++) begin
-      if (slot_count_t'(p) < live_count) begin
-        order[placed[SLOT_W-1:0]] = plan_d.move_to[p];
-        placed = placed + 1'b1;
-      end
-    end
-
-    plan_d.prev_link = prev_link;
-    plan_d.prev_link.has_next = word.link.has_next;
-    plan_d.prev_link.next = word.link.next;
-    if (merge) plan_d.prev_link.order = order;
-
-    plan_d.removed_quantity = ((QTY_W + 2)'(covered[0] ? word.status[0].quantity : '0)
-        + (QTY_W + 2)'(covered[1] ? word.status[1].quantity : '0))
-        + ((QTY_W + 2)'(covered[2] ? word.status[2].quantity : '0)
-        + (QTY_W + 2)'(covered[3] ? word.status[3].quantity : '0));
-    plan_d.live_quantity = ((QTY_W + 2)'(live[0] ? word.status[0].quantity : '0)
-        + (QTY_W + 2)'(live[1] ? word.status[1].quantity : '0))
-        + ((QTY_W + 2)'(live[2] ? word.status[2].quantity : '0)
-        + (QTY_W + 2)'(live[3] ? word.status[3].quantity : '0));
-    plan_d.last_filter = '0;
-    for (int k = 0; k < SLOT_COUNT; k++) begin
-      if (slot_count_t'(k) < plan_d.record_count) begin
-        plan_d.last_filter = cover_filter[plan_d.record_slot[k]];
-      end
-    end
-  end
+  ldw_purge_plan u_plan (
+      .filters         (filters),
+      .older           (older),
+      .level_mask      (level_mask),
+      .level_instrument(level_instrument),
+      .level_compact   (level_compact),
+      .tail            (record.tail),
+      .current         (current),
+      .word            (word),
+      .damaged         (damaged),
+      .attr_bad        (attr_bad),
+      .pinned          (pinned),
+      .covered         (covered),
+      .cover_filter    (cover_filter),
+      .prev_valid      (prev_valid),
+      .prev            (prev),
+      .prev_link       (prev_link),
+      .prev_live       (prev_live),
+      .prev_pinned     (prev_pinned),
+      .slot_hit        (slot_hit),
+      .slot_filter     (slot_filter),
+      .plan            (plan_d)
+  );
 
   // Worker state
   assign bkt_fire = bkt.req_valid && bkt.req_ready;

@@ -12,6 +12,7 @@ PURGE_RTL_FILES := \
   rtl/purge/ldw_purge_pkg.sv \
   rtl/purge/ldw_purge_filters.sv \
   rtl/purge/ldw_purge_scan.sv \
+  rtl/purge/ldw_purge_plan.sv \
   rtl/purge/ldw_purge_level.sv \
   rtl/purge/ldw_purge_holes.sv \
   rtl/purge/ldw_purge.sv \
