@@ -132,6 +132,7 @@ module ldw_purge_level
   logic                                           level_write;
   logic                                           delta_due;
   logic                                           level_finish;
+  logic                                           drained;
   logic                                           bkt_fire;
   logic                                           lvl_fire;
   logic                                           oid_fire;
@@ -158,6 +159,9 @@ module ldw_purge_level
   assign idle = state == S_IDLE;
   assign head_pop = idle && head_valid;
 
+  assign drained = state == S_DRAIN && bkt_outstanding == '0 && lvl_outstanding == '0
+      && oid_outstanding == '0;
+
   always_comb begin
     level_done = 1'b0;
     level_done_index = level_index;
@@ -166,13 +170,14 @@ module ldw_purge_level
       level_done = 1'b1;
       level_done_index = head.index;
       level_done_mask = head_mask;
-    end else if (state == S_DRAIN && bkt_outstanding == '0 && lvl_outstanding == '0
-        && oid_outstanding == '0) begin
+    end else if (drained) begin
       level_done = 1'b1;
     end
   end
 
-  assign release_valid = state == S_DRAIN && level_done;
+  // The release is taken from the drain alone, not from level_done, to keep
+  // the scan head's decision off the hazard port
+  assign release_valid = drained;
   assign grant_req = state == S_GRANT;
   assign grant_instrument = level_instrument;
 
