@@ -46,6 +46,13 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Several partitions have more port bits than cells (the report unit about
+# 3,700 ports on 10,000 cells), so pins go on two layers each way at one
+# track apart, rather than the platform's one layer at two tracks
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # An empty adder map keeps the Kogge-Stone carry logic that Yosys builds,
 # rather than chains of full-adder cells
 export ADDER_MAP_FILE :=
