@@ -428,6 +428,11 @@ is sent only when the register is empty or stage A is free, in which case the
 token moves on in the same cycle as the read. Both conditions are registers,
 so the fill's ready never reaches the bucket request.
 
+The slot actions come late in the classification cycle, behind the filter
+compares. Stage A therefore adds the quantities of slots 0 and 1, and of
+slots 2 and 3, before the consume bits are known and only picks among the
+sums afterwards, so every prefix has at most one adder behind its pick.
+
 The back end sends its records, deletes, deltas and level writes through
 small FIFOs, one per port. An entry carries only what changes from bucket to
 bucket: a record holds its outcome (trade, mass cancel or STP), the two end

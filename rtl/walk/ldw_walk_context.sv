@@ -190,11 +190,14 @@ module ldw_walk_context
     end
   end
 
+  // The front end reads the live command only under start. A level request
+  // built from it would put cmd_valid on a path through to the level port.
   ldw_walk_front u_front (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (start),
-      .cmd           (start ? cmd.cmd : command),
+      .start_cmd     (cmd.cmd),
+      .cmd           (command),
       .stop          (stopped),
       .read_valid    (read_valid),
       .read_ready    (read_ready),

@@ -47,9 +47,15 @@ module ldw_walk_fill
   logic         [SLOT_COUNT-1:0] is_trade;
   logic         [       SUM_W:0] difference     [SLOT_COUNT];
 
-  // Stage A
+  // Stage A. The actions arrive late, behind the filter compares, so the
+  // quantities of each slot pair are added before the consume bits pick a
+  // sum. That leaves one adder after the pick on every prefix.
   always_comb begin
-    sum_t [SLOT_COUNT-1:0] take;
+    sum_t [SLOT_COUNT-1:0] amount;
+    sum_t low_both;
+    sum_t high_both;
+    sum_t low_take;
+    sum_t high_take;
     logic seen;
     a_d = '0;
     a_d.bucket = in_bucket;
@@ -57,17 +63,33 @@ module ldw_walk_fill
     for (int p = 0; p < SLOT_COUNT; p++) begin
       slot_action_e action;
       action = in_bucket.slots[p].action;
+      amount[p] = SUM_W'(in_bucket.slots[p].quantity);
       a_d.consume[p] = (action == ACT_TRADE) || (!dry && action == ACT_DECREMENT);
-      take[p] = a_d.consume[p] ? SUM_W'(in_bucket.slots[p].quantity) : '0;
       a_d.blocked[p] = seen;
       a_d.stopper[p] = !seen && (action == ACT_CANCEL_NEWEST || action == ACT_CANCEL_BOTH
           || (dry && action == ACT_DECREMENT));
       seen = seen || a_d.stopper[p];
     end
-    a_d.prefix[0] = take[0];
-    a_d.prefix[1] = take[0] + take[1];
-    a_d.prefix[2] = a_d.prefix[1] + take[2];
-    a_d.prefix[3] = (take[0] + take[1]) + (take[2] + take[3]);
+
+    low_both  = amount[0] + amount[1];
+    high_both = amount[2] + amount[3];
+    unique case (a_d.consume[1:0])
+      2'b00:   low_take = '0;
+      2'b01:   low_take = amount[0];
+      2'b10:   low_take = amount[1];
+      default: low_take = low_both;
+    endcase
+    unique case (a_d.consume[3:2])
+      2'b00:   high_take = '0;
+      2'b01:   high_take = amount[2];
+      2'b10:   high_take = amount[3];
+      default: high_take = high_both;
+    endcase
+
+    a_d.prefix[0] = a_d.consume[0] ? amount[0] : '0;
+    a_d.prefix[1] = low_take;
+    a_d.prefix[2] = low_take + (a_d.consume[2] ? amount[2] : '0);
+    a_d.prefix[3] = low_take + high_take;
   end
 
   // R against the prefix sums

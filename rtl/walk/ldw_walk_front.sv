@@ -12,6 +12,7 @@ module ldw_walk_front
     input  logic             rst_n,
     input  logic             start,
     /* verilator lint_off UNUSEDSIGNAL */
+    input  walk_cmd_t        start_cmd,
     input  walk_cmd_t        cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             stop,
@@ -123,7 +124,7 @@ module ldw_walk_front
       if (start) begin
         chain_done <= 1'b1;
         next_state <= crosses(
-            cmd.order_type, cmd.side, cmd.limit_price, cmd.level_price
+            start_cmd.order_type, start_cmd.side, start_cmd.limit_price, start_cmd.level_price
         ) ? NL_READ_REQ : NL_END;
       end else begin
         unique case (next_state)
@@ -180,8 +181,8 @@ module ldw_walk_front
 
   always_ff @(posedge clk) begin
     if (start) begin
-      next_level <= cmd.level;
-      next_price <= cmd.level_price;
+      next_level <= start_cmd.level;
+      next_price <= start_cmd.level_price;
     end else if (next_state == NL_NEXT_WAIT && lvl_rsp_valid) begin
       next_level <= lvl_rsp.level;
       next_price <= lvl_rsp.price;
