@@ -405,6 +405,12 @@ in the other context's read slot. When a context enters a level it asks for
 the next level, so level changes overlap the sweep. A FOK order runs the same
 pipeline with write-back and records suppressed before it executes.
 
+Each context has its own bucket port. The level, order-ID delete, record and
+delta ports are shared by the two contexts through one ``ldw_walk_share``
+each, which is a round-robin arbiter with the winner's payload mux. A grant
+that was shown and not taken is held. Level answers go back to the context
+named by the request tag.
+
 Each bucket passes three registers on its way through a context:
 
 .. list-table::

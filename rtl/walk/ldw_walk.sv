@@ -27,19 +27,6 @@ module ldw_walk
   ldw_dlt_if dlt_ctx0 ();
   ldw_dlt_if dlt_ctx1 ();
 
-  logic       lvl_grant_valid;
-  logic       lvl_grant;
-  logic [1:0] lvl_onehot;
-  logic       del_grant_valid;
-  logic       del_grant;
-  logic [1:0] del_onehot;
-  logic       rec_grant_valid;
-  logic       rec_grant;
-  logic [1:0] rec_onehot;
-  logic       dlt_grant_valid;
-  logic       dlt_grant;
-  logic [1:0] dlt_onehot;
-
   ldw_walk_context #(
       .CONTEXT(0)
   ) u_context0 (
@@ -69,22 +56,18 @@ module ldw_walk
   );
 
   // Level requests
-  ldw_rr_arbiter #(
-      .COUNT(2)
-  ) u_lvl_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     ({lvl_ctx1.req_valid, lvl_ctx0.req_valid}),
-      .accept      (lvl.req_ready && lvl_grant_valid),
-      .grant_valid (lvl_grant_valid),
-      .grant_index (lvl_grant),
-      .grant_onehot(lvl_onehot)
+  ldw_walk_share #(
+      .WIDTH($bits(level_req_t))
+  ) u_lvl_share (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ({lvl_ctx1.req_valid, lvl_ctx0.req_valid}),
+      .in_ready ({lvl_ctx1.req_ready, lvl_ctx0.req_ready}),
+      .in_data  ({lvl_ctx1.req, lvl_ctx0.req}),
+      .out_valid(lvl.req_valid),
+      .out_ready(lvl.req_ready),
+      .out_data (lvl.req)
   );
-
-  assign lvl.req_valid = lvl_grant_valid;
-  assign lvl.req = lvl_grant ? lvl_ctx1.req : lvl_ctx0.req;
-  assign lvl_ctx0.req_ready = lvl.req_ready && lvl_onehot[0];
-  assign lvl_ctx1.req_ready = lvl.req_ready && lvl_onehot[1];
 
   // Level responses go back by tag
   assign lvl_ctx0.rsp = lvl.rsp;
@@ -94,57 +77,45 @@ module ldw_walk
   assign lvl.rsp_ready = (lvl.rsp.tag == tag_t'(1)) ? lvl_ctx1.rsp_ready : lvl_ctx0.rsp_ready;
 
   // Order-ID deletes
-  ldw_rr_arbiter #(
-      .COUNT(2)
-  ) u_del_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     ({del_ctx1.valid, del_ctx0.valid}),
-      .accept      (del.ready && del_grant_valid),
-      .grant_valid (del_grant_valid),
-      .grant_index (del_grant),
-      .grant_onehot(del_onehot)
+  ldw_walk_share #(
+      .WIDTH($bits(oid_delete_row_t))
+  ) u_del_share (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ({del_ctx1.valid, del_ctx0.valid}),
+      .in_ready ({del_ctx1.ready, del_ctx0.ready}),
+      .in_data  ({del_ctx1.row, del_ctx0.row}),
+      .out_valid(del.valid),
+      .out_ready(del.ready),
+      .out_data (del.row)
   );
-
-  assign del.valid = del_grant_valid;
-  assign del.row = del_grant ? del_ctx1.row : del_ctx0.row;
-  assign del_ctx0.ready = del.ready && del_onehot[0];
-  assign del_ctx1.ready = del.ready && del_onehot[1];
 
   // Records
-  ldw_rr_arbiter #(
-      .COUNT(2)
-  ) u_rec_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     ({rec_ctx1.valid, rec_ctx0.valid}),
-      .accept      (rec.ready && rec_grant_valid),
-      .grant_valid (rec_grant_valid),
-      .grant_index (rec_grant),
-      .grant_onehot(rec_onehot)
+  ldw_walk_share #(
+      .WIDTH($bits(rec_beat_t))
+  ) u_rec_share (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ({rec_ctx1.valid, rec_ctx0.valid}),
+      .in_ready ({rec_ctx1.ready, rec_ctx0.ready}),
+      .in_data  ({rec_ctx1.beat, rec_ctx0.beat}),
+      .out_valid(rec.valid),
+      .out_ready(rec.ready),
+      .out_data (rec.beat)
   );
-
-  assign rec.valid = rec_grant_valid;
-  assign rec.beat = rec_grant ? rec_ctx1.beat : rec_ctx0.beat;
-  assign rec_ctx0.ready = rec.ready && rec_onehot[0];
-  assign rec_ctx1.ready = rec.ready && rec_onehot[1];
 
   // Deltas
-  ldw_rr_arbiter #(
-      .COUNT(2)
-  ) u_dlt_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     ({dlt_ctx1.valid, dlt_ctx0.valid}),
-      .accept      (dlt.ready && dlt_grant_valid),
-      .grant_valid (dlt_grant_valid),
-      .grant_index (dlt_grant),
-      .grant_onehot(dlt_onehot)
+  ldw_walk_share #(
+      .WIDTH($bits(delta_t))
+  ) u_dlt_share (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ({dlt_ctx1.valid, dlt_ctx0.valid}),
+      .in_ready ({dlt_ctx1.ready, dlt_ctx0.ready}),
+      .in_data  ({dlt_ctx1.delta, dlt_ctx0.delta}),
+      .out_valid(dlt.valid),
+      .out_ready(dlt.ready),
+      .out_data (dlt.delta)
   );
-
-  assign dlt.valid = dlt_grant_valid;
-  assign dlt.delta = dlt_grant ? dlt_ctx1.delta : dlt_ctx0.delta;
-  assign dlt_ctx0.ready = dlt.ready && dlt_onehot[0];
-  assign dlt_ctx1.ready = dlt.ready && dlt_onehot[1];
 
 endmodule

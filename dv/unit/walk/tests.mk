@@ -23,6 +23,7 @@ WALK_RTL_FILES := \
   rtl/walk/ldw_walk_fill.sv \
   rtl/walk/ldw_walk_emit.sv \
   rtl/walk/ldw_walk_context.sv \
+  rtl/walk/ldw_walk_share.sv \
   rtl/walk/ldw_walk.sv \
   rtl/walk/ldw_walk_checker.sv \
   rtl/stp/ldw_stp_checker.sv
