@@ -47,13 +47,21 @@ module ldw_walk_fill
   logic         [SLOT_COUNT-1:0] is_trade;
   logic         [       SUM_W:0] difference     [SLOT_COUNT];
 
+  // Sum of a slot pair as chosen by its consume bits
+  function automatic sum_t pair_take(logic [1:0] consume, sum_t first, sum_t second);
+    unique case (consume)
+      2'b00:   return '0;
+      2'b01:   return first;
+      2'b10:   return second;
+      default: return first + second;
+    endcase
+  endfunction
+
   // Stage A. The actions arrive late, behind the filter compares, so the
   // quantities of each slot pair are added before the consume bits pick a
   // sum. That leaves one adder after the pick on every prefix.
   always_comb begin
     sum_t [SLOT_COUNT-1:0] amount;
-    sum_t low_both;
-    sum_t high_both;
     sum_t low_take;
     sum_t high_take;
     logic seen;
@@ -71,20 +79,8 @@ module ldw_walk_fill
       seen = seen || a_d.stopper[p];
     end
 
-    low_both  = amount[0] + amount[1];
-    high_both = amount[2] + amount[3];
-    unique case (a_d.consume[1:0])
-      2'b00:   low_take = '0;
-      2'b01:   low_take = amount[0];
-      2'b10:   low_take = amount[1];
-      default: low_take = low_both;
-    endcase
-    unique case (a_d.consume[3:2])
-      2'b00:   high_take = '0;
-      2'b01:   high_take = amount[2];
-      2'b10:   high_take = amount[3];
-      default: high_take = high_both;
-    endcase
+    low_take = pair_take(a_d.consume[1:0], amount[0], amount[1]);
+    high_take = pair_take(a_d.consume[3:2], amount[2], amount[3]);
 
     a_d.prefix[0] = a_d.consume[0] ? amount[0] : '0;
     a_d.prefix[1] = low_take;
