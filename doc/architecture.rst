@@ -405,6 +405,12 @@ in the other context's read slot. When a context enters a level it asks for
 the next level, so level changes overlap the sweep. A FOK order runs the same
 pipeline with write-back and records suppressed before it executes.
 
+Each context has its own bucket port. The level, order-ID delete, record and
+delta ports are shared by the two contexts through one ``ldw_walk_share``
+each, which is a round-robin arbiter with the winner's payload mux. A grant
+that was shown and not taken is held. Level answers go back to the context
+named by the request tag.
+
 Each bucket passes three registers on its way through a context:
 
 .. list-table::
@@ -427,6 +433,11 @@ when the previous bucket is sent. The token register has one entry, so a read
 is sent only when the register is empty or stage A is free, in which case the
 token moves on in the same cycle as the read. Both conditions are registers,
 so the fill's ready never reaches the bucket request.
+
+The slot actions come late in the classification cycle, behind the filter
+compares. Stage A therefore adds the quantities of slots 0 and 1, and of
+slots 2 and 3, before the consume bits are known and only picks among the
+sums afterwards, so every prefix has at most one adder behind its pick.
 
 The back end sends its records, deletes, deltas and level writes through
 small FIFOs, one per port. An entry carries only what changes from bucket to

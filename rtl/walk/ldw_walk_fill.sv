@@ -47,9 +47,23 @@ module ldw_walk_fill
   logic         [SLOT_COUNT-1:0] is_trade;
   logic         [       SUM_W:0] difference     [SLOT_COUNT];
 
-  // Stage A
+  // Sum of a slot pair as chosen by its consume bits
+  function automatic sum_t pair_take(logic [1:0] consume, sum_t first, sum_t second);
+    unique case (consume)
+      2'b00:   return '0;
+      2'b01:   return first;
+      2'b10:   return second;
+      default: return first + second;
+    endcase
+  endfunction
+
+  // Stage A. The actions arrive late, behind the filter compares, so the
+  // quantities of each slot pair are added before the consume bits pick a
+  // sum. That leaves one adder after the pick on every prefix.
   always_comb begin
-    sum_t [SLOT_COUNT-1:0] take;
+    sum_t [SLOT_COUNT-1:0] amount;
+    sum_t low_take;
+    sum_t high_take;
     logic seen;
     a_d = '0;
     a_d.bucket = in_bucket;
@@ -57,17 +71,21 @@ module ldw_walk_fill
     for (int p = 0; p < SLOT_COUNT; p++) begin
       slot_action_e action;
       action = in_bucket.slots[p].action;
+      amount[p] = SUM_W'(in_bucket.slots[p].quantity);
       a_d.consume[p] = (action == ACT_TRADE) || (!dry && action == ACT_DECREMENT);
-      take[p] = a_d.consume[p] ? SUM_W'(in_bucket.slots[p].quantity) : '0;
       a_d.blocked[p] = seen;
       a_d.stopper[p] = !seen && (action == ACT_CANCEL_NEWEST || action == ACT_CANCEL_BOTH
           || (dry && action == ACT_DECREMENT));
       seen = seen || a_d.stopper[p];
     end
-    a_d.prefix[0] = take[0];
-    a_d.prefix[1] = take[0] + take[1];
-    a_d.prefix[2] = a_d.prefix[1] + take[2];
-    a_d.prefix[3] = (take[0] + take[1]) + (take[2] + take[3]);
+
+    low_take = pair_take(a_d.consume[1:0], amount[0], amount[1]);
+    high_take = pair_take(a_d.consume[3:2], amount[2], amount[3]);
+
+    a_d.prefix[0] = a_d.consume[0] ? amount[0] : '0;
+    a_d.prefix[1] = low_take;
+    a_d.prefix[2] = low_take + (a_d.consume[2] ? amount[2] : '0);
+    a_d.prefix[3] = low_take + high_take;
   end
 
   // R against the prefix sums
