@@ -169,6 +169,28 @@ take the token in that cycle, a copy register holds the payload until it
 does. A message written in cycle n is issued in cycle n + 1 at the earliest
 and shown to update in cycle n + 2, as with a shifting queue.
 
+A message or re-anchor command first lands in the input register, where it
+takes its snapshot. The input register is backed by two one-entry skids, one
+for a message and one for a re-anchor, and ``msg_in.ready`` and
+``reanchor.cmd_ready`` are asserted while both skids are empty. Neither ready
+depends on a valid or on a ready from report or the purge in the same cycle.
+When the input register cannot move on (the queue is full, a reject record
+waits for report or a mass cancel waits for its filter), what is taken in that
+cycle goes to the skids and the readies fall in the next cycle. A re-anchor
+and a message taken together enter in that order, and the skids empty into
+the input register ahead of any new arrival, so an empty skid adds no cycle.
+With update stalled, dispatch takes 19 messages: 16 in slots, one token
+waiting for update, one in the input register and one in the message skid.
+
+The table indices (``tables.inst_index`` and ``tables.part_index``) come from
+their own copy of the instrument and participant, loaded only when a token
+enters the input register. The lookup gives them 150 ps after the clock edge,
+which a register with the fanout of the input register would miss. The
+snapshot epoch comes from a counter of the commits that dispatch applies,
+which starts at zero with the active epoch and steps with it, so the filter
+that a mass cancel opens does not pass ``tables.epoch`` through. The checker
+asserts that the two are equal.
+
 Report
 ------
 

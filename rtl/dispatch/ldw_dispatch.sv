@@ -48,43 +48,94 @@ module ldw_dispatch
     snapshot_t   snapshot;
   } payload_t;
 
-  // Input register
+  // Input register and skids. Both readies come from registers, and a
+  // re-anchor and a message can be taken in the same cycle, so each has a
+  // skid of its own. The re-anchor goes first, as it did when it won the
+  // input register.
   logic          in_valid;
   token_kind_e   in_kind;
   parsed_msg_t   in_msg;
   reanchor_cmd_t in_reanchor;
   logic          in_advance;
   logic          in_load;
+  logic          skid_reanchor_valid;
+  instr_t        skid_reanchor_instrument;
+  reanchor_cmd_t skid_reanchor;
+  logic          skid_msg_valid;
+  parsed_msg_t   skid_msg;
+  logic          skid_empty;
+  logic          reanchor_take;
+  logic          msg_take;
   logic          reanchor_queued;
   logic          reanchor_room;
-  logic          reanchor_take;
+  logic          next_valid;
+  logic          next_is_reanchor;
+  instr_t        next_reanchor_instrument;
+  reanchor_cmd_t next_reanchor;
+  parsed_msg_t   next_msg;
 
   assign in_load = !in_valid || in_advance;
-  assign reanchor_room = !reanchor_queued && !(in_valid && in_kind == TOKEN_REANCHOR);
+  assign skid_empty = !skid_reanchor_valid && !skid_msg_valid;
+  assign reanchor_room = skid_empty && !reanchor_queued && !(in_valid && in_kind == TOKEN_REANCHOR);
+  assign reanchor.cmd_ready = rst_n && reanchor_room;
+  assign msg_in.ready = rst_n && skid_empty;
   assign reanchor_take = reanchor.cmd_valid && reanchor_room;
-  assign reanchor.cmd_ready = rst_n && in_load && reanchor_room;
-  assign msg_in.ready = rst_n && in_load && !reanchor_take;
+  assign msg_take = msg_in.valid && skid_empty;
+
+  // Next token, from the skids first
+  always_comb begin
+    next_valid = !skid_empty || reanchor_take || msg_take;
+    next_is_reanchor = skid_reanchor_valid || (skid_empty && reanchor_take);
+    next_reanchor_instrument = skid_reanchor_valid ? skid_reanchor_instrument
+        : reanchor.cmd_instrument;
+    next_reanchor = skid_reanchor_valid ? skid_reanchor : reanchor.cmd;
+    next_msg = skid_msg_valid ? skid_msg : msg_in.msg;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
-    end else if (in_load) begin
-      in_valid <= reanchor_take || msg_in.valid;
+      skid_reanchor_valid <= 1'b0;
+      skid_msg_valid <= 1'b0;
+    end else begin
+      if (in_load) begin
+        in_valid <= next_valid;
+      end
+
+      if (in_load && skid_reanchor_valid) begin
+        skid_reanchor_valid <= 1'b0;
+      end else if (reanchor_take && !in_load) begin
+        skid_reanchor_valid <= 1'b1;
+      end
+
+      if (in_load && skid_msg_valid && !skid_reanchor_valid) begin
+        skid_msg_valid <= 1'b0;
+      end else if (msg_take && (!in_load || reanchor_take)) begin
+        skid_msg_valid <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_load) begin
-      if (reanchor_take) begin
+      if (next_is_reanchor) begin
         in_kind <= TOKEN_REANCHOR;
         in_msg <= '0;
-        in_msg.instrument <= reanchor.cmd_instrument;
-        in_reanchor <= reanchor.cmd;
+        in_msg.instrument <= next_reanchor_instrument;
+        in_reanchor <= next_reanchor;
       end else begin
         in_kind <= TOKEN_MESSAGE;
-        in_msg <= msg_in.msg;
+        in_msg <= next_msg;
         in_reanchor <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_empty) begin
+      skid_reanchor_instrument <= reanchor.cmd_instrument;
+      skid_reanchor <= reanchor.cmd;
+      skid_msg <= msg_in.msg;
     end
   end
 
@@ -120,8 +171,26 @@ module ldw_dispatch
 
   assign in_to_queue = in_advance && !in_unordered;
 
-  assign tables.inst_index = in_msg.instrument;
-  assign tables.part_index = in_msg.participant[PART_INDEX_W-1:0];
+  // Table indices from their own registers. They load only with a token, so
+  // synthesis cannot merge them into the wide input register, whose fanout
+  // would eat the 150 ps that the lookup leaves the index.
+  instr_t                    index_instrument;
+  logic   [PART_INDEX_W-1:0] index_participant;
+
+  always_ff @(posedge clk) begin
+    if (in_load && next_valid) begin
+      if (next_is_reanchor) begin
+        index_instrument  <= next_reanchor_instrument;
+        index_participant <= '0;
+      end else begin
+        index_instrument  <= next_msg.instrument;
+        index_participant <= next_msg.participant[PART_INDEX_W-1:0];
+      end
+    end
+  end
+
+  assign tables.inst_index = index_instrument;
+  assign tables.part_index = index_participant;
 
   // A participant that is invalid in the active table outranks the later
   // field checks of an add or modify, which ingress has already applied.
@@ -133,6 +202,22 @@ module ldw_dispatch
     end
   end
 
+  // A commit applies in any cycle, since a snapshot taken in the same cycle
+  // still sees the old tables.
+  assign tables.commit_apply = tables.commit_pending;
+
+  // Epoch. We count the commits we apply instead of reading tables.epoch, to
+  // keep that input off the filter port. The checker compares the two.
+  epoch_t epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (tables.commit_apply) begin
+      epoch <= epoch + 1'b1;
+    end
+  end
+
   // A mass cancel that waits for a filter keeps the snapshot of its first
   // cycle, so a commit can land behind it without changing the held filter.
   logic      held_valid;
@@ -140,7 +225,7 @@ module ldw_dispatch
   snapshot_t live_snap;
 
   always_comb begin
-    live_snap.epoch = tables.epoch;
+    live_snap.epoch = epoch;
     live_snap.generation = in_opens_filter ? generation + 1'b1 : generation;
     live_snap.state = effective_state(tables.inst_entry.state, tables.fault_halt);
     live_snap.scope = tables.inst_entry.scope;
@@ -202,9 +287,6 @@ module ldw_dispatch
     end
   end
 
-  // A commit applies in any cycle, since a snapshot taken in the same cycle
-  // still sees the old tables.
-  assign tables.commit_apply = tables.commit_pending;
 
   // Unordered reject records
   logic      reject_valid_q;

@@ -33,7 +33,9 @@ module ldw_dispatch_checker
     input logic      [                    TAG_COUNT-1:0] tag_busy,
     input instr_t    [                    TAG_COUNT-1:0] tag_instrument,
     input logic                                          purge_hold,
-    input instr_t                                        purge_instrument
+    input instr_t                                        purge_instrument,
+    input epoch_t                                        epoch,
+    input epoch_t                                        table_epoch
 );
 
   // Handshakes hold
@@ -68,6 +70,9 @@ module ldw_dispatch_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         !(purge_hold && tag_busy[a] && tag_instrument[a] == purge_instrument));
   end
+
+  // The counted epoch is the active one
+  assert property (@(posedge clk) disable iff (!rst_n) epoch == table_epoch);
 
   // Grant only to a free instrument
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> purge_hold && grant_req);
@@ -148,5 +153,7 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .tag_busy        (tag_busy),
     .tag_instrument  (tag_instrument),
     .purge_hold      (purge_hold),
-    .purge_instrument(purge_instrument)
+    .purge_instrument(purge_instrument),
+    .epoch           (epoch),
+    .table_epoch     (tables.epoch)
 );

@@ -119,13 +119,29 @@ module tb_ldw_dispatch;
     else order_by_instrument[int'(m.instrument)].push_back(id);
   endfunction
 
-  // Message driver. With drive_in_reset the first message is already valid
-  // while reset is asserted, so it can be taken in the first cycle after.
+  // Message and re-anchor drivers. With drive_in_reset the first message is
+  // already valid while reset is asserted, so it can be taken in the first
+  // cycle after. A re-anchor taken in the same cycle as a message is ahead of
+  // it.
   always @(posedge clk) begin
     if (!rst_n) begin
       msg_bus.valid <= drive_in_reset && msg_queue.size() != 0;
       if (msg_queue.size() != 0) msg_bus.msg <= msg_queue[0];
+      reanchor_bus.cmd_valid <= 1'b0;
     end else begin
+      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready) begin
+        parsed_msg_t m;
+        m = '0;
+        m.instrument = instr_t'(reanchor_instrument);
+        model_accept(m, 1'b1, reanchor_cmd, reanchor_id);
+        reanchor_bus.cmd_valid <= 1'b0;
+        reanchor_pending = 1'b0;
+      end else if (reanchor_pending) begin
+        reanchor_bus.cmd_valid <= 1'b1;
+        reanchor_bus.cmd_instrument <= instr_t'(reanchor_instrument);
+        reanchor_bus.cmd <= reanchor_cmd;
+      end
+
       if (msg_bus.valid && msg_bus.ready) begin
         parsed_msg_t m;
         m = msg_queue.pop_front();
@@ -140,26 +156,6 @@ module tb_ldw_dispatch;
         msg_bus.msg   <= msg_queue[0];
       end else begin
         msg_bus.valid <= 1'b0;
-      end
-    end
-  end
-
-  // Re-anchor command port
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reanchor_bus.cmd_valid <= 1'b0;
-    end else begin
-      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready) begin
-        parsed_msg_t m;
-        m = '0;
-        m.instrument = instr_t'(reanchor_instrument);
-        model_accept(m, 1'b1, reanchor_cmd, reanchor_id);
-        reanchor_bus.cmd_valid <= 1'b0;
-        reanchor_pending = 1'b0;
-      end else if (reanchor_pending) begin
-        reanchor_bus.cmd_valid <= 1'b1;
-        reanchor_bus.cmd_instrument <= instr_t'(reanchor_instrument);
-        reanchor_bus.cmd <= reanchor_cmd;
       end
     end
   end
@@ -666,16 +662,16 @@ module tb_ldw_dispatch;
         end
       end
       "dispatch_queue_full": begin
-        // Update takes nothing, so one token waits, the queue fills and one
-        // more message waits in the input register
+        // Update takes nothing, so one token waits, the queue fills and two
+        // more messages wait in the input register and its skid
         token_ready_percent = 0;
         hold_max = 0;
         for (int n = 0; n < DISPATCH_DEPTH + 8; n++) msg_queue.push_back(make_msg(n % 5, MSG_ADD));
         repeat (100) @(posedge clk);
-        if (msg_accepts != DISPATCH_DEPTH + 2 || tokens_seen != 0) begin
+        if (msg_accepts != DISPATCH_DEPTH + 3 || tokens_seen != 0) begin
           $display(
               "ERROR %0d messages taken and %0d tokens with update stalled, expected %0d and 0",
-              msg_accepts, tokens_seen, DISPATCH_DEPTH + 2);
+              msg_accepts, tokens_seen, DISPATCH_DEPTH + 3);
           errors++;
         end
         token_ready_percent = 100;
