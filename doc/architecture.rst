@@ -195,12 +195,26 @@ Report
 ------
 
 ``ldw_report`` merges the four record producers into the report stream and
-the three delta producers into the delta stream. Each stream has an
-``ldw_rr_arbiter`` that offers one producer per cycle to a two-entry flop FIFO,
-followed by an egress register. Two entries are the least that lets a push and
-a pop pass in one cycle, because the FIFO's ready is registered. A deeper FIFO
-would not raise the rate, which is one beat per cycle on each stream. Under
-backpressure the producers hold their beats.
+the three delta producers into the delta stream. In each stream one producer
+has the turn in a cycle. Its ready is the turn register and the FIFO's
+registered room, so no producer ready depends on a valid in the same cycle,
+and its beat goes into a two-entry flop FIFO followed by an egress register.
+Two entries are the least that lets a push and a pop pass in one cycle. A
+deeper FIFO would not raise the rate, which is one beat per cycle on each
+stream. Under backpressure the producers hold their beats.
+
+The next turn is picked by an ``ldw_rr_arbiter`` among the producers that are
+still waiting at the end of the cycle. When none waits, the turn stays with a
+producer that has just been taken, so a producer that sends beat after beat
+keeps the full rate, and otherwise it goes back to update, the producer of
+the add path. For example, a walk context sending one beat per cycle keeps
+the turn until update raises its valid, then the two alternate. A producer
+that raises its valid while another holds the turn waits one cycle more than
+update would.
+
+The MASS_CANCEL records of each beat taken (up to two) are shown to the purge
+on ``mc_seen_valid`` and ``mc_seen_generation`` from a register, in the cycle
+after the beat was taken.
 
 The FIFOs store only the bits the interface can make non-zero. The egress
 restores the rest as zero, and the report checker asserts that every producer

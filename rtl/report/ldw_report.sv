@@ -1,8 +1,9 @@
 // Report and level-delta egress. Records from dispatch, update, walk and
 // purge are merged into one report FIFO and deltas from update, walk and
 // purge into one delta FIFO. One arbiter and one FIFO per stream keep the
-// acceptance order, which keeps every instrument's records in order. The
-// producer ready signals depend on the producer valids in the same cycle.
+// acceptance order, which keeps every instrument's records in order. Each
+// stream gives one producer the turn per cycle from a register, and the turn
+// rests on update when no producer waits.
 module ldw_report
   import ldw_pkg::*;
 #(
@@ -151,6 +152,7 @@ module ldw_report
   ldw_report_merge #(
       .WIDTH(STORED_BEAT_W),
       .PORTS(REC_PORTS),
+      .PARK (1),
       .DEPTH(REPORT_DEPTH),
       .IMPL (REPORT_IMPL)
   ) u_rpt_merge (
@@ -166,13 +168,24 @@ module ldw_report
       .out_data (rpt_data)
   );
 
-  // MASS_CANCEL records as they are accepted, for the purge's done counts
-  always_comb begin
-    rec_push_beat = stored_beat_t'(rec_push_data);
+  // MASS_CANCEL records in the cycle after their acceptance, for the purge's
+  // done counts. The register keeps the producer data off the output port.
+  assign rec_push_beat = stored_beat_t'(rec_push_data);
+
+  always_ff @(posedge clk) begin
     for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
-      mc_seen_valid[r] = rec_push && (r == 0 || rec_push_beat.pair)
-          && rec_push_beat.records[r].rec_type == TYPE_W'(REC_MASS_CANCEL);
-      mc_seen_generation[r] = rec_push_beat.records[r].other[GEN_W-1:0];
+      if (!rst_n) begin
+        mc_seen_valid[r] <= 1'b0;
+      end else begin
+        mc_seen_valid[r] <= rec_push && (r == 0 || rec_push_beat.pair)
+            && rec_push_beat.records[r].rec_type == TYPE_W'(REC_MASS_CANCEL);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
+      mc_seen_generation[r] <= rec_push_beat.records[r].other[GEN_W-1:0];
     end
   end
 
@@ -219,6 +232,7 @@ module ldw_report
   ldw_report_merge #(
       .WIDTH(STORED_DELTA_W),
       .PORTS(DLT_PORTS),
+      .PARK (0),
       .DEPTH(DELTA_DEPTH),
       .IMPL (DELTA_IMPL)
   ) u_dlt_merge (

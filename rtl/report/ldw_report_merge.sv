@@ -1,10 +1,12 @@
 // Merge of several producer streams into one FIFO and an egress register.
-// The round-robin arbiter offers one producer per cycle to the FIFO, so the
-// FIFO order is the acceptance order. Port ready depends on the valids of
-// every port in the same cycle.
+// One producer has the turn in each cycle and its ready is the turn register
+// and the FIFO's room, so no ready depends on a valid in the same cycle. The
+// round-robin arbiter picks the next turn among the producers still waiting,
+// and the turn stays put or returns to the park port when nobody waits.
 module ldw_report_merge #(
     parameter int    WIDTH = 32,
     parameter int    PORTS = 2,
+    parameter int    PARK  = 0,
     parameter int    DEPTH = 2,
     parameter string IMPL  = "FLOP"
 ) (
@@ -20,36 +22,55 @@ module ldw_report_merge #(
     output logic [WIDTH-1:0]            out_data
 );
 
-  localparam int PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  // Producer turn
+  logic [PORTS-1:0] turn;
+  logic [PORTS-1:0] waiting;
+  logic             fifo_ready;
+  logic             grant_valid;
+  logic [PORTS-1:0] grant_onehot;
 
-  // Producer choice
-  logic              grant_valid;
-  logic [PORT_W-1:0] grant_index;
-  logic [ PORTS-1:0] grant_onehot;
-  logic              fifo_ready;
+  assign in_ready = turn & {PORTS{fifo_ready}};
+  assign push = (in_valid & in_ready) != '0;
+  assign waiting = in_valid & ~in_ready;
 
+  always_comb begin
+    push_data = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      push_data = push_data | (in_data[p] & {WIDTH{turn[p]}});
+    end
+  end
+
+  // Every grant is taken as the next turn, so none is held
+  /* verilator lint_off PINCONNECTEMPTY */
   ldw_rr_arbiter #(
       .COUNT(PORTS)
   ) u_arbiter (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (in_valid),
-      .accept      (push),
+      .request     (waiting),
+      .accept      (grant_valid),
       .grant_valid (grant_valid),
-      .grant_index (grant_index),
+      .grant_index (),
       .grant_onehot(grant_onehot)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign push = grant_valid && fifo_ready;
-  assign push_data = in_data[grant_index];
-  assign in_ready = grant_onehot & {PORTS{fifo_ready}};
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn <= PORTS'(1) << PARK;
+    end else if (grant_valid) begin
+      turn <= grant_onehot;
+    end else if (!push) begin
+      turn <= PORTS'(1) << PARK;
+    end
+  end
 
   // FIFO
   logic             fifo_valid;
   logic             fifo_pop;
   logic [WIDTH-1:0] fifo_data;
 
-  // The occupancy is not needed, ready alone throttles the arbiter
+  // The occupancy is not needed, ready alone throttles the turn
   /* verilator lint_off PINCONNECTEMPTY */
   ldw_fifo #(
       .WIDTH(WIDTH),
@@ -58,7 +79,7 @@ module ldw_report_merge #(
   ) u_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(grant_valid),
+      .s_valid(push),
       .s_ready(fifo_ready),
       .s_data (push_data),
       .m_valid(fifo_valid),

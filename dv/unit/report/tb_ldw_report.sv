@@ -118,12 +118,23 @@ module tb_ldw_report;
     end
   end
 
-  // MASS_CANCEL snoop at acceptance, at most one producer beat per cycle
+  // MASS_CANCEL snoop in the cycle after acceptance, at most one producer
+  // beat per cycle
+  logic [RECORDS_PER_BEAT-1:0] want_valid;
+  gen_t [RECORDS_PER_BEAT-1:0] want_generation;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      want_valid = '0;
+    end else begin
       int accepted;
-      logic [RECORDS_PER_BEAT-1:0] want_valid;
-      gen_t [RECORDS_PER_BEAT-1:0] want_generation;
+      for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
+        if (mc_seen_valid[r] != want_valid[r]
+            || (want_valid[r] && mc_seen_generation[r] != want_generation[r])) begin
+          $display("ERROR mass-cancel snoop lane %0d", r);
+          errors++;
+        end
+      end
       accepted = 0;
       want_valid = '0;
       want_generation = '0;
@@ -159,13 +170,6 @@ module tb_ldw_report;
       if (accepted > 1) begin
         $display("ERROR %0d record beats accepted in one cycle", accepted);
         errors++;
-      end
-      for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
-        if (mc_seen_valid[r] != want_valid[r]
-            || (want_valid[r] && mc_seen_generation[r] != want_generation[r])) begin
-          $display("ERROR mass-cancel snoop lane %0d", r);
-          errors++;
-        end
       end
     end
   end
