@@ -169,16 +169,52 @@ take the token in that cycle, a copy register holds the payload until it
 does. A message written in cycle n is issued in cycle n + 1 at the earliest
 and shown to update in cycle n + 2, as with a shifting queue.
 
+A message or re-anchor command first lands in the input register, where it
+takes its snapshot. The input register is backed by two one-entry skids, one
+for a message and one for a re-anchor, and ``msg_in.ready`` and
+``reanchor.cmd_ready`` are asserted while both skids are empty. Neither ready
+depends on a valid or on a ready from report or the purge in the same cycle.
+When the input register cannot move on (the queue is full, a reject record
+waits for report or a mass cancel waits for its filter), what is taken in that
+cycle goes to the skids and the readies fall in the next cycle. A re-anchor
+and a message taken together enter in that order, and the skids empty into
+the input register ahead of any new arrival, so an empty skid adds no cycle.
+With update stalled, dispatch takes 19 messages: 16 in slots, one token
+waiting for update, one in the input register and one in the message skid.
+
+The table indices (``tables.inst_index`` and ``tables.part_index``) come from
+their own copy of the instrument and participant, loaded only when a token
+enters the input register. The lookup gives them 150 ps after the clock edge,
+which a register with the fanout of the input register would miss. The
+snapshot epoch comes from a counter of the commits that dispatch applies,
+which starts at zero with the active epoch and steps with it, so the filter
+that a mass cancel opens does not pass ``tables.epoch`` through. The checker
+asserts that the two are equal.
+
 Report
 ------
 
 ``ldw_report`` merges the four record producers into the report stream and
-the three delta producers into the delta stream. Each stream has an
-``ldw_rr_arbiter`` that offers one producer per cycle to a two-entry flop FIFO,
-followed by an egress register. Two entries are the least that lets a push and
-a pop pass in one cycle, because the FIFO's ready is registered. A deeper FIFO
-would not raise the rate, which is one beat per cycle on each stream. Under
-backpressure the producers hold their beats.
+the three delta producers into the delta stream. In each stream one producer
+has the turn in a cycle. Its ready is the turn register and the FIFO's
+registered room, so no producer ready depends on a valid in the same cycle,
+and its beat goes into a two-entry flop FIFO followed by an egress register.
+Two entries are the least that lets a push and a pop pass in one cycle. A
+deeper FIFO would not raise the rate, which is one beat per cycle on each
+stream. Under backpressure the producers hold their beats.
+
+The next turn is picked by an ``ldw_rr_arbiter`` among the producers that are
+still waiting at the end of the cycle. When none waits, the turn stays with a
+producer that has just been taken, so a producer that sends beat after beat
+keeps the full rate, and otherwise it goes back to update, the producer of
+the add path. For example, a walk context sending one beat per cycle keeps
+the turn until update raises its valid, then the two alternate. A producer
+that raises its valid while another holds the turn waits one cycle more than
+update would.
+
+The MASS_CANCEL records of each beat taken (up to two) are shown to the purge
+on ``mc_seen_valid`` and ``mc_seen_generation`` from a register, in the cycle
+after the beat was taken.
 
 The FIFOs store only the bits the interface can make non-zero. The egress
 restores the rest as zero, and the report checker asserts that every producer
