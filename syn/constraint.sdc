@@ -16,16 +16,17 @@ set input_min 50
 set output_min 50
 
 # Table lookups. The dispatch unit drives the instrument and participant
-# indices straight from a register and cfg returns the active table entry and
+# indices straight from registers and cfg returns the active table entry and
 # the instrument's fault halt without one, so these ports get their own
-# shares: the index leaves the reader within 150 ps of the edge (a
-# clock-to-output and one buffer), cfg has 1,250 ps between its wires and the
-# reader 1,075 ps after the entry arrives (150 + 325 + 1,250 + 325 + 1,075 is
-# one cycle). The patterns match only in the cfg and dispatch partitions.
-set table_index_max 475
+# shares: the index leaves the reader within 200 ps of the edge (a
+# clock-to-output of about 100 ps at the slow corner and a buffer), cfg has
+# 1,200 ps between its wires and the reader 1,075 ps after the entry arrives
+# (200 + 325 + 1,200 + 325 + 1,075 is one cycle). The patterns match only in
+# the cfg and dispatch partitions.
+set table_index_max 525
 set table_entry_max 1400
 set table_reader_max 1075
-set table_driver_max 150
+set table_driver_max 200
 set table_inputs {}
 set table_outputs {}
 foreach port [get_ports -quiet {tables.inst_index* tables.part_index*}] {
