@@ -333,12 +333,21 @@ Inside ``ldw_level`` every operation goes down one fixed pipeline.
 ``ldw_level_issue`` picks one port head per cycle, ``ldw_level_ports`` drives
 the hash, side and bitmap RAMs in the stages each operation owns,
 ``ldw_level_events`` turns the ECC flags of every read into events, and
-``ldw_level_respond`` queues the answers per port. An answer fills at most one
-of record, price and low/high, so the queue keeps them in one shared field
-with a two-bit kind and rebuilds the full response on the way out. The anchor
-is kept only for the update port, because walk and purge never read it. The
-issue stage counts the operations in flight against each queue's free
-entries, and an entry that leaves in the same cycle counts as free.
+``ldw_level_respond`` queues the answers per port. No operation uses both the
+price and the level of its request, so the input queues keep the two in one
+field, and an operation that names no level (a range query, for example)
+answers with level 0. The hash port serves either the key read of stage 1 or
+the search lookup of stage 6 in any cycle, so the rows of stage 3 and stage 8
+never meet and one tag compare serves both.
+
+An answer fills at most one of record, price and low/high, so the queue keeps
+them in one shared field with a two-bit kind and rebuilds the full response
+on the way out. The anchor is kept only for the update port, because walk and
+purge never read it. Walk and purge never read the level of a record answer
+either, so their queues keep the level in the unused top of the shared field
+and a record answer on those ports carries level 0. The issue stage counts the
+operations in flight against each queue's free entries, and an entry that
+leaves in the same cycle counts as free.
 
 .. list-table::
    :header-rows: 1
@@ -358,10 +367,36 @@ entries, and an entry that leaves in the same cycle counts as free.
      - 4
      - The purge removes orders at no more than one bucket access in four
        cycles, so its record reads need not run at one per cycle
-   * - ECC events, per RAM
+
+The ECC event port has no ready, so issue stops while any event queue holds
+two or more events. The operations already issued then push at most one event
+a cycle into a queue until they pass the last stage that reads its RAM, and
+the round robin pops a waiting queue within six cycles. A queue therefore
+needs one entry plus the events of those stages, less the one pop when the
+window is longer than six cycles. The free list is not held by issue and
+drops a stack entry that it cannot decode, so its queue keeps the old depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event queue
+     - Last read
+     - Entries
+   * - Hash bank (each)
+     - Stage 8
+     - 9
+   * - Side row
+     - Stage 3
+     - 5
+   * - Bitmap word
+     - Stage 5
+     - 6
+   * - Level records
+     - Stage 6
+     - 7
+   * - Free list
+     - Refill
      - 10
-     - Nine for the events of operations already issued when the hold rises,
-       and one so that a lone event does not hold the issue stage
 
 Each RAM of the level server already has its own address mux, and at full
 size the widest (the level records) spreads over about 40 macros, so no

@@ -320,10 +320,25 @@ module ldw_level
 
   assign key_level3 = (op3.op == LVL_CREATE) ? s3.alloc_level : op3.level;
 
+  // Shared tag compare. The hash port serves either a stage 1 key read or a
+  // stage 6 search lookup in any cycle, so the rows at stage 3 and stage 8
+  // never meet and one compare takes the key of whichever op they belong to.
+  hash_tag_t set_key;
+  hash_tag_t key3;
+  hash_tag_t key8;
+
+  assign key3 = '{instrument: op3.instrument, side: op3.side, band_bit: band_bit3};
+  assign key8 = '{
+          instrument: stages[8].op.instrument,
+          side: stages[8].op.side,
+          band_bit: track[8].found_bit
+      };
+  assign set_key = track[8].lookup_read ? key8 : key3;
+
   ldw_level_set u_set (
       .row0       (hash_rdata[0]),
       .row1       (hash_rdata[1]),
-      .key        ('{instrument: op3.instrument, side: op3.side, band_bit: band_bit3}),
+      .key        (set_key),
       .create     (op3.op == LVL_CREATE && s3.alloc_valid && !fault3),
       .delete     (op3.op == LVL_DELETE && !fault3),
       .level      (key_level3),
@@ -537,30 +552,14 @@ module ldw_level
 
   // Stage 8: level of the search result
   track_t track8;
-  hash_tag_t key8;
-
-  assign key8 = '{
-          instrument: stages[8].op.instrument,
-          side: stages[8].op.side,
-          band_bit: track[8].found_bit
-      };
 
   always_comb begin
     track8 = track[8];
-    track8.lookup_hit = 1'b0;
-    track8.lookup_level = '0;
-    for (int b = LEVEL_BANKS - 1; b >= 0; b--) begin
-      for (int w = LEVEL_WAYS - 1; w >= 0; w--) begin
-        if (hash_rdata[b][w].valid && hash_rdata[b][w].tag == key8) begin
-          track8.lookup_hit   = 1'b1;
-          track8.lookup_level = hash_rdata[b][w].level;
-        end
-      end
-    end
+    track8.lookup_hit = track[8].lookup_read && set_hit3;
+    track8.lookup_level = set_hit3 ? set_hit_level3 : '0;
     if (track[8].lookup_read && hash_uncorrectable != '0) begin
       track8.fault = 1'b1;
     end
-    track8.lookup_hit = track8.lookup_hit && track[8].lookup_read;
   end
 
   always_ff @(posedge clk) begin

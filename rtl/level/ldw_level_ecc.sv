@@ -2,16 +2,16 @@
 // its own event queue, and the queues are drained round robin through an
 // output register at one event per cycle. The port has no ready, so we keep
 // the queues from filling by holding the issue stage instead: hold rises
-// while any queue has HOLD_SLACK or fewer free entries, which covers every
-// event that operations already issued can still produce.
+// while any queue holds two or more events. Each queue is sized for one event
+// plus every event that operations already issued can still push into it.
 module ldw_level_ecc
   import ldw_pkg::*;
 #(
-    parameter  int SOURCE_COUNT = 6,
-    parameter  int QUEUE_DEPTH  = 16,
-    parameter  int HOLD_SLACK   = 9,
-    localparam int COUNT_W      = $clog2(QUEUE_DEPTH + 1),
-    localparam int SOURCE_W     = (SOURCE_COUNT > 1) ? $clog2(SOURCE_COUNT) : 1
+    parameter  int SOURCE_COUNT               = 6,
+    parameter  int MAX_DEPTH                  = 16,
+    parameter  int QUEUE_DEPTHS[SOURCE_COUNT] = '{default: MAX_DEPTH},
+    localparam int COUNT_W                    = $clog2(MAX_DEPTH + 1),
+    localparam int SOURCE_W                   = (SOURCE_COUNT > 1) ? $clog2(SOURCE_COUNT) : 1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -32,9 +32,13 @@ module ldw_level_ecc
   logic       [SOURCE_COUNT-1:0]              dropped;
 
   for (genvar s = 0; s < SOURCE_COUNT; s++) begin : g_source
+    localparam int DEPTH = QUEUE_DEPTHS[s];
+
+    logic [$clog2(DEPTH + 1)-1:0] count;
+
     ldw_fifo #(
         .WIDTH($bits(ecc_event_t)),
-        .DEPTH(QUEUE_DEPTH),
+        .DEPTH(DEPTH),
         .IMPL ("FLOP")
     ) u_queue (
         .clk    (clk),
@@ -45,8 +49,10 @@ module ldw_level_ecc
         .m_valid(queue_valid[s]),
         .m_ready(queue_pop[s]),
         .m_data (queue_event[s]),
-        .count  (queue_count[s])
+        .count  (count)
     );
+
+    assign queue_count[s] = COUNT_W'(count);
   end
 
   assign dropped = source_valid & ~queue_ready;
@@ -55,8 +61,7 @@ module ldw_level_ecc
   always_comb begin
     hold = 1'b0;
     for (int s = 0; s < SOURCE_COUNT; s++) begin
-      if ((COUNT_W + 1)'(queue_count[s]) + (COUNT_W + 1)'(HOLD_SLACK) >
-          (COUNT_W + 1)'(QUEUE_DEPTH)) begin
+      if (queue_count[s] > COUNT_W'(1)) begin
         hold = 1'b1;
       end
     end

@@ -148,14 +148,17 @@ module ldw_level_events
     event_data[SOURCE_FREE]  = free_event;
   end
 
-  // The latest event of an operation comes from its stage 8 hash read, and
-  // the free list adds at most a refill of its short queue after the last
-  // allocation, so LAST_STAGE entries of slack keep every queue from filling.
-  // One more entry lets a lone event pass without holding the issue stage.
+  // A queue holds at most one event when the last operation before the hold
+  // issues. That operation and the older ones push at most one event a cycle
+  // until it passes the last stage that reads the RAM, while the round robin
+  // pops a waiting queue within six cycles. So the hash banks need 9 entries
+  // (stage 8), the side row 5 (stage 3), the bitmap 6 (stage 5) and the level
+  // records 7 (stage 6). The free list keeps refilling while issue is held
+  // and drops the entries it cannot decode, so its queue keeps ten entries.
   ldw_level_ecc #(
       .SOURCE_COUNT(SOURCES),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .HOLD_SLACK  (LAST_STAGE)
+      .MAX_DEPTH   (QUEUE_DEPTH),
+      .QUEUE_DEPTHS('{9, 9, 5, 6, 7, QUEUE_DEPTH})
   ) u_ecc (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -98,7 +98,7 @@ module ldw_level_issue
 
   // Input FIFOs
   logic [PORT_COUNT-1:0] head_valid;
-  level_req_t [PORT_COUNT-1:0] head_req;
+  level_in_t [PORT_COUNT-1:0] head_req;
   logic [PORT_COUNT-1:0] head_pop;
   level_op_t [PORT_COUNT-1:0] head_op;
   logic [PORT_COUNT-1:0] fifo_ready;
@@ -112,7 +112,7 @@ module ldw_level_issue
     price_t price;
 
     ldw_fifo #(
-        .WIDTH($bits(level_req_t)),
+        .WIDTH($bits(level_in_t)),
         .DEPTH(2),
         .IMPL ("FLOP")
     ) u_input (
@@ -120,7 +120,7 @@ module ldw_level_issue
         .rst_n  (rst_n),
         .s_valid(req_valid[p] && clear_done),
         .s_ready(fifo_ready[p]),
-        .s_data (req[p]),
+        .s_data (queue_request(req[p])),
         .m_valid(head_valid[p]),
         .m_ready(head_pop[p]),
         .m_data (head_req[p]),
@@ -133,7 +133,7 @@ module ldw_level_issue
     assign instrument = (head_req[p].op == LVL_DELETE) ? head_req[p].record.instrument :
         head_req[p].instrument;
     assign side = (head_req[p].op == LVL_DELETE) ? head_req[p].record.side : head_req[p].side;
-    assign price = (head_req[p].op == LVL_DELETE) ? head_req[p].record.price : head_req[p].price;
+    assign price = (head_req[p].op == LVL_DELETE) ? head_req[p].record.price : head_req[p].value;
 
     ldw_level_hash #(
         .SET_W(SET_W)
@@ -152,7 +152,7 @@ module ldw_level_issue
             instrument: instrument,
             side: side,
             price: price,
-            level: head_req[p].level,
+            level: names_level(head_req[p].op) ? level_t'(head_req[p].value) : '0,
             set0: set0,
             set1: set1
         };

@@ -50,6 +50,17 @@ package ldw_level_pkg;
     price_t   anchor;
   } side_row_t;
 
+  // Request as queued at a port. No operation uses both a price and a level,
+  // so they share one field.
+  typedef struct packed {
+    level_op_e  op;
+    tag_t       tag;
+    instr_t     instrument;
+    side_e      side;
+    price_t     value;
+    level_rec_t record;
+  } level_in_t;
+
   // Request after the issue stage has picked its key fields. The record
   // travels apart from it, because only stage 3 reads it.
   typedef struct packed {
@@ -151,6 +162,21 @@ package ldw_level_pkg;
     return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE};
   endfunction
 
+  function automatic logic names_level(level_op_e op);
+    return op inside {LVL_DELETE, LVL_READ, LVL_WRITE};
+  endfunction
+
+  function automatic level_in_t queue_request(level_req_t req);
+    level_in_t queued;
+    queued.op = req.op;
+    queued.tag = req.tag;
+    queued.instrument = req.instrument;
+    queued.side = req.side;
+    queued.value = names_level(req.op) ? price_t'(req.level) : req.price;
+    queued.record = req.record;
+    return queued;
+  endfunction
+
   function automatic logic is_long(level_op_e op);
     return op inside {LVL_NEXT, LVL_DELETE};
   endfunction
@@ -187,6 +213,48 @@ package ldw_level_pkg;
       PAYLOAD_RANGE: entry.payload = $bits(level_rec_t)'({rsp.low, rsp.high});
       default: entry.payload = '0;
     endcase
+    return entry;
+  endfunction
+
+  // Walk and purge answers. Their clients read no level next to a record, so
+  // the level goes into the unused top of the payload and only a record
+  // answer leaves without one.
+  localparam int PAYLOAD_LEVEL_LSB = $bits(level_rec_t) - LEVEL_W;
+
+  typedef struct packed {
+    tag_t          tag;
+    level_status_e status;
+    payload_e      kind;
+    level_rec_t    payload;
+  } rsp_compact_t;
+
+  // The anchor is left behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rsp_compact_t compact_response(rsp_entry_t entry);
+    rsp_compact_t compact;
+    compact.tag = entry.tag;
+    compact.status = entry.status;
+    compact.kind = entry.kind;
+    compact.payload = entry.payload;
+    if (entry.kind != PAYLOAD_RECORD) begin
+      compact.payload[PAYLOAD_LEVEL_LSB+:LEVEL_W] = entry.level;
+    end
+    return compact;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic rsp_entry_t expand_response(rsp_compact_t compact);
+    rsp_entry_t entry;
+    entry.tag = compact.tag;
+    entry.status = compact.status;
+    entry.level = '0;
+    entry.anchor = '0;
+    entry.kind = compact.kind;
+    entry.payload = compact.payload;
+    if (compact.kind != PAYLOAD_RECORD) begin
+      entry.level = compact.payload[PAYLOAD_LEVEL_LSB+:LEVEL_W];
+      entry.payload[PAYLOAD_LEVEL_LSB+:LEVEL_W] = '0;
+    end
     return entry;
   endfunction
 

@@ -3,7 +3,8 @@
 // The issue stage keeps every FIFO from filling by counting operations in
 // flight against the free entries we report. An entry leaving in the same
 // cycle counts as free, so the update port keeps one short operation a cycle
-// going with seven entries. Only the update port carries the anchor.
+// going with seven entries. Only the update port carries the anchor, and only
+// it answers a record together with its level.
 module ldw_level_respond
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -124,7 +125,6 @@ module ldw_level_respond
     logic long_push;
     logic short_push;
     rsp_entry_t entry;
-    rsp_entry_t push_entry;
     rsp_entry_t head_entry;
     logic [PORT_COUNT_W-1:0] count;
     // Credits keep the FIFO from filling, so ready is always high here
@@ -137,28 +137,43 @@ module ldw_level_respond
     assign entry       = long_push ? long_entry : short_entry;
     assign rsp_push[p] = long_push || short_push;
 
-    always_comb begin
-      push_entry = entry;
-      if (p != PORT_UPD) begin
-        push_entry.anchor = '0;
-      end
-    end
+    if (p == PORT_UPD) begin : g_full
+      ldw_fifo #(
+          .WIDTH($bits(rsp_entry_t)),
+          .DEPTH(DEPTH),
+          .IMPL ("FLOP")
+      ) u_rsp (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(rsp_push[p]),
+          .s_ready(ready),
+          .s_data (entry),
+          .m_valid(rsp_valid[p]),
+          .m_ready(rsp_ready[p]),
+          .m_data (head_entry),
+          .count  (count)
+      );
+    end else begin : g_compact
+      rsp_compact_t head_compact;
 
-    ldw_fifo #(
-        .WIDTH($bits(rsp_entry_t)),
-        .DEPTH(DEPTH),
-        .IMPL ("FLOP")
-    ) u_rsp (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(rsp_push[p]),
-        .s_ready(ready),
-        .s_data (push_entry),
-        .m_valid(rsp_valid[p]),
-        .m_ready(rsp_ready[p]),
-        .m_data (head_entry),
-        .count  (count)
-    );
+      ldw_fifo #(
+          .WIDTH($bits(rsp_compact_t)),
+          .DEPTH(DEPTH),
+          .IMPL ("FLOP")
+      ) u_rsp (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(rsp_push[p]),
+          .s_ready(ready),
+          .s_data (compact_response(entry)),
+          .m_valid(rsp_valid[p]),
+          .m_ready(rsp_ready[p]),
+          .m_data (head_compact),
+          .count  (count)
+      );
+
+      assign head_entry = expand_response(head_compact);
+    end
 
     assign rsp_data[p] = unpack_response(head_entry);
     assign rsp_free[p] = COUNT_W'(DEPTH) - COUNT_W'(count) + COUNT_W'(rsp_valid[p] && rsp_ready[p]);

@@ -282,7 +282,8 @@ package tb_level_pkg;
           if (hit && rsp.status == LVL_OK) begin
             int level;
             level = level_at[domain][band_bit];
-            if (int'(rsp.level) != level)
+            // Walk and purge answers carry no level next to a record
+            if (port == PORT_UPD && int'(rsp.level) != level)
               error($sformatf("%s: level %0d, expected %0d", what, rsp.level, level));
             if (rsp.record != pool[level]) error($sformatf("%s: record differs", what));
           end
