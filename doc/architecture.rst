@@ -332,6 +332,7 @@ about four times in five.
 Inside ``ldw_level`` every operation goes down one fixed pipeline.
 ``ldw_level_issue`` picks one port head per cycle, ``ldw_level_ports`` drives
 the hash, side and bitmap RAMs in the stages each operation owns,
+``ldw_level_result`` carries the search result from stage 4 to stage 9,
 ``ldw_level_events`` turns the ECC flags of every read into events, and
 ``ldw_level_respond`` queues the answers per port. No operation uses both the
 price and the level of its request, so the input queues keep the two in one

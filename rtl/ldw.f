@@ -33,6 +33,7 @@ rtl/level/ldw_level_issue.sv
 rtl/level/ldw_level_ports.sv
 rtl/level/ldw_level_respond.sv
 rtl/level/ldw_level_events.sv
+rtl/level/ldw_level_result.sv
 rtl/level/ldw_level.sv
 rtl/walk/ldw_walk_pkg.sv
 rtl/stp/ldw_stp.sv

@@ -274,8 +274,8 @@ module ldw_level
   logic reads_word3;
   logic fault3;
   level_t key_level3;
-  logic set_hit3;
-  level_t set_hit_level3;
+  logic set_hit;
+  level_t set_hit_level;
   logic set_full3;
   logic set_write3;
   logic set_write_bank3;
@@ -342,8 +342,8 @@ module ldw_level
       .create     (op3.op == LVL_CREATE && s3.alloc_valid && !fault3),
       .delete     (op3.op == LVL_DELETE && !fault3),
       .level      (key_level3),
-      .hit        (set_hit3),
-      .hit_level  (set_hit_level3),
+      .hit        (set_hit),
+      .hit_level  (set_hit_level),
       .full       (set_full3),
       .write_valid(set_write3),
       .write_bank (set_write_bank3),
@@ -367,7 +367,7 @@ module ldw_level
   always_comb begin
     status3 = LVL_OK;
     case (op3.op)
-      LVL_LOOKUP: status3 = set_hit3 ? LVL_OK : LVL_NOT_FOUND;
+      LVL_LOOKUP: status3 = set_hit ? LVL_OK : LVL_NOT_FOUND;
       LVL_CREATE: status3 = (s3.pool_empty || set_full3) ? LVL_FULL : LVL_OK;
       LVL_DELETE: status3 = set_write3 ? LVL_OK : LVL_NOT_FOUND;
       LVL_BEST, LVL_RANGE: status3 = side_rdata.best_valid ? LVL_OK : LVL_NOT_FOUND;
@@ -421,7 +421,7 @@ module ldw_level
     track3 = '0;
     track3.status = status3;
     track3.fault = fault3;
-    track3.hit = set_hit3;
+    track3.hit = set_hit;
     track3.row = (create_ok3 || delete_ok3 || anchor_ok3) ? side_row3 : side_rdata;
     track3.search = search3;
     track3.search_best = op3.op == LVL_NEXT || side_search_best3;
@@ -436,8 +436,8 @@ module ldw_level
     track3.second_read = second_read3;
     case (op3.op)
       LVL_LOOKUP: begin
-        track3.level = set_hit_level3;
-        track3.pool_read = set_hit3 && !fault3;
+        track3.level = set_hit_level;
+        track3.pool_read = set_hit && !fault3;
       end
       LVL_CREATE: track3.level = s3.alloc_level;
       LVL_BEST: track3.level = side_rdata.best_level;
@@ -510,87 +510,33 @@ module ldw_level
   assign push_valid = push4;
   assign push_level = push_level4;
 
-  // Stage 5: the second bitmap word is back
-  track_t track5;
-
-  always_comb begin
-    track5 = track[5];
-    if (track[5].second_read && bitmap_uncorrectable) begin
-      track5.fault = 1'b1;
-    end
-    track5.found = track[5].search && pick_found5;
-    track5.found_bit = pick_bit5;
-    track5.offset = pick_bit5 - track[5].row.anchor[BAND_W-1:0];
-  end
-
-  // Stage 6: price of the search result and the hash read that finds its level
+  // Stages 4 to 9
   track_t track6;
   set_index_t lookup_set0;
   set_index_t lookup_set1;
-
-  ldw_level_hash #(
-      .SET_W(SET_W)
-  ) u_lookup_hash (
-      .instrument(stages[6].op.instrument),
-      .side      (stages[6].op.side),
-      .band_bit  (track[6].found_bit),
-      .set0      (lookup_set0),
-      .set1      (lookup_set1)
-  );
-
-  always_comb begin
-    track6 = track[6];
-    track6.found_price = track[6].row.anchor + price_t'(track[6].offset);
-    track6.lookup_read = stages[6].valid && track[6].found && !track[6].fault &&
-        track[6].search_best;
-    track6.lookup_set0 = lookup_set0;
-    track6.lookup_set1 = lookup_set1;
-    if (track[6].pool_read && pool_uncorrectable) begin
-      track6.fault = 1'b1;
-    end
-  end
-
-  // Stage 8: level of the search result
-  track_t track8;
-
-  always_comb begin
-    track8 = track[8];
-    track8.lookup_hit = track[8].lookup_read && set_hit3;
-    track8.lookup_level = set_hit3 ? set_hit_level3 : '0;
-    if (track[8].lookup_read && hash_uncorrectable != '0) begin
-      track8.fault = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    track[4] <= track3;
-    track[5] <= track[4];
-    track[6] <= track5;
-    track[7] <= track6;
-    track[8] <= track[7];
-    track[9] <= track8;
-  end
-
-  // Stage 9: a delete writes its side row with the search result
   side_row_t row9;
   logic side_write9;
 
-  always_comb begin
-    row9 = track[9].row;
-    if (track[9].search) begin
-      if (track[9].fault || !track[9].found || (track[9].search_best && !track[9].lookup_hit)) begin
-        row9.best_valid = 1'b0;
-      end else if (track[9].search_best) begin
-        row9.best_price = track[9].found_price;
-        row9.best_level = track[9].lookup_level;
-      end else begin
-        row9.worst_price = track[9].found_price;
-      end
-    end
-  end
-
-  assign side_write9 = stages[9].valid && stages[9].op.op == LVL_DELETE &&
-      track[9].status == LVL_OK;
+  ldw_level_result #(
+      .SET_W(SET_W)
+  ) u_result (
+      .clk                 (clk),
+      .stages              (stages),
+      .track3              (track3),
+      .pick_found          (pick_found5),
+      .pick_bit            (pick_bit5),
+      .bitmap_uncorrectable(bitmap_uncorrectable),
+      .pool_uncorrectable  (pool_uncorrectable),
+      .hash_uncorrectable  (hash_uncorrectable),
+      .set_hit             (set_hit),
+      .set_hit_level       (set_hit_level),
+      .track               (track),
+      .track6              (track6),
+      .lookup_set0         (lookup_set0),
+      .lookup_set1         (lookup_set1),
+      .row9                (row9),
+      .side_write9         (side_write9)
+  );
 
   // RAM ports
   ldw_level_ports #(

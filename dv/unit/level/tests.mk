@@ -27,6 +27,7 @@ LEVEL_RTL_FILES := \
   rtl/level/ldw_level_ports.sv \
   rtl/level/ldw_level_respond.sv \
   rtl/level/ldw_level_events.sv \
+  rtl/level/ldw_level_result.sv \
   rtl/level/ldw_level.sv \
   rtl/level/ldw_level_checker.sv
 
