@@ -336,8 +336,8 @@ the hash, side and bitmap RAMs in the stages each operation owns,
 ``ldw_level_events`` turns the ECC flags of every read into events, and
 ``ldw_level_respond`` queues the answers per port. No operation uses both the
 price and the level of its request, so the input queues keep the two in one
-field, and an operation that names no level (a range query, for example)
-answers with level 0. The hash port serves either the key read of stage 1 or
+field, and an operation that neither names nor finds a level (a range query,
+for example) answers with level 0. The hash port serves either the key read of stage 1 or
 the search lookup of stage 6 in any cycle, so the rows of stage 3 and stage 8
 never meet and one tag compare serves both.
 
@@ -348,7 +348,9 @@ purge never read it. Walk and purge never read the level of a record answer
 either, so their queues keep the level in the unused top of the shared field
 and a record answer on those ports carries level 0. The issue stage counts the
 operations in flight against each queue's free entries, and an entry that
-leaves in the same cycle counts as free.
+leaves in the same cycle counts as free. A port's ``req_ready`` comes from the
+registered state of its input queue, so it does not depend on ``rsp_ready``
+or on any valid in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -365,9 +367,11 @@ leaves in the same cycle counts as free.
      - A walk context asks for a level only when it enters one, while the
        bucket reads of the sweep run on their own port
    * - Purge
-     - 4
+     - 3
      - The purge removes orders at no more than one bucket access in four
-       cycles, so its record reads need not run at one per cycle
+       cycles, so its record reads need not run at one per cycle. Three reads
+       in flight let the scan pass three levels every seven cycles, which
+       only slows a scan over levels with nothing to remove
 
 The ECC event port has no ready, so issue stops while any event queue holds
 two or more events. The operations already issued then push at most one event

@@ -17,7 +17,7 @@ module ldw_level
     /* verilator lint_on VARHIDDEN */
     parameter int UPD_RSP_DEPTH = 7,
     parameter int WALK_RSP_DEPTH = 4,
-    parameter int PRG_RSP_DEPTH = 4
+    parameter int PRG_RSP_DEPTH = 3
 ) (
     input  logic               clk,
     input  logic               rst_n,
