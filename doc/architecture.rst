@@ -377,9 +377,9 @@ The ECC event port has no ready, so issue stops while any event queue holds
 two or more events. The operations already issued then push at most one event
 a cycle into a queue until they pass the last stage that reads its RAM, and
 the round robin pops a waiting queue within six cycles. A queue therefore
-needs one entry plus the events of those stages, less the one pop when the
-window is longer than six cycles. The free list is not held by issue and
-drops a stack entry that it cannot decode, so its queue keeps the old depth.
+needs one entry plus the events of those stages, less one pop when the events
+can keep coming for six cycles or more. The free list is not held by issue and
+drops a stack entry that it cannot decode, so its queue keeps ten entries.
 
 .. list-table::
    :header-rows: 1
