@@ -627,6 +627,28 @@ package ldw_update_pkg;
     beat.records[1] = second;
     return beat;
   endfunction
+
+  // No level or bucket left for a resting order. An order that was acked and
+  // would have ended here expires, any other is rejected, and an order-ID
+  // entry it owns is given back.
+  function automatic phase_t capacity_end(token_t tok, order_t order, slot_attr_t attr,
+                                          reject_e code);
+    phase_t phase;
+    logic   terminal;
+    phase = '0;
+    terminal = (tok.msg.msg_type == MSG_ADD) || order.moved_out;
+    phase.rec_valid = 1'b1;
+    if (order.acked && terminal) begin
+      phase.rec = one_record(expire_record(tok, order.order_side, order.quantity, code));
+    end else begin
+      phase.rec = one_record(reject_record(tok, code));
+    end
+    if (order.owns_entry) begin
+      phase.oid_valid = 1'b1;
+      phase.oid = oid_request(OID_DELETE, tok.msg.instrument, attr.order_id, order.entry_handle);
+    end
+    return phase;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -20,10 +20,8 @@ module ldw_update_rest
     output phase_t phase
 );
 
-  logic is_add;
   logic is_modify;
 
-  assign is_add = tok.msg.msg_type == MSG_ADD;
   assign is_modify = tok.msg.msg_type == MSG_MODIFY;
 
   always_comb begin
@@ -33,7 +31,6 @@ module ldw_update_rest
     level_rec_t merged;
     handle_t new_handle;
     record_t record;
-    logic terminal;
 
     old_removal = '0;
     rest = '0;
@@ -41,7 +38,6 @@ module ldw_update_rest
     merged = '0;
     new_handle = '0;
     record = '0;
-    terminal = 1'b0;
 
     state_next = state;
     next = order;
@@ -80,19 +76,7 @@ module ldw_update_rest
           state_next = ST_REST_PLACE;
         end else begin
           state_next = ST_FINISH;
-          terminal   = is_add || order.moved_out;
-          if (order.acked && terminal) begin
-            record = expire_record(tok, order.order_side, order.quantity, RJ_LEVEL_FULL);
-          end else begin
-            record = reject_record(tok, RJ_LEVEL_FULL);
-          end
-          phase.rec_valid = 1'b1;
-          phase.rec = one_record(record);
-          if (order.owns_entry) begin
-            phase.oid_valid = 1'b1;
-            phase.oid = oid_request(OID_DELETE, tok.msg.instrument, order_attr.order_id,
-                                    order.entry_handle);
-          end
+          phase = capacity_end(tok, order, order_attr, RJ_LEVEL_FULL);
         end
       end
 
@@ -168,6 +152,7 @@ module ldw_update_rest
           end
         end else begin
           // No bucket: undo a level we created and give up the order
+          phase = capacity_end(tok, order, order_attr, RJ_BUCKET_FULL);
           if (order.created) begin
             phase.lvl_valid = 1'b1;
             phase.lvl = level_request(
@@ -178,19 +163,6 @@ module ldw_update_rest
               order.own_level,
               own_rec
             );
-          end
-          terminal = is_add || order.moved_out;
-          if (order.acked && terminal) begin
-            record = expire_record(tok, order.order_side, order.quantity, RJ_BUCKET_FULL);
-          end else begin
-            record = reject_record(tok, RJ_BUCKET_FULL);
-          end
-          phase.rec_valid = 1'b1;
-          phase.rec = one_record(record);
-          if (order.owns_entry) begin
-            phase.oid_valid = 1'b1;
-            phase.oid = oid_request(OID_DELETE, tok.msg.instrument, order_attr.order_id,
-                                    order.entry_handle);
           end
         end
       end
