@@ -209,17 +209,38 @@ most one order-ID operation, two level operations, one bucket operation, one
 record beat, two deltas, a walk command or a re-anchor result. Once every
 request of the phase has been taken and every response has come back, the
 context is settled and ready for its next step. One step engine
-(``ldw_update_engine``) serves all eight contexts. Each cycle a round-robin
-arbiter picks one settled context, the engine reads that context's state and
-the response fields it kept through one 8:1 mux, and writes the next state and
-the next phase back. The engine is the only copy of the step logic, so a
-context holds only state.
+(``ldw_update_engine``) serves all eight contexts and steps one settled
+context per cycle, writing its next state and next phase back. The engine is
+the only copy of the step logic, so a context holds only state.
 
-A token is loaded in the cycle it arrives. ``ldw_update_start`` builds the
+The engine works from its own copy of the context it steps, so the step logic
+starts from a flop. We pick that context one cycle ahead: a round-robin
+arbiter chooses among the contexts that will be settled in the next cycle,
+which are the ones already settled and the ones whose last response or queue
+handshake happens now. The copy goes through one 8:1 mux, and the responses
+of that cycle are written over its kept fields on the way, so it equals what
+the context will hold when it is stepped. The context being stepped now is
+left out of the pick because its next phase is not known yet. A phase that
+asks for nothing (a held-level check whose level the sweep changed) therefore
+waits one cycle longer than it would have to.
+
+The engine also reads a copy of the mass-cancel filters that is one cycle
+old. A filter opens in the cycle its generation is taken, at least two cycles
+before the first step of any message it applies to. It closes only after the
+purge has taken every order it covers, so the old copy can at most send a
+message through a covered-order check that finds nothing.
+
+A token is loaded in the cycle it arrives. The token port's ready does not
+look at the tag, because dispatch names only idle contexts, so the port has
+no path from the token to its ready. ``ldw_update_first`` builds the
 first phase from the token and uses the engine's write path, and a settled
-context that loses that cycle to the load keeps its grant and steps in the
+context that loses that cycle to the load keeps its place and steps in the
 next one. A load and a step never name the same context, because a load needs
-an idle tag.
+an idle tag. A record of the first phase (a reject or a mass-cancel ack) is
+built by ``ldw_update_start`` and held there for one cycle before it goes to
+the record queue, so the load step is a partition without a combinational
+path. The engine and the next load wait for that cycle, so the queue has room
+for the record.
 
 .. list-table:: Kept per context
    :header-rows: 1

@@ -32,8 +32,14 @@ module ldw_update
   order_t           [TAG_COUNT-1:0] ctx_order;
   kept_t            [TAG_COUNT-1:0] ctx_kept;
   logic             [TAG_COUNT-1:0] ctx_fault_seen;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             [TAG_COUNT-1:0] ctx_settled;
   logic             [TAG_COUNT-1:0] ctx_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pending_t         [TAG_COUNT-1:0] ctx_pending;
+  logic             [TAG_COUNT-1:0] ctx_lvl_second;
+  logic             [TAG_COUNT-1:0] ctx_settling;
   logic             [TAG_COUNT-1:0] ctx_load;
   logic             [TAG_COUNT-1:0] ctx_step;
 
@@ -71,69 +77,16 @@ module ldw_update
   // needs room in
   logic                             queues_open;
 
-  // Token intake: the tag names an idle context
+  // Token intake. Dispatch names only idle contexts (the checker holds it to
+  // that), so ready leaves the tag out and has no path from the token. A load
+  // waits while the record of the last one is going to its queue.
   logic                             token_load;
+  logic                             start_rec_valid;
+  tag_t                             start_rec_tag;
+  rec_beat_t                        start_rec;
 
-  assign token.ready = ctx_idle[token.token.tag] && queues_open;
+  assign token.ready = queues_open && !start_rec_valid;
   assign token_load  = token.valid && token.ready;
-
-  // Step engine, one settled context per cycle
-  logic engine_valid;
-  tag_t engine_tag;
-  logic [TAG_COUNT-1:0] engine_onehot;
-  logic engine_go;
-  state_e engine_state;
-  order_t engine_order;
-  phase_t engine_phase;
-  state_e start_state;
-  order_t start_order;
-  phase_t start_phase;
-  state_e step_state;
-  order_t step_order;
-  phase_t step_phase;
-  logic step_valid;
-  tag_t step_tag;
-
-  // A load takes the engine first. The settled context keeps its grant and goes next cycle.
-  ldw_rr_arbiter #(
-      .COUNT(TAG_COUNT)
-  ) u_engine_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (ctx_settled),
-      .accept      (engine_go),
-      .grant_valid (engine_valid),
-      .grant_index (engine_tag),
-      .grant_onehot(engine_onehot)
-  );
-
-  assign engine_go = engine_valid && !token_load && queues_open;
-  assign ctx_step  = engine_go ? engine_onehot : '0;
-
-  ldw_update_engine u_engine (
-      .state     (ctx_state[engine_tag]),
-      .tok       (ctx_tok[engine_tag]),
-      .order     (ctx_order[engine_tag]),
-      .kept      (ctx_kept[engine_tag]),
-      .fault_seen(ctx_fault_seen[engine_tag]),
-      .filters   (filters),
-      .state_next(engine_state),
-      .next      (engine_order),
-      .phase     (engine_phase)
-  );
-
-  ldw_update_start u_start (
-      .token     (token.token),
-      .state_next(start_state),
-      .next      (start_order),
-      .phase     (start_phase)
-  );
-
-  assign step_state = token_load ? start_state : engine_state;
-  assign step_order = token_load ? start_order : engine_order;
-  assign step_phase = token_load ? start_phase : engine_phase;
-  assign step_valid = token_load || engine_go;
-  assign step_tag   = token_load ? token.token.tag : engine_tag;
 
   // Bucket responses keep the slot their step reads
   bucket_kept_t bkt_kept;
@@ -145,6 +98,138 @@ module ldw_update
       ctx_order[bucket.rsp.tag].target_handle.slot
   );
   assign bkt_fault = (bucket.rsp.status == BKT_FAULT) || (bucket.rsp.uncorrectable != '0);
+
+  // Step engine, one settled context per cycle. The next one is picked a
+  // cycle ahead among the contexts that will have settled by then, and the
+  // engine takes its copy with the responses that arrive for it now. The
+  // context stepped now is left out because its new phase is not known yet.
+  logic                     pick_valid;
+  tag_t                     pick_tag;
+  logic     [TAG_COUNT-1:0] pick_onehot;
+  context_t                 pick_context;
+  logic                     engine_free;
+  logic                     engine_take;
+  logic                     engine_valid;
+  tag_t                     engine_tag;
+  logic     [TAG_COUNT-1:0] engine_onehot;
+  logic                     engine_go;
+  state_e                   engine_state;
+  order_t                   engine_order;
+  phase_t                   engine_phase;
+  state_e                   start_state;
+  order_t                   start_order;
+  phase_t                   start_phase;
+  state_e                   step_state;
+  order_t                   step_order;
+  phase_t                   step_phase;
+
+  for (genvar t = 0; t < TAG_COUNT; t++) begin : g_settling
+    assign ctx_settling[t] = ctx_pending[t].quiet
+        && (!ctx_pending[t].oid_wait || ctx_oid_rsp_valid[t])
+        && ((ctx_pending[t].lvl_wait == 2'd0)
+            || ((ctx_pending[t].lvl_wait == 2'd1) && ctx_lvl_rsp_valid[t]))
+        && (!ctx_pending[t].bkt_wait || ctx_bkt_rsp_valid[t])
+        && (!ctx_pending[t].walk_wait || ctx_walk_rsp_valid[t])
+        && (!ctx_pending[t].rec_valid || ctx_rec_accept[t])
+        && (!ctx_pending[t].dlt_valid || ctx_dlt_accept[t])
+        && (!ctx_pending[t].reanchor_valid || ctx_reanchor_accept[t])
+        && !(engine_valid && engine_onehot[t]);
+  end
+
+  assign engine_free = !engine_valid || engine_go;
+  assign engine_take = engine_free && pick_valid;
+
+  ldw_rr_arbiter #(
+      .COUNT(TAG_COUNT)
+  ) u_engine_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_settling),
+      .accept      (engine_take),
+      .grant_valid (pick_valid),
+      .grant_index (pick_tag),
+      .grant_onehot(pick_onehot)
+  );
+
+  always_comb begin
+    pick_context.state = ctx_state[pick_tag];
+    pick_context.tok = ctx_tok[pick_tag];
+    pick_context.order = ctx_order[pick_tag];
+    pick_context.kept = kept_after(
+      ctx_kept[pick_tag],
+      ctx_oid_rsp_valid[pick_tag],
+      oid.rsp,
+      ctx_lvl_rsp_valid[pick_tag],
+      ctx_lvl_second[pick_tag],
+      level.rsp,
+      ctx_bkt_rsp_valid[pick_tag],
+      bkt_kept,
+      ctx_walk_rsp_valid[pick_tag],
+      ctx_walk_rsp[pick_tag]
+    );
+    pick_context.fault_seen = fault_after(
+      ctx_fault_seen[pick_tag],
+      ctx_oid_rsp_valid[pick_tag],
+      oid.rsp,
+      ctx_lvl_rsp_valid[pick_tag],
+      level.rsp,
+      ctx_bkt_rsp_valid[pick_tag],
+      bkt_fault,
+      ctx_walk_rsp_valid[pick_tag],
+      ctx_walk_rsp[pick_tag]
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_valid <= 1'b0;
+    end else if (engine_free) begin
+      engine_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_free) begin
+      engine_tag <= pick_tag;
+      engine_onehot <= pick_onehot;
+    end
+  end
+
+  // A load takes the engine first, and the engine keeps its context for the next cycle
+  assign engine_go = engine_valid && !token_load && !start_rec_valid && queues_open;
+  assign ctx_step  = engine_go ? engine_onehot : '0;
+
+  ldw_update_engine u_engine (
+      .clk       (clk),
+      .take      (engine_take),
+      .taken     (pick_context),
+      .filters   (filters),
+      .state_next(engine_state),
+      .next      (engine_order),
+      .phase     (engine_phase)
+  );
+
+  // First phase of a loaded token. Its record leaves from the load step.
+  ldw_update_first u_first (
+      .token     (token.token),
+      .state_next(start_state),
+      .next      (start_order),
+      .phase     (start_phase)
+  );
+
+  ldw_update_start u_start (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (token_load),
+      .token    (token.token),
+      .rec_valid(start_rec_valid),
+      .rec_tag  (start_rec_tag),
+      .rec      (start_rec)
+  );
+
+  assign step_state = token_load ? start_state : engine_state;
+  assign step_order = token_load ? start_order : engine_order;
+  assign step_phase = token_load ? start_phase : engine_phase;
 
   for (genvar t = 0; t < TAG_COUNT; t++) begin : g_context
     assign ctx_idle[t] = ctx_state[t] == ST_IDLE;
@@ -170,6 +255,8 @@ module ldw_update
         .kept           (ctx_kept[t]),
         .fault_seen     (ctx_fault_seen[t]),
         .settled        (ctx_settled[t]),
+        .pending        (ctx_pending[t]),
+        .lvl_second     (ctx_lvl_second[t]),
         .oid_valid      (ctx_oid_valid[t]),
         .oid_cmd        (ctx_oid_cmd[t]),
         .oid_accept     (ctx_oid_accept[t]),
@@ -307,9 +394,9 @@ module ldw_update
   ) u_rec_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(step_valid && step_phase.rec_valid),
+      .s_valid(start_rec_valid || (engine_go && engine_phase.rec_valid)),
       .s_ready(rec_room),
-      .s_data ({step_tag, step_phase.rec}),
+      .s_data (start_rec_valid ? {start_rec_tag, start_rec} : {engine_tag, engine_phase.rec}),
       .m_valid(rec.valid),
       .m_ready(rec.ready),
       .m_data (rec_head),
@@ -340,9 +427,9 @@ module ldw_update
   ) u_dlt_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(step_valid && step_phase.dlt_valid),
+      .s_valid(engine_go && engine_phase.dlt_valid),
       .s_ready(dlt_room),
-      .s_data ({step_tag, step_phase.dlt_next_valid, step_phase.dlt, step_phase.dlt_next}),
+      .s_data ({engine_tag, engine_phase.dlt_next_valid, engine_phase.dlt, engine_phase.dlt_next}),
       .m_valid(dlt_head_valid),
       .m_ready(dlt_pop),
       .m_data (dlt_head),

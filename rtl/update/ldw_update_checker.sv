@@ -1,6 +1,7 @@
 // Tag accounting and handshake checks for the update unit
 module ldw_update_checker
   import ldw_pkg::*;
+  import ldw_update_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,17 @@ module ldw_update_checker
     input logic [TAG_COUNT-1:0] ctx_port_event,
     input logic                 bkt_slice_valid,
     input tag_t                 bkt_slice_tag,
+    input logic                 start_rec_valid,
+    input logic                 rec_room,
+
+    input logic                     engine_go,
+    input tag_t                     engine_tag,
+    input context_t                 engine_held,
+    input state_e   [TAG_COUNT-1:0] ctx_state,
+    input token_t   [TAG_COUNT-1:0] ctx_tok,
+    input order_t   [TAG_COUNT-1:0] ctx_order,
+    input kept_t    [TAG_COUNT-1:0] ctx_kept,
+    input logic     [TAG_COUNT-1:0] ctx_fault_seen,
 
     input logic        oid_valid,
     input logic        oid_ready,
@@ -83,6 +95,20 @@ module ldw_update_checker
 
   // A stepped context has nothing in flight, so no port touches it that cycle
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_step & ctx_port_event) == '0);
+
+  // The engine's copy, taken a cycle ahead, is the stepped context as it stands
+  assert property (@(posedge clk) disable iff (!rst_n) engine_go |-> engine_held == context_t
+'{
+      state: ctx_state[engine_tag],
+      tok: ctx_tok[engine_tag],
+      order: ctx_order[engine_tag],
+      kept: ctx_kept[engine_tag],
+      fault_seen: ctx_fault_seen[engine_tag]
+  }
+  );
+
+  // A load's record goes to its queue in the next cycle, and there is room for it
+  assert property (@(posedge clk) disable iff (!rst_n) start_rec_valid |-> rec_room);
 
   // A tag goes back only once its bucket request has left the slice
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +195,16 @@ bind ldw_update ldw_update_checker u_update_checker (
         | ctx_lvl_rsp_valid | ctx_bkt_rsp_valid | ctx_walk_rsp_valid),
     .bkt_slice_valid(bkt_slice_valid),
     .bkt_slice_tag(bkt_slice_tag),
+    .start_rec_valid(start_rec_valid),
+    .rec_room(rec_room),
+    .engine_go(engine_go),
+    .engine_tag(engine_tag),
+    .engine_held(u_engine.held),
+    .ctx_state(ctx_state),
+    .ctx_tok(ctx_tok),
+    .ctx_order(ctx_order),
+    .ctx_kept(ctx_kept),
+    .ctx_fault_seen(ctx_fault_seen),
     .oid_valid(oid.req_valid),
     .oid_ready(oid.req_ready),
     .oid_req(oid.req),

@@ -20,12 +20,14 @@ module ldw_update_context
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   release_grant,
 
-    output state_e state,
-    output token_t tok,
-    output order_t order,
-    output kept_t  kept,
-    output logic   fault_seen,
-    output logic   settled,
+    output state_e   state,
+    output token_t   tok,
+    output order_t   order,
+    output kept_t    kept,
+    output logic     fault_seen,
+    output logic     settled,
+    output pending_t pending,
+    output logic     lvl_second,
 
     output logic     oid_valid,
     output oid_cmd_t oid_cmd,
@@ -86,6 +88,17 @@ module ldw_update_context
 
   assign settled = done && (state != ST_IDLE) && (state != ST_RELEASE);
 
+  assign pending.quiet = !oid_valid && !lvl_valid && !lvl_next_valid && !bkt_valid
+      && !walk_request && (state != ST_IDLE) && (state != ST_RELEASE);
+  assign pending.oid_wait = oid_wait;
+  assign pending.lvl_wait = lvl_wait;
+  assign pending.bkt_wait = bkt_wait;
+  assign pending.walk_wait = walk_wait;
+  assign pending.rec_valid = rec_valid;
+  assign pending.dlt_valid = dlt_valid;
+  assign pending.reanchor_valid = reanchor_valid;
+  assign lvl_second = lvl_index;
+
   // Message state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,23 +158,22 @@ module ldw_update_context
       if (reanchor_valid && reanchor_accept) reanchor_valid <= 1'b0;
 
       // Responses, with uncorrectable data noted
-      if (oid_rsp_valid) begin
-        oid_wait <= 1'b0;
-        if (oid_rsp.status == OID_FAULT) fault_seen <= 1'b1;
-      end
+      if (oid_rsp_valid) oid_wait <= 1'b0;
       lvl_wait <= lvl_wait + (lvl_taken ? 2'd1 : 2'd0) - (lvl_rsp_valid ? 2'd1 : 2'd0);
-      if (lvl_rsp_valid) begin
-        lvl_index <= 1'b1;
-        if (lvl_rsp.status == LVL_FAULT) fault_seen <= 1'b1;
-      end
-      if (bkt_rsp_valid) begin
-        bkt_wait <= 1'b0;
-        if (bkt_fault) fault_seen <= 1'b1;
-      end
-      if (walk_rsp_valid) begin
-        walk_wait <= 1'b0;
-        if (walk_rsp.fault) fault_seen <= 1'b1;
-      end
+      if (lvl_rsp_valid) lvl_index <= 1'b1;
+      if (bkt_rsp_valid) bkt_wait <= 1'b0;
+      if (walk_rsp_valid) walk_wait <= 1'b0;
+      fault_seen <= fault_after(
+          fault_seen,
+          oid_rsp_valid,
+          oid_rsp,
+          lvl_rsp_valid,
+          lvl_rsp,
+          bkt_rsp_valid,
+          bkt_fault,
+          walk_rsp_valid,
+          walk_rsp
+      );
 
       // A new phase starts only once the last one has settled
       if (load || step) begin
@@ -194,30 +206,18 @@ module ldw_update_context
 
   // Kept response fields
   always_ff @(posedge clk) begin
-    if (oid_rsp_valid) begin
-      kept.oid.status <= oid_rsp.status;
-      kept.oid.handle <= oid_rsp.handle;
-    end
-    if (lvl_rsp_valid && !lvl_index) begin
-      kept.first.status <= lvl_rsp.status;
-      kept.first.level <= lvl_rsp.level;
-      kept.first.record <= lvl_rsp.record;
-      kept.first.price <= lvl_rsp.price;
-      kept.first.low <= lvl_rsp.low;
-      kept.first.high <= lvl_rsp.high;
-    end
-    if (lvl_rsp_valid && lvl_index) begin
-      kept.second.status <= lvl_rsp.status;
-      kept.second.level  <= lvl_rsp.level;
-      kept.second.record <= lvl_rsp.record;
-      kept.second.anchor <= lvl_rsp.anchor;
-    end
-    if (bkt_rsp_valid) kept.bucket <= bkt_rsp;
-    if (walk_rsp_valid) begin
-      kept.walk.remaining <= walk_rsp.remaining;
-      kept.walk.aggressor_ended <= walk_rsp.aggressor_ended;
-      kept.walk.fillable <= walk_rsp.fillable;
-    end
+    kept <= kept_after(
+        kept,
+        oid_rsp_valid,
+        oid_rsp,
+        lvl_rsp_valid,
+        lvl_index,
+        lvl_rsp,
+        bkt_rsp_valid,
+        bkt_rsp,
+        walk_rsp_valid,
+        walk_rsp
+    );
   end
 
 endmodule

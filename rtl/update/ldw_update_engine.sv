@@ -1,22 +1,43 @@
-// Shared step engine of the message executor. Each cycle it takes one context
-// whose phase has settled, reads that context's message state and the
-// response fields it kept, and gives back the context's next state and next
-// phase. Contexts stay small because this logic exists once.
+// Shared step engine of the message executor. It holds its own copy of the
+// context it steps next, taken a cycle ahead with that cycle's responses, and
+// gives back the context's next state and next phase. Contexts stay small
+// because this logic exists once.
 module ldw_update_engine
   import ldw_pkg::*;
   import ldw_update_pkg::*;
 (
-    input state_e  state,
-    input token_t  tok,
-    input order_t  order,
-    input kept_t   kept,
-    input logic    fault_seen,
-    input filter_t filters[FILTER_COUNT],
+    input logic clk,
+
+    input logic     take,
+    input context_t taken,
+    input filter_t  filters[FILTER_COUNT],
 
     output state_e state_next,
     output order_t next,
     output phase_t phase
 );
+
+  state_e state;
+  token_t tok;
+  order_t order;
+  kept_t kept;
+  logic fault_seen;
+  context_t held;
+  filter_t held_filters[FILTER_COUNT];
+
+  // The copy and the filters come from registers, so the step logic starts
+  // from a flop. The filters are one cycle old, which a message never sees
+  // because its first step comes at least two cycles after its snapshot.
+  always_ff @(posedge clk) begin
+    if (take) held <= taken;
+    held_filters <= filters;
+  end
+
+  assign state = held.state;
+  assign tok = held.tok;
+  assign order = held.order;
+  assign kept = held.kept;
+  assign fault_seen = held.fault_seen;
 
   logic is_add;
   logic halted;
@@ -47,12 +68,12 @@ module ldw_update_engine
   always_comb begin
     any_filter = 1'b0;
     for (int f = 0; f < FILTER_COUNT; f++) begin
-      any_filter = any_filter || filter_applies(filters[f], generation);
+      any_filter = any_filter || filter_applies(held_filters[f], generation);
     end
   end
 
-  assign target_cover = pick_cover(filters, order.target_attr, tok.msg.instrument, generation);
-  assign victim_cover = pick_cover(filters, kept.bucket.attr, tok.msg.instrument, generation);
+  assign target_cover = pick_cover(held_filters, order.target_attr, tok.msg.instrument, generation);
+  assign victim_cover = pick_cover(held_filters, kept.bucket.attr, tok.msg.instrument, generation);
 
   // Crossing test and band
   logic   probe_best_found;

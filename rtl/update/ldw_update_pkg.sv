@@ -183,6 +183,28 @@ package ldw_update_pkg;
     walk_kept_t    walk;
   } kept_t;
 
+  // What the engine reads of one context
+  typedef struct packed {
+    state_e state;
+    token_t tok;
+    order_t order;
+    kept_t  kept;
+    logic   fault_seen;
+  } context_t;
+
+  // What still holds a context's phase open. Quiet means the context is busy
+  // and every request of its phase has been taken.
+  typedef struct packed {
+    logic       quiet;
+    logic       oid_wait;
+    logic [1:0] lvl_wait;
+    logic       bkt_wait;
+    logic       walk_wait;
+    logic       rec_valid;
+    logic       dlt_valid;
+    logic       reanchor_valid;
+  } pending_t;
+
   // Level and bucket requests that take one order out of its level
   typedef struct packed {
     level_cmd_t  level_req;
@@ -469,6 +491,50 @@ package ldw_update_pkg;
     kept.attr = rsp.word.attr[chosen];
     kept.slot_status = rsp.word.status[chosen];
     return kept;
+  endfunction
+
+  // Kept fields after this cycle's responses. The first level response of a
+  // phase goes to the first slot, the one after it to the second.
+  function automatic kept_t kept_after(kept_t kept, logic oid_valid, oid_rsp_t oid_rsp,
+                                       logic lvl_valid, logic lvl_second, level_rsp_t lvl_rsp,
+                                       logic bkt_valid, bucket_kept_t bkt_rsp, logic walk_valid,
+                                       walk_rsp_t walk_rsp);
+    kept_t after;
+    after = kept;
+    if (oid_valid) begin
+      after.oid.status = oid_rsp.status;
+      after.oid.handle = oid_rsp.handle;
+    end
+    if (lvl_valid && !lvl_second) begin
+      after.first.status = lvl_rsp.status;
+      after.first.level  = lvl_rsp.level;
+      after.first.record = lvl_rsp.record;
+      after.first.price  = lvl_rsp.price;
+      after.first.low    = lvl_rsp.low;
+      after.first.high   = lvl_rsp.high;
+    end
+    if (lvl_valid && lvl_second) begin
+      after.second.status = lvl_rsp.status;
+      after.second.level  = lvl_rsp.level;
+      after.second.record = lvl_rsp.record;
+      after.second.anchor = lvl_rsp.anchor;
+    end
+    if (bkt_valid) after.bucket = bkt_rsp;
+    if (walk_valid) begin
+      after.walk.remaining = walk_rsp.remaining;
+      after.walk.aggressor_ended = walk_rsp.aggressor_ended;
+      after.walk.fillable = walk_rsp.fillable;
+    end
+    return after;
+  endfunction
+
+  // Uncorrectable data in any response of this cycle
+  function automatic logic fault_after(logic fault_seen, logic oid_valid, oid_rsp_t oid_rsp,
+                                       logic lvl_valid, level_rsp_t lvl_rsp, logic bkt_valid,
+                                       logic bkt_fault, logic walk_valid, walk_rsp_t walk_rsp);
+    return fault_seen || (oid_valid && oid_rsp.status == OID_FAULT)
+        || (lvl_valid && lvl_rsp.status == LVL_FAULT) || (bkt_valid && bkt_fault)
+        || (walk_valid && walk_rsp.fault);
   endfunction
 
   // Identity of the order being placed. A requeued modify keeps the resting

@@ -1,82 +1,49 @@
-// First phase of a message, taken from its token as the token is loaded
+// Load step of the message executor. The state and requests of a message's
+// first phase are written into its context as the token is loaded, while a
+// record of that phase (a reject or a mass-cancel ack) is built here and held
+// for one cycle before it goes to the record queue. The engine and the next
+// load wait for that cycle, so the queue always has room for it.
 module ldw_update_start
   import ldw_pkg::*;
   import ldw_update_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+
+    input logic   load,
     input token_t token,
 
-    output state_e state_next,
-    output order_t next,
-    output phase_t phase
+    output logic      rec_valid,
+    output tag_t      rec_tag,
+    output rec_beat_t rec
 );
 
-  always_comb begin
-    record_t record;
+  // Only the record of the phase is built here
+  /* verilator lint_off UNUSEDSIGNAL */
+  state_e first_state;
+  order_t first_order;
+  phase_t first_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    record = '0;
-    next = '0;
-    next.purpose = PURPOSE_CANCEL;
-    phase = '0;
+  ldw_update_first u_first (
+      .token     (token),
+      .state_next(first_state),
+      .next      (first_order),
+      .phase     (first_phase)
+  );
 
-    next.order_side = token.msg.side;
-    next.quantity = token.msg.quantity;
-    state_next = ST_FINISH;
-
-    if (token.kind == TOKEN_REANCHOR) begin
-      if (token.snapshot.state != INST_HALTED) begin
-        phase.reanchor_valid  = 1'b1;
-        phase.reanchor_result = REANCHOR_NOT_HALTED;
-      end else begin
-        phase.lvl_valid = 1'b1;
-        phase.lvl = level_request(LVL_RANGE, token.msg.instrument, token.reanchor.side,
-                                  token.reanchor.anchor, '0, '0);
-        state_next = ST_REANCHOR_RANGE;
-      end
-    end else if (token.msg.reject != RJ_NONE) begin
-      phase.rec_valid = 1'b1;
-      phase.rec = one_record(reject_record(token, token.msg.reject));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid <= 1'b0;
     end else begin
-      unique case (token.msg.msg_type)
-        MSG_ADD: begin
-          if (token.snapshot.state == INST_CLOSED) begin
-            phase.rec_valid = 1'b1;
-            phase.rec = one_record(reject_record(token, RJ_CLOSED));
-          end else begin
-            next.probe_insert = 1'b1;
-            phase.oid_valid = 1'b1;
-            phase.oid = oid_request(OID_INSERT, token.msg.instrument, token.msg.order_id, '0);
-            phase.lvl_valid = 1'b1;
-            phase.lvl =
-                level_request(LVL_BEST, token.msg.instrument, opposite(token.msg.side), '0, '0, '0);
-            phase.lvl_next_valid = 1'b1;
-            phase.lvl_next = level_request(LVL_LOOKUP, token.msg.instrument, token.msg.side,
-                                           token.msg.price, '0, '0);
-            state_next = ST_PROBE;
-          end
-        end
-        // A modify looks up its order first, so the closed check waits for the target
-        MSG_MODIFY: begin
-          next.purpose = PURPOSE_MODIFY;
-          phase.oid_valid = 1'b1;
-          phase.oid = oid_request(OID_LOOKUP, token.msg.instrument, token.msg.order_id, '0);
-          state_next = ST_TARGET_LOOKUP;
-        end
-        MSG_CANCEL: begin
-          phase.oid_valid = 1'b1;
-          phase.oid = oid_request(OID_LOOKUP, token.msg.instrument, token.msg.order_id, '0);
-          state_next = ST_TARGET_LOOKUP;
-        end
-        default: begin
-          record = message_record(REC_MASS_ACK, token, SIDE_BUY, 1'b0);
-          record.order_id = '0;
-          record.price = token.snapshot.generation;
-          record.quantity = '0;
-          record.code = CODE_W'(token.msg.mc_scope);
-          record.aux = token.msg.mc_value;
-          phase.rec_valid = 1'b1;
-          phase.rec = one_record(record);
-        end
-      endcase
+      rec_valid <= load && first_phase.rec_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      rec_tag <= token.tag;
+      rec <= first_phase.rec;
     end
   end
 

@@ -13,6 +13,7 @@ UPDATE_RTL_FILES := \
   rtl/update/ldw_update_pkg.sv \
   rtl/common/ldw_rr_arbiter.sv \
   rtl/common/ldw_fifo_flop.sv \
+  rtl/update/ldw_update_first.sv \
   rtl/update/ldw_update_start.sv \
   rtl/update/ldw_update_rest.sv \
   rtl/update/ldw_update_engine.sv \
