@@ -26,8 +26,10 @@ module ldw_update_engine
   filter_t held_filters[FILTER_COUNT];
 
   // The copy and the filters come from registers, so the step logic starts
-  // from a flop. The filters are one cycle old, which a message never sees
-  // because its first step comes at least two cycles after its snapshot.
+  // from a flop. The filters are one cycle old. A filter opens at least two
+  // cycles before the first step of a message it applies to, and closes only
+  // once no order it covers is left, so the old copy can cost a check that
+  // finds nothing but never changes a record.
   always_ff @(posedge clk) begin
     if (take) held <= taken;
     held_filters <= filters;
