@@ -1,9 +1,8 @@
-// Update unit smoke testbench with behavioural storage servers and walk
+// Update unit testbench with behavioural storage servers and walk
 module tb_ldw_update;
   import ldw_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam bit TRACE = 0;
   localparam int TB_BUCKETS = 256;
   localparam int TB_LEVELS = 128;
   localparam int TB_OIDS = 1024;
@@ -13,6 +12,7 @@ module tb_ldw_update;
   localparam int WALK_LATENCY = 8;
   localparam int RANDOM_MESSAGES = 3000;
   localparam int RANDOM_INSTRUMENTS = 12;
+  localparam int RESET_ROUNDS = 6;
 
   logic clk;
   logic rst_n;
@@ -23,9 +23,18 @@ module tb_ldw_update;
   bit covered_merge;
   bit covered_reuse;
 
+  bit trace;
+  bit fault_held_delta;
+  bit fault_midphase;
+  bit reset_midphase;
+
   initial void'($value$plusargs("test_name=%s", test_name));
+  initial trace = $test$plusargs("trace");
   initial covered_merge = $test$plusargs("covered_merge");
   initial covered_reuse = $test$plusargs("covered_reuse");
+  initial fault_held_delta = $test$plusargs("fault_held_delta");
+  initial fault_midphase = $test$plusargs("fault_midphase");
+  initial reset_midphase = $test$plusargs("reset_midphase");
 
   ldw_token_if token_bus ();
   ldw_oid_if oid_bus ();
@@ -155,42 +164,54 @@ module tb_ldw_update;
         key = {req.instrument, req.order_id};
         rsp = '0;
         rsp.tag = req.tag;
-        unique case (req.op)
-          OID_INSERT: begin
-            if (oid_map.exists(key)) begin
-              rsp.status = OID_DUPLICATE;
-              rsp.handle = oid_map[key];
-            end else if (oid_map.num() >= TB_OIDS) begin
-              rsp.status = OID_FULL;
-            end else begin
-              oid_map[key] = req.handle;
-              oid_map[key].valid = 1'b0;
-              rsp.status = OID_OK;
+        check_request_tag("order-ID", req.tag);
+        if (trace) $display("%0d: order-ID op %0d tag %0d", cycle, req.op, req.tag);
+
+        // A faulted insert writes nothing, as the server does on a row that does not decode
+        if ((req.op == OID_INSERT || req.op == OID_LOOKUP) && inject_fault(
+                FAULT_OID, req.tag, 1'b0
+            )) begin
+          rsp.status = OID_FAULT;
+          rsp.handle = handle_t'($urandom);
+          msg_fault_note[tag_instrument[req.tag]] = $sformatf("order-ID op %0d", req.op);
+        end else begin
+          unique case (req.op)
+            OID_INSERT: begin
+              if (oid_map.exists(key)) begin
+                rsp.status = OID_DUPLICATE;
+                rsp.handle = oid_map[key];
+              end else if (oid_map.num() >= TB_OIDS) begin
+                rsp.status = OID_FULL;
+              end else begin
+                oid_map[key] = req.handle;
+                oid_map[key].valid = 1'b0;
+                rsp.status = OID_OK;
+              end
             end
-          end
-          OID_LOOKUP: begin
-            rsp.status = oid_map.exists(key) ? OID_OK : OID_NOT_FOUND;
-            if (oid_map.exists(key)) rsp.handle = oid_map[key];
-          end
-          OID_SET_HANDLE: begin
-            rsp.status = oid_map.exists(key) ? OID_OK : OID_NOT_FOUND;
-            if (oid_map.exists(key)) oid_map[key] = req.handle;
-            else begin
-              $display("ERROR set handle of missing order %0d", req.order_id);
-              errors++;
+            OID_LOOKUP: begin
+              rsp.status = oid_map.exists(key) ? OID_OK : OID_NOT_FOUND;
+              if (oid_map.exists(key)) rsp.handle = oid_map[key];
             end
-          end
-          default: begin
-            if (oid_map.exists(key) && oid_map[key] == req.handle) begin
-              oid_map.delete(key);
-              rsp.status = OID_OK;
-            end else begin
-              rsp.status = OID_NOT_FOUND;
-              $display("ERROR delete of order %0d missed", req.order_id);
-              errors++;
+            OID_SET_HANDLE: begin
+              rsp.status = oid_map.exists(key) ? OID_OK : OID_NOT_FOUND;
+              if (oid_map.exists(key)) oid_map[key] = req.handle;
+              else begin
+                $display("ERROR set handle of missing order %0d", req.order_id);
+                errors++;
+              end
             end
-          end
-        endcase
+            default: begin
+              if (oid_map.exists(key) && oid_map[key] == req.handle) begin
+                oid_map.delete(key);
+                rsp.status = OID_OK;
+              end else begin
+                rsp.status = OID_NOT_FOUND;
+                $display("ERROR delete of order %0d missed", req.order_id);
+                errors++;
+              end
+            end
+          endcase
+        end
         oid_queue.push_back('{rsp: rsp, due: cycle + OID_LATENCY});
       end
       oid_bus.req_ready <= ready_draw();
@@ -298,6 +319,25 @@ module tb_ldw_update;
             errors++;
           end
         endcase
+        check_request_tag("level", req.tag);
+        if (trace)
+          $display("%0d: level op %0d tag %0d price %0d", cycle, req.op, req.tag, req.price);
+
+        // Read-only operations can fail without changing the book
+        if ((req.op == LVL_LOOKUP || req.op == LVL_BEST || req.op == LVL_READ) && inject_fault(
+                FAULT_LEVEL, req.tag, held_check(req)
+            )) begin
+          rsp.status = LVL_FAULT;
+          msg_fault_note[tag_instrument[req.tag]] = $sformatf("level op %0d", req.op);
+          rsp.level = level_t'($urandom);
+          rsp.price = price_t'($urandom);
+          rsp.record.order_count = LEVEL_COUNT_W'($urandom);
+          rsp.record.total_quantity = LEVEL_TOTAL_W'($urandom);
+          rsp.record.head = bucket_t'($urandom);
+        end
+        if (req.op == LVL_WRITE || req.op == LVL_CREATE || req.op == LVL_DELETE) begin
+          level_written(req);
+        end
         level_queue.push_back('{rsp: rsp, due: cycle + LEVEL_LATENCY});
       end
       level_bus.req_ready <= ready_draw();
@@ -385,6 +425,15 @@ module tb_ldw_update;
             errors++;
           end
         endcase
+        check_request_tag("bucket", req.tag);
+        if (trace) $display("%0d: bucket op %0d tag %0d", cycle, req.op, req.tag);
+        if (req.op == BKT_READ && inject_fault(FAULT_BUCKET, req.tag, 1'b0)) begin
+          rsp.status = BKT_FAULT;
+          msg_fault_note[tag_instrument[req.tag]] = $sformatf("bucket op %0d", req.op);
+          rsp.uncorrectable.link = 1'b1;
+          rsp.word.link.next = bucket_t'($urandom);
+          rsp.word.link.level = level_t'($urandom);
+        end
         bucket_queue.push_back('{rsp: rsp, due: cycle + BUCKET_LATENCY});
       end
       bucket_bus.req_ready <= ready_draw();
@@ -437,6 +486,7 @@ module tb_ldw_update;
       if (cmd.order_type != ORD_MARKET
           && (cmd.side == SIDE_BUY ? price > cmd.limit_price : price < cmd.limit_price))
         break;
+      msg_walk_touched[cmd.instrument].push_back(level_key(cmd.instrument, other, price));
       b = pool[l].head;
       forever begin
         for (int p = 0; p < SLOT_COUNT && remaining != 0; p++) begin
@@ -491,9 +541,11 @@ module tb_ldw_update;
       if (walk0_bus.rsp_valid) void'(walk_queue[0].pop_front());
       if (walk1_bus.rsp_valid) void'(walk_queue[1].pop_front());
       if (walk0_bus.cmd_valid && walk0_bus.cmd_ready) begin
+        walk_started(walk0_bus.cmd);
         walk_queue[0].push_back('{rsp: sweep(walk0_bus.cmd), due: cycle + WALK_LATENCY});
       end
       if (walk1_bus.cmd_valid && walk1_bus.cmd_ready) begin
+        walk_started(walk1_bus.cmd);
         walk_queue[1].push_back('{rsp: sweep(walk1_bus.cmd), due: cycle + WALK_LATENCY});
       end
       walk0_bus.cmd_ready <= ready_draw();
@@ -788,6 +840,424 @@ module tb_ldw_update;
   endfunction
 
   //--------------------------------------------------------------------------
+  // Storage errors
+  //--------------------------------------------------------------------------
+  typedef enum int {
+    FAULT_OID,
+    FAULT_LEVEL,
+    FAULT_BUCKET,
+    FAULT_ANY
+  } fault_server_e;
+
+  typedef struct {
+    level_key_t key;
+    int count;
+    longint total;
+  } level_totals_t;
+
+  typedef level_totals_t totals_t[$];
+
+  // Plusargs: +fault_server=oid|level|bucket|any, +fault_at=N, +fault_percent=P
+  fault_server_e fault_server = FAULT_LEVEL;
+  int fault_at = 1;
+  int fault_percent = 0;
+  bit fault_armed;
+  bit fault_any_instrument;
+  instr_t fault_instrument;
+  bit fault_wait_removal;
+  bit fault_background_only;
+  int fault_count;
+  int faults_injected;
+  int fault_messages;
+  int halt_left[INSTR_COUNT];
+
+  // The message in flight on each instrument
+  token_t msg_token[INSTR_COUNT];
+  bit msg_faulted[INSTR_COUNT];
+  bit msg_fault_expected[INSTR_COUNT];
+  bit msg_fault_seen[INSTR_COUNT];
+  string msg_fault_note[INSTR_COUNT];
+  record_t msg_fault_record[INSTR_COUNT];
+  bit [15:0] msg_types_seen[INSTR_COUNT];
+  bit msg_walked[INSTR_COUNT];
+  bit msg_target_present[INSTR_COUNT];
+  ref_order_t msg_target[INSTR_COUNT];
+  delta_t msg_deltas[INSTR_COUNT][$];
+  level_totals_t msg_before[INSTR_COUNT][$];
+  level_key_t msg_written[INSTR_COUNT][$];
+  level_key_t msg_walk_touched[INSTR_COUNT][$];
+
+  // Level of a removed covered order whose delta the message holds
+  bit held_valid[INSTR_COUNT];
+  side_e held_side[INSTR_COUNT];
+  price_t held_price[INSTR_COUNT];
+
+  initial begin
+    string server;
+    if ($value$plusargs("fault_server=%s", server)) begin
+      unique case (server)
+        "oid": fault_server = FAULT_OID;
+        "level": fault_server = FAULT_LEVEL;
+        "bucket": fault_server = FAULT_BUCKET;
+        default: fault_server = FAULT_ANY;
+      endcase
+    end
+    void'($value$plusargs("fault_at=%d", fault_at));
+    void'($value$plusargs("fault_percent=%d", fault_percent));
+  end
+
+  // Decide at acceptance whether a response comes back uncorrectable
+  function automatic logic inject_fault(fault_server_e server, tag_t tag, logic background);
+    instr_t i;
+    if (!fault_armed || (fault_server != server && fault_server != FAULT_ANY)) return 1'b0;
+    if (!tag_busy[tag]) return 1'b0;
+    i = tag_instrument[tag];
+    if (msg_token[i].kind != TOKEN_MESSAGE) return 1'b0;
+    if (!fault_any_instrument && i != fault_instrument) return 1'b0;
+    if (fault_background_only && !background) return 1'b0;
+    fault_count++;
+    if (fault_percent > 0) begin
+      if ($urandom_range(0, 99) >= fault_percent) return 1'b0;
+    end else begin
+      if (fault_count != fault_at) return 1'b0;
+      fault_armed = 1'b0;
+    end
+    if (!msg_faulted[i]) fault_messages++;
+    msg_faulted[i] = 1'b1;
+    if (!background) msg_fault_expected[i] = 1'b1;
+    faults_injected++;
+    if (trace) $display("%0d: fault on server %0d, tag %0d, instrument %0d", cycle, server, tag, i);
+    return 1'b1;
+  endfunction
+
+  // The lookup of a held level after a walk runs after the last record
+  function automatic logic held_check(level_req_t req);
+    instr_t i;
+    i = tag_instrument[req.tag];
+    return req.op == LVL_LOOKUP && msg_walked[i] && held_valid[i] && req.side == held_side[i]
+        && req.price == held_price[i];
+  endfunction
+
+  function automatic void level_written(level_req_t req);
+    instr_t i;
+    level_key_t key;
+    i = tag_instrument[req.tag];
+    if (req.op == LVL_CREATE) key = level_key(req.instrument, req.side, req.price);
+    else key = level_key(req.record.instrument, req.record.side, req.record.price);
+    msg_written[i].push_back(key);
+
+    // A level write or delete is the removal, and the next read of the chosen server fails
+    if (fault_wait_removal && i == fault_instrument && req.op != LVL_CREATE) begin
+      fault_wait_removal = 1'b0;
+      fault_armed = 1'b1;
+      fault_count = 0;
+    end
+  endfunction
+
+  function automatic void walk_started(walk_cmd_t cmd);
+    check_request_tag("walk", cmd.tag);
+    if (!cmd.dry) msg_walked[cmd.instrument] = 1'b1;
+  endfunction
+
+  function automatic void check_request_tag(string server, tag_t tag);
+    if (!tag_busy[tag]) begin
+      $display("ERROR %0d: %s request from tag %0d, which holds no message", cycle, server, tag);
+      errors++;
+    end
+  endfunction
+
+  // Totals of a level as its bucket chain holds them
+  function automatic void chain_totals(int level, output int count, output longint total);
+    bucket_t b;
+    count = 0;
+    total = 0;
+    b = pool[level].head;
+    for (int n = 0; n < TB_BUCKETS; n++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (store[b].status[s].valid) begin
+          count++;
+          total += longint'(store[b].status[s].quantity);
+        end
+      end
+      if (b == pool[level].tail || !store[b].link.has_next) break;
+      b = store[b].link.next;
+    end
+  endfunction
+
+  function automatic totals_t level_totals(instr_t instrument);
+    totals_t totals;
+    foreach (level_of[key]) begin
+      level_totals_t t;
+      if (key[INSTR_W+PRICE_W:PRICE_W+1] == instrument) begin
+        t.key = key;
+        chain_totals(level_of[key], t.count, t.total);
+        totals.push_back(t);
+      end
+    end
+    return totals;
+  endfunction
+
+  function automatic logic key_listed(level_key_t key, level_key_t keys[$]);
+    foreach (keys[n]) if (keys[n] == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Rebuild an instrument's reference book from the stored chains, in time order
+  function automatic void resync_book(instr_t instrument);
+    book[instrument].delete();
+    foreach (level_of[key]) begin
+      if (key[INSTR_W+PRICE_W:PRICE_W+1] == instrument) begin
+        bucket_t b;
+        b = pool[level_of[key]].head;
+        for (int n = 0; n < TB_BUCKETS; n++) begin
+          for (int p = 0; p < SLOT_COUNT; p++) begin
+            slot_t s;
+            s = store[b].link.order[p];
+            if (store[b].status[s].valid) begin
+              book[instrument].push_back('{id: store[b].attr[s].order_id,
+                                         side: side_e'(key[PRICE_W]), price: key[PRICE_W-1:0],
+                                         quantity: store[b].status[s].quantity,
+                                         participant: store[b].attr[s].participant,
+                                         stamp: store[b].attr[s].stamp, arrival: ref_time++});
+            end
+          end
+          if (b == pool[level_of[key]].tail || !store[b].link.has_next) break;
+          b = store[b].link.next;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void start_message(token_t tok);
+    instr_t i;
+    int k;
+    i = tok.msg.instrument;
+    msg_token[i] = tok;
+    msg_faulted[i] = 1'b0;
+    msg_fault_expected[i] = 1'b0;
+    msg_fault_seen[i] = 1'b0;
+    msg_types_seen[i] = '0;
+    msg_walked[i] = 1'b0;
+    msg_deltas[i].delete();
+    msg_written[i].delete();
+    msg_walk_touched[i].delete();
+    k = ref_find(i, tok.msg.order_id);
+    msg_target_present[i] = k >= 0;
+    if (k >= 0) msg_target[i] = book[i][k];
+    msg_before[i] = level_totals(i);
+    if (halt_left[i] > 0) begin
+      halt_left[i]--;
+      if (halt_left[i] == 0 && state_of[i] == INST_HALTED) state_of[i] = INST_OPEN;
+    end
+  endfunction
+
+  // A faulted message: records up to FAULT were compared in order, and the
+  // deltas are checked against the levels its own writes changed
+  function automatic void finish_message(instr_t i);
+    level_totals_t after[$];
+    token_t tok;
+    record_t want;
+    int k;
+    logic terminal;
+    if (!msg_faulted[i]) return;
+    tok = msg_token[i];
+    if (msg_fault_expected[i] && !msg_fault_seen[i]) begin
+      $display("ERROR instrument %0d: message %0d ended without FAULT after an error on %s", i,
+               tok.msg.seq_num, msg_fault_note[i]);
+      errors++;
+    end
+    if (!msg_fault_expected[i] && msg_fault_seen[i]) begin
+      $display("ERROR instrument %0d: FAULT for an error in the held-level check", i);
+      errors++;
+    end
+    if (msg_fault_expected[i]) expected_rec[i].delete();
+    expected_dlt[i].delete();
+
+    // Deltas against the levels the message itself wrote
+    after = level_totals(i);
+    foreach (msg_deltas[i][n]) begin
+      level_key_t key;
+      key = level_key(i, side_e'(msg_deltas[i][n].side[0]), msg_deltas[i][n].price);
+      if (!key_listed(key, msg_written[i]) || key_listed(key, msg_walk_touched[i])) begin
+        $display("ERROR instrument %0d: delta for level %0d that the message did not change", i,
+                 msg_deltas[i][n].price);
+        errors++;
+      end
+      for (int m = 0; m < n; m++) begin
+        if (same_price(msg_deltas[i][m], msg_deltas[i][n])) begin
+          $display("ERROR instrument %0d: second delta for level %0d", i, msg_deltas[i][n].price);
+          errors++;
+        end
+      end
+    end
+    foreach (msg_written[i][w]) begin
+      level_key_t key;
+      int count_before;
+      int count_after;
+      longint total_before;
+      longint total_after;
+      int found;
+      key = msg_written[i][w];
+      if (key_listed(key, msg_walk_touched[i])) continue;
+      found = 0;
+      for (int v = 0; v < w; v++) if (msg_written[i][v] == key) found = 1;
+      if (found != 0) continue;
+      count_before = 0;
+      total_before = 0;
+      count_after  = 0;
+      total_after  = 0;
+      foreach (msg_before[i][n]) begin
+        if (msg_before[i][n].key == key) begin
+          count_before = msg_before[i][n].count;
+          total_before = msg_before[i][n].total;
+        end
+      end
+      foreach (after[n]) begin
+        if (after[n].key == key) begin
+          count_after = after[n].count;
+          total_after = after[n].total;
+        end
+      end
+      found = -1;
+      foreach (msg_deltas[i][n]) begin
+        if (level_key(i, side_e'(msg_deltas[i][n].side[0]), msg_deltas[i][n].price) == key)
+          found = n;
+      end
+      if (found < 0) begin
+        if (count_before != count_after || total_before != total_after) begin
+          $display("ERROR instrument %0d: level %0d changed to %0d orders, %0d lots, and no delta",
+                   i, key[PRICE_W-1:0], count_after, total_after);
+          errors++;
+        end
+      end else if (int'(msg_deltas[i][found].order_count) != count_after
+                   || longint'(msg_deltas[i][found].total_quantity) != total_after
+                   || msg_deltas[i][found].epoch != tok.snapshot.epoch) begin
+        $display(
+            "ERROR instrument %0d: delta for level %0d says %0d orders, %0d lots; left %0d, %0d",
+            i, key[PRICE_W-1:0], msg_deltas[i][found].order_count,
+            msg_deltas[i][found].total_quantity, count_after, total_after);
+        errors++;
+      end
+    end
+
+    // Rebuild the book from the servers and check the records against it
+    resync_book(i);
+    k = ref_find(i, tok.msg.order_id);
+
+    // Drop a kept entry after reporting it, so later adds of the ID are judged on their own
+    if (tok.msg.msg_type == MSG_ADD && k < 0 && !msg_target_present[i] && oid_map.exists(
+            {i, tok.msg.order_id}
+        )) begin
+      $display(
+          "ERROR instrument %0d: add %0d of sequence %0d kept its order-ID entry after an error on %s",
+          i, tok.msg.order_id, tok.msg.seq_num, msg_fault_note[i]);
+      errors++;
+      oid_map.delete({i, tok.msg.order_id});
+    end
+    if (msg_fault_seen[i]) begin
+      // TERMINAL means the named order has ended. That covers an add that
+      // does not rest and also a requeued modify whose order left the book.
+      if (tok.msg.msg_type == MSG_ADD) terminal = msg_target_present[i] || k < 0;
+      else terminal = tok.msg.msg_type == MSG_MODIFY && msg_target_present[i] && k < 0;
+      want = ref_record(REC_FAULT, tok, SIDE_BUY, terminal);
+      want.code = RJ_ENGINE_FAULT;
+      want.price = '0;
+      want.quantity = '0;
+      if (msg_fault_record[i] !== want) begin
+        $display("ERROR instrument %0d: FAULT record flags %b code %0d order %0d other %0d", i,
+                 msg_fault_record[i].flags, msg_fault_record[i].code, msg_fault_record[i].order_id,
+                 msg_fault_record[i].other);
+        $display("  want flags %b code %0d order %0d other %0d", want.flags, want.code,
+                 want.order_id, want.other);
+        errors++;
+      end
+    end
+    unique case (tok.msg.msg_type)
+      MSG_ADD: begin
+        if (k >= 0 && !msg_types_seen[i][REC_ACK_ADD] && !msg_target_present[i]) begin
+          $display("ERROR instrument %0d: add %0d rests without ACK_ADD after an error on %s", i,
+                   tok.msg.order_id, msg_fault_note[i]);
+          errors++;
+        end
+      end
+      MSG_CANCEL: begin
+        if (msg_target_present[i] && ((k >= 0) == msg_types_seen[i][REC_CANCEL])) begin
+          $display(
+              "ERROR instrument %0d: order %0d %s after a cancel with%s CANCEL and an error on %s",
+              i, tok.msg.order_id, (k >= 0) ? "rests" : "is gone",
+              msg_types_seen[i][REC_CANCEL] ? "" : "out", msg_fault_note[i]);
+          errors++;
+        end
+      end
+      MSG_MODIFY: begin
+        if (msg_target_present[i] && !msg_types_seen[i][REC_ACK_MODIFY]
+            && (k < 0 || book[i][k].price != msg_target[i].price
+                || book[i][k].quantity != msg_target[i].quantity)) begin
+          $display(
+              "ERROR instrument %0d: order %0d changed by a modify without ACK_MODIFY after an error on %s",
+              i, tok.msg.order_id, msg_fault_note[i]);
+          errors++;
+        end
+      end
+      default: ;
+    endcase
+
+    // The error fault-halts the instrument until software clears it
+    if (state_of[i] == INST_OPEN) begin
+      state_of[i]  = INST_HALTED;
+      halt_left[i] = fault_percent > 0 ? 3 : 0;
+    end
+  endfunction
+
+  function automatic void expect_covered(token_t tok, order_id_t id, side_e side, price_t price,
+                                         qty_t quantity, gen_t covering);
+    record_t r;
+    r = ref_record(REC_MASS_CANCEL, tok, side, 1'b1);
+    r.order_id = id;
+    r.other = 64'(covering);
+    r.price = price;
+    r.quantity = quantity;
+    expected_rec[tok.msg.instrument].push_back(r);
+    book[tok.msg.instrument].delete(ref_find(tok.msg.instrument, id));
+  endfunction
+
+  // The planned error was injected, FAULT came or not as planned, and the
+  // held level got exactly one delta with the totals left behind
+  function automatic void check_planned_fault(instr_t i, int injected, delta_t want,
+                                              bit fault_record);
+    int seen;
+    if (faults_injected != injected + 1) begin
+      $display("ERROR the planned storage error on instrument %0d was not injected", i);
+      errors++;
+    end
+    if (msg_fault_seen[i] != fault_record) begin
+      $display("ERROR instrument %0d: FAULT record %s", i, fault_record ? "missing" : "sent");
+      errors++;
+    end
+    seen = 0;
+    foreach (msg_deltas[i][n]) begin
+      if (same_price(msg_deltas[i][n], want)) begin
+        seen++;
+        if (msg_deltas[i][n] !== want) begin
+          $display("ERROR instrument %0d: held delta says %0d orders, %0d lots; want %0d, %0d", i,
+                   msg_deltas[i][n].order_count, msg_deltas[i][n].total_quantity, want.order_count,
+                   want.total_quantity);
+          errors++;
+        end
+      end
+    end
+    if (seen != 1) begin
+      $display("ERROR instrument %0d: the held delta at %0d was sent %0d times", i, want.price,
+               seen);
+      errors++;
+    end
+  endfunction
+
+  function automatic logic same_price(delta_t first, delta_t second);
+    return first.side == second.side && first.price == second.price;
+  endfunction
+
+  //--------------------------------------------------------------------------
   // Egress sinks and comparison
   //--------------------------------------------------------------------------
   int rec_count;
@@ -798,6 +1268,27 @@ module tb_ldw_update;
 
   task automatic compare_record(record_t got);
     record_t want;
+    instr_t  i;
+    i = got.instrument;
+    msg_types_seen[i][got.rec_type[3:0]] = 1'b1;
+
+    if (got.other < reset_sequence && got.rec_type != REC_MASS_CANCEL) begin
+      $display("ERROR record type %0d of sequence %0d from before the reset", got.rec_type,
+               got.other);
+      errors++;
+    end
+
+    // FAULT ends the message, so what the reference still expects is dropped
+    if (got.rec_type == REC_FAULT) begin
+      if (!msg_faulted[i] || msg_fault_seen[i]) begin
+        $display("ERROR unexpected FAULT for order %0d on instrument %0d", got.order_id, i);
+        errors++;
+      end
+      msg_fault_seen[i]   = 1'b1;
+      msg_fault_record[i] = got;
+      expected_rec[i].delete();
+      return;
+    end
     if (expected_rec[got.instrument].size() == 0) begin
       $display("ERROR unexpected record type %0d code %0d order %0d on instrument %0d",
                got.rec_type, got.code, got.order_id, got.instrument);
@@ -834,10 +1325,13 @@ module tb_ldw_update;
       if (dlt_bus.valid && dlt_bus.ready) begin
         delta_t want;
         delta_count++;
-        if (expected_dlt[dlt_bus.delta.instrument].size() == 0) begin
+        msg_deltas[dlt_bus.delta.instrument].push_back(dlt_bus.delta);
+        // A faulted message has its deltas checked when it ends
+        if (!msg_faulted[dlt_bus.delta.instrument]
+            && expected_dlt[dlt_bus.delta.instrument].size() == 0) begin
           $display("ERROR unexpected delta on instrument %0d", dlt_bus.delta.instrument);
           errors++;
-        end else begin
+        end else if (!msg_faulted[dlt_bus.delta.instrument]) begin
           want = expected_dlt[dlt_bus.delta.instrument].pop_front();
           if (dlt_bus.delta !== want) begin
             $display(
@@ -854,6 +1348,15 @@ module tb_ldw_update;
           errors++;
         end
         if (expected_reanchor.size() != 0) void'(expected_reanchor.pop_front());
+      end
+      if (token_bus.release_valid) begin
+        if (!tag_busy[token_bus.release_tag]) begin
+          $display("ERROR %0d: release of tag %0d, which holds no message", cycle,
+                   token_bus.release_tag);
+          errors++;
+        end else begin
+          finish_message(tag_instrument[token_bus.release_tag]);
+        end
       end
       rec_bus.ready <= ready_draw();
       dlt_bus.ready <= ready_draw();
@@ -872,6 +1375,7 @@ module tb_ldw_update;
   int issue_cycle;
 
   int accept_count;
+  bit issue_abort;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -901,7 +1405,7 @@ module tb_ldw_update;
     // Step off the clock edge so the DUT never races the token fields
     #1;
     tag = -1;
-    while (tag < 0) begin
+    while (tag < 0 && !issue_abort) begin
       for (int t = 0; t < TAG_COUNT; t++) begin
         if (tag < 0 && !tag_busy[t]) tag = t;
       end
@@ -911,6 +1415,7 @@ module tb_ldw_update;
         #1;
       end
     end
+    if (issue_abort) return;
     tok.tag = tag_t'(tag);
     seen = accept_count;
     token_bus.valid = 1'b1;
@@ -918,10 +1423,12 @@ module tb_ldw_update;
     do begin
       @(posedge clk);
       #1;
-    end while (accept_count == seen);
-    issue_cycle = cycle;
+    end while (accept_count == seen && !issue_abort);
     token_bus.valid = 1'b0;
-    if (TRACE)
+    if (accept_count == seen) return;
+    issue_cycle = cycle;
+    start_message(tok);
+    if (trace)
       $display(
           "%0d: tag %0d kind %0d type %0d instr %0d id %0d",
           cycle,
@@ -992,6 +1499,114 @@ module tb_ldw_update;
   task automatic add_wait(instr_t instrument, order_id_t id, side_e side, order_type_e order_type,
                           price_t price, qty_t quantity);
     send(MSG_ADD, instrument, id, side, order_type, price, quantity);
+    drain();
+  endtask
+
+  task automatic random_message();
+    instr_t i;
+    int choice;
+    order_id_t id;
+    i = instr_t'(16 + $urandom_range(0, RANDOM_INSTRUMENTS - 1));
+    choice = $urandom_range(0, 99);
+    id = order_id_t'($urandom_range(1, 200));
+    if (choice >= 55 && book[i].size() != 0 && $urandom_range(0, 9) != 0) begin
+      id = book[i][$urandom_range(0, book[i].size()-1)].id;
+    end
+    if (choice < 55) begin
+      order_type_e t;
+      int pick;
+      pick = $urandom_range(0, 9);
+      t = (pick < 6) ? ORD_LIMIT : (pick == 6) ? ORD_IOC : (pick == 7) ? ORD_FOK
+          : (pick == 8) ? ORD_POST_ONLY : ORD_MARKET;
+      send(MSG_ADD, i, id, side_e'($urandom_range(0, 1)), t, 32'($urandom_range(90, 110)),
+           32'($urandom_range(1, 20)));
+    end else if (choice < 80) begin
+      send(MSG_CANCEL, i, id, SIDE_BUY, ORD_LIMIT, 0, 0);
+    end else begin
+      send(MSG_MODIFY, i, id, SIDE_BUY, ($urandom_range(0, 3) == 0) ? ORD_POST_ONLY : ORD_LIMIT,
+           32'($urandom_range(90, 110)), 32'($urandom_range(1, 20)));
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Reset in the middle of traffic
+  //--------------------------------------------------------------------------
+  bit   traffic_running;
+  int   reset_cut_messages;
+  seq_t reset_sequence;
+
+  function automatic void check_reset_idle();
+    if (token_bus.ready || token_bus.release_valid || oid_bus.req_valid || level_bus.req_valid
+        || bucket_bus.req_valid || walk0_bus.cmd_valid || walk1_bus.cmd_valid || rec_bus.valid
+        || dlt_bus.valid || reanchor_bus.result_valid) begin
+      $display("ERROR %0d: a port of the executor is active during reset", cycle);
+      errors++;
+    end
+  endfunction
+
+  // The book is empty after reset, and the servers clear their valid state
+  function automatic void clear_book();
+    oid_map.delete();
+    level_of.delete();
+    level_free.delete();
+    bucket_free.delete();
+    for (int l = 0; l < TB_LEVELS; l++) begin
+      pool[l] = '0;
+      level_free.push_back(l);
+    end
+    for (int b = 0; b < TB_BUCKETS; b++) begin
+      store[b] = '0;
+      bucket_free.push_back(b);
+    end
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      book[i].delete();
+      expected_rec[i].delete();
+      expected_dlt[i].delete();
+      msg_faulted[i] = 1'b0;
+      held_valid[i] = 1'b0;
+      state_of[i] = INST_OPEN;
+      halt_left[i] = 0;
+      anchor[i][0] = '0;
+      anchor[i][1] = '0;
+      ref_anchor[i][0] = '0;
+      ref_anchor[i][1] = '0;
+    end
+    expected_reanchor.delete();
+    for (int f = 0; f < FILTER_COUNT; f++) filters[f] = '0;
+  endfunction
+
+  // Random traffic cut by a reset after a random number of cycles
+  task automatic reset_round();
+    int cut;
+    cut = $urandom_range(20, 600);
+    traffic_running = 1'b1;
+    fork
+      begin
+        while (!issue_abort) random_message();
+        traffic_running = 1'b0;
+      end
+    join_none
+    repeat (cut) @(posedge clk);
+    reset_cut_messages += $countones(tag_busy);
+    rst_n <= 1'b0;
+    issue_abort = 1'b1;
+    @(posedge clk);
+    for (int n = 0; n < 6; n++) begin
+      @(posedge clk);
+      #1;
+      check_reset_idle();
+    end
+    while (traffic_running) @(posedge clk);
+    clear_book();
+    reset_sequence = seq_t'(next_sequence);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    issue_abort = 1'b0;
+    repeat (3) @(posedge clk);
+    if (trace) $display("%0d: reset after %0d cycles of traffic", cycle, cut);
+
+    // A short burst after the reset must behave as on a fresh block
+    for (int n = 0; n < 40; n++) random_message();
     drain();
   endtask
 
@@ -1077,7 +1692,24 @@ module tb_ldw_update;
     token_bus.valid = 1'b0;
     token_bus.token = '0;
     for (int f = 0; f < FILTER_COUNT; f++) filters[f] = '0;
+    fault_armed = 1'b0;
+    fault_any_instrument = 1'b0;
+    fault_wait_removal = 1'b0;
+    fault_background_only = 1'b0;
+    fault_count = 0;
+    faults_injected = 0;
+    fault_messages = 0;
+    issue_abort = 1'b0;
+    traffic_running = 1'b0;
+    reset_sequence = '0;
+    reset_cut_messages = 0;
     for (int i = 0; i < INSTR_COUNT; i++) begin
+      msg_faulted[i] = 1'b0;
+      msg_fault_expected[i] = 1'b0;
+      msg_fault_seen[i] = 1'b0;
+      msg_walked[i] = 1'b0;
+      held_valid[i] = 1'b0;
+      halt_left[i] = 0;
       state_of[i] = INST_OPEN;
       anchor[i][0] = '0;
       anchor[i][1] = '0;
@@ -1383,6 +2015,121 @@ module tb_ldw_update;
       filters[2] = '0;
     end
 
+    // Storage errors after a covered order's removal. The covered orders are
+    // those of firm 1, which the message helper gives to IDs of 1 modulo 3.
+    if (fault_held_delta) begin
+      gen_t g;
+      fault_server_e planned;
+      int injected;
+      delta_t want;
+      planned = fault_server;
+      add_wait(8'd20, 64'd2000, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd20, 64'd2002, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd21, 64'd2101, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd22, 64'd2201, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd22, 64'd2203, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd22, 64'd2206, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd2);
+      add_wait(8'd23, 64'd2303, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd23, 64'd2302, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd4);
+      add_wait(8'd23, 64'd2304, SIDE_SELL, ORD_LIMIT, 32'd101, 32'd5);
+      g = generation + 1;
+      filters[3] = '{
+          valid: 1'b1,
+          scope: MC_FIRM,
+          value: 16'd1,
+          instrument: 8'd0,
+          generation: g,
+          seq_num: '0,
+          epoch: '0
+      };
+      generation = g;
+      fault_any_instrument = 1'b0;
+
+      // Error on the chosen server right after the removal, where the add
+      // would rest at the covered order's level
+      fault_instrument = 8'd20;
+      fault_wait_removal = 1'b1;
+      tok = message(MSG_ADD, 8'd20, 64'd2002, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd3);
+      expect_covered(tok, 64'd2002, SIDE_BUY, 32'd100, 32'd4, g);
+      want = ref_delta(8'd20, epoch, SIDE_BUY, 32'd100);
+      injected = faults_injected;
+      issue(tok);
+      drain();
+      check_planned_fault(8'd20, injected, want, 1'b1);
+
+      // Order-ID error after a removal that deletes the level
+      fault_server = FAULT_OID;
+      fault_instrument = 8'd21;
+      fault_wait_removal = 1'b1;
+      tok = message(MSG_ADD, 8'd21, 64'd2101, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd3);
+      expect_covered(tok, 64'd2101, SIDE_SELL, 32'd100, 32'd4, g);
+      want = ref_delta(8'd21, epoch, SIDE_SELL, 32'd100);
+      injected = faults_injected;
+      issue(tok);
+      drain();
+      check_planned_fault(8'd21, injected, want, 1'b1);
+
+      // Bucket error in the covered-order check of the best ask. A limit add
+      // would leave that check to the walk, so this one is post-only.
+      fault_server = FAULT_BUCKET;
+      fault_instrument = 8'd22;
+      fault_wait_removal = 1'b1;
+      tok = message(MSG_ADD, 8'd22, 64'd2203, SIDE_BUY, ORD_POST_ONLY, 32'd101, 32'd3);
+      expect_covered(tok, 64'd2203, SIDE_BUY, 32'd100, 32'd4, g);
+      want = ref_delta(8'd22, epoch, SIDE_BUY, 32'd100);
+      injected = faults_injected;
+      issue(tok);
+      drain();
+      check_planned_fault(8'd22, injected, want, 1'b1);
+
+      // Error in the lookup of the held level after a walk that stopped short
+      // of it: no FAULT record, and the held delta still goes out
+      fault_server = FAULT_LEVEL;
+      fault_instrument = 8'd23;
+      fault_background_only = 1'b1;
+      fault_at = 1;
+      fault_count = 0;
+      fault_armed = 1'b1;
+      held_valid[23] = 1'b1;
+      held_side[23] = SIDE_SELL;
+      held_price[23] = 32'd101;
+      tok = message(MSG_ADD, 8'd23, 64'd2302, SIDE_BUY, ORD_LIMIT, 32'd101, 32'd2);
+      expect_covered(tok, 64'd2302, SIDE_SELL, 32'd101, 32'd4, g);
+      want = ref_delta(8'd23, epoch, SIDE_SELL, 32'd101);
+      injected = faults_injected;
+      issue(tok);
+      drain();
+      check_planned_fault(8'd23, injected, want, 1'b0);
+      fault_armed = 1'b0;
+      fault_background_only = 1'b0;
+      held_valid[23] = 1'b0;
+      fault_server = planned;
+      filters[3] = '0;
+
+      // The fault-halted instruments take the next messages as usual
+      for (int i = 20; i < 24; i++) begin
+        if (state_of[i] != INST_HALTED) begin
+          $display("ERROR instrument %0d was not fault-halted", i);
+          errors++;
+        end
+      end
+      send(MSG_CANCEL, 8'd20, 64'd2000, SIDE_BUY, ORD_LIMIT, 0, 0);
+      drain();
+      add_wait(8'd20, 64'd2010, SIDE_BUY, ORD_LIMIT, 32'd99, 32'd2);
+      add_wait(8'd20, 64'd2011, SIDE_SELL, ORD_LIMIT, 32'd99, 32'd2);
+      send(MSG_CANCEL, 8'd21, 64'd2101, SIDE_BUY, ORD_LIMIT, 0, 0);
+      drain();
+      add_wait(8'd21, 64'd2110, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd2);
+      add_wait(8'd22, 64'd2210, SIDE_SELL, ORD_LIMIT, 32'd105, 32'd1);
+      send(MSG_MODIFY, 8'd22, 64'd2201, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd3);
+      drain();
+      send(MSG_CANCEL, 8'd23, 64'd2304, SIDE_BUY, ORD_LIMIT, 0, 0);
+      drain();
+      for (int i = 20; i < 24; i++) state_of[i] = INST_OPEN;
+      add_wait(8'd20, 64'd2012, SIDE_SELL, ORD_LIMIT, 32'd99, 32'd1);
+      add_wait(8'd23, 64'd2310, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd1);
+    end
+
     // Capacity: no level record, no bucket, and a remainder that cannot rest
     add_wait(8'd9, 64'd903, SIDE_SELL, ORD_LIMIT, 32'd105, 32'd2);
     add_wait(8'd9, 64'd905, SIDE_SELL, ORD_LIMIT, 32'd107, 32'd9);
@@ -1423,37 +2170,36 @@ module tb_ldw_update;
 
     // Random traffic across instruments with backpressure everywhere
     ready_percent = 70;
-    for (int n = 0; n < RANDOM_MESSAGES; n++) begin
-      instr_t i;
-      int choice;
-      order_id_t id;
-      i = instr_t'(16 + $urandom_range(0, RANDOM_INSTRUMENTS - 1));
-      choice = $urandom_range(0, 99);
-      id = order_id_t'($urandom_range(1, 200));
-      if (choice >= 55 && book[i].size() != 0 && $urandom_range(0, 9) != 0) begin
-        id = book[i][$urandom_range(0, book[i].size()-1)].id;
-      end
-      if (choice < 55) begin
-        order_type_e t;
-        int pick;
-        pick = $urandom_range(0, 9);
-        t = (pick < 6) ? ORD_LIMIT : (pick == 6) ? ORD_IOC : (pick == 7) ? ORD_FOK
-            : (pick == 8) ? ORD_POST_ONLY : ORD_MARKET;
-        send(MSG_ADD, i, id, side_e'($urandom_range(0, 1)), t, 32'($urandom_range(90, 110)),
-             32'($urandom_range(1, 20)));
-      end else if (choice < 80) begin
-        send(MSG_CANCEL, i, id, SIDE_BUY, ORD_LIMIT, 0, 0);
-      end else begin
-        send(MSG_MODIFY, i, id, SIDE_BUY, ($urandom_range(0, 3) == 0) ? ORD_POST_ONLY : ORD_LIMIT,
-             32'($urandom_range(90, 110)), 32'($urandom_range(1, 20)));
-      end
+    if (reset_midphase) begin
+      for (int round = 0; round < RESET_ROUNDS; round++) reset_round();
     end
+    if (fault_midphase) begin
+      fault_any_instrument = 1'b1;
+      fault_armed = 1'b1;
+    end
+    for (int n = 0; n < RANDOM_MESSAGES; n++) random_message();
+    fault_armed = 1'b0;
     drain();
     repeat (50) @(posedge clk);
     check_storage();
 
     $display("records by type %p, rejects by code %p, %0d deltas, %0d resting at the end",
              type_count, code_count, delta_count, oid_map.num());
+    if (reset_midphase) begin
+      $display("%0d resets cut %0d messages in flight", RESET_ROUNDS, reset_cut_messages);
+      if (reset_cut_messages == 0) begin
+        $display("ERROR no reset met a message in flight");
+        errors++;
+      end
+    end
+    if (fault_held_delta || fault_midphase) begin
+      $display("%0d storage errors injected in %0d messages, %0d FAULT records", faults_injected,
+               fault_messages, type_count[REC_FAULT]);
+      if (faults_injected == 0) begin
+        $display("ERROR no storage error was injected");
+        errors++;
+      end
+    end
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s (%0d errors)", test_name, errors);
     $finish;
