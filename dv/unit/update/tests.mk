@@ -42,3 +42,22 @@ update_covered_merge_ARGS := +seed=1 +covered_merge
 TESTS += update_covered_reuse
 update_covered_reuse_TB := tb_ldw_update
 update_covered_reuse_ARGS := +seed=1 +covered_reuse
+
+# Uncorrectable responses after a covered order's removal, one per server
+TESTS += update_fault_held_delta
+update_fault_held_delta_TB := tb_ldw_update
+update_fault_held_delta_ARGS := +seed=1 +fault_held_delta +fault_server=level +fault_at=1
+
+# Uncorrectable read responses at random in random traffic
+TESTS += update_fault_midphase
+update_fault_midphase_TB := tb_ldw_update
+update_fault_midphase_ARGS := +seed=1 +fault_midphase +fault_server=any +fault_percent=2
+
+TESTS += update_fault_midphase_seed2
+update_fault_midphase_seed2_TB := tb_ldw_update
+update_fault_midphase_seed2_ARGS := +seed=2 +fault_midphase +fault_server=any +fault_percent=2
+
+# Reset in the middle of random traffic, six times, then normal traffic
+TESTS += update_reset_midphase
+update_reset_midphase_TB := tb_ldw_update
+update_reset_midphase_ARGS := +seed=1 +reset_midphase
