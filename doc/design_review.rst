@@ -239,7 +239,7 @@ found them sound apart from the rows below.
      - High
      - No change. The fault step ends the message in the finishing state,
        which sends a held delta like any other message end.
-     - Not covered by a test, because the unit testbench injects no faults
+     - ``update_fault_held_delta``
    * - 24
      - The lookup of the held level after a walk can return an
        uncorrectable hash set after the message's last record.
@@ -247,7 +247,8 @@ found them sound apart from the rows below.
      - The lookup is handled as background work: no ``FAULT`` record, and
        the held delta is sent. A walk flag for the held level was not
        adopted, because it changes the walk for a rare case.
-     - ``update_covered_reuse`` (lookup without fault)
+     - ``update_covered_reuse`` (lookup without fault),
+       ``update_fault_held_delta`` (lookup with fault)
    * - 25
      - A bucket operation that settles its phase when the slice takes it
        lets the tag go while the operation is still in the slice.
@@ -269,7 +270,7 @@ found them sound apart from the rows below.
      - State, fault and held flags are reset, and a load writes every
        message field. The phase tracker, walk ports, slice and queues are
        reset.
-     - ``top_reset_traffic``
+     - ``top_reset_traffic``, ``update_reset_midphase``
    * - 28
      - Copying the one slot into all four slots of the server's word would
        give a new bucket three copies of the order if an allocation took its
