@@ -103,6 +103,10 @@ class ldw_model;
   ldw_price_list        prices[bit                    [ 8:0]];
   ldw_order             orders[bit                    [71:0]];
   ldw_order             attributes[bit                [71:0]];
+  // Accepted adds by sequence number, for the scoreboard's lives. A reused
+  // order ID overwrites attributes before the records of the order it
+  // replaces have all come out.
+  ldw_order             accepted_adds[bit             [63:0]];
 
   // Orders that left the book without a record, and cases the specification leaves open
   bit                   silent[bit                    [71:0]];
@@ -789,6 +793,7 @@ class ldw_model;
     r.flags    = side_flag(o.side);
     emit(r);
     attributes[o.key()] = o;
+    accepted_adds[msg.seq_num] = o;
 
     remaining = msg.quantity;
     if (crossing) sweep(o, market, policy, scope, remaining);

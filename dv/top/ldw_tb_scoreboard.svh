@@ -21,14 +21,15 @@ endclass
 
 // Life of one order as seen on the report stream
 class ldw_life;
-  bit [63:0] quantity_in;
-  bit [63:0] quantity_out;
-  int        terminals;
-  bit        side;
-  bit        market;
-  bit [31:0] limit;
-  bit        traded;
-  bit [31:0] last_trade_price;
+  bit       [63:0] quantity_in;
+  bit       [63:0] quantity_out;
+  int              terminals;
+  bit              side;
+  bit              market;
+  bit       [31:0] limit;
+  bit              traded;
+  bit       [31:0] last_trade_price;
+  ldw_order        order;
 endclass
 
 // Functional coverage of the report stream
@@ -432,7 +433,11 @@ class ldw_scoreboard;
         a.side        = r.flags[2];
         a.market      = r.detail == OT_MARKET;
         a.limit       = r.price;
-        lives[k]      = a;
+        if (model.accepted_adds.exists(r.other)) begin
+          a.order = model.accepted_adds[r.other];
+          model.accepted_adds.delete(r.other);
+        end
+        lives[k] = a;
       end
       REC_ACK_MODIFY: begin
         a    = live(r.instrument, r.order_id, r);
@@ -461,7 +466,7 @@ class ldw_scoreboard;
           trades_seen++;
           a.quantity_out += r.quantity;
           b.quantity_out += r.quantity;
-          check_trade(a, r);
+          check_trade(a, b, r);
         end else begin
           a.quantity_out += r.price;
           b.quantity_out += r.quantity;
@@ -473,11 +478,7 @@ class ldw_scoreboard;
     endcase
   endfunction
 
-  function void check_trade(ldw_life aggressor, ldw_record r);
-    bit [71:0] ka = order_key(r.instrument, r.order_id);
-    bit [71:0] kb = order_key(r.instrument, r.other);
-    ldw_order x;
-    ldw_order y;
+  function void check_trade(ldw_life aggressor, ldw_life resting, ldw_record r);
     bit [1:0] scope;
 
     // Limit and price order of one aggressor's fills
@@ -492,12 +493,11 @@ class ldw_scoreboard;
     aggressor.traded           = 1'b1;
     aggressor.last_trade_price = r.price;
 
-    // No fill between own orders in the scope of the record's epoch
-    if (model.attributes.exists(ka) && model.attributes.exists(kb)) begin
-      x     = model.attributes[ka];
-      y     = model.attributes[kb];
+    // No fill between own orders in the scope of the record's epoch, with the
+    // attributes each order had when it was added
+    if (aggressor.order != null && resting.order != null) begin
       scope = model.scope_history[r.epoch][r.instrument];
-      if (model.is_own(x, y, scope))
+      if (model.is_own(aggressor.order, resting.order, scope))
         error($sformatf("trade between own orders in scope %0d: %s", scope, r.describe()));
     end
   endfunction
