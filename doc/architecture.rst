@@ -377,11 +377,14 @@ long as the sweeps last.
 
 ``ldw_bucket_walk_request`` and ``ldw_bucket_client_request`` decode each
 port's request into a store access together with the checks it must pass, and
-``ldw_bucket_respond`` forms the update and purge answers and queues them. An
-answer queue has two entries. A client is granted only while its queue will
-have room when the answer arrives, counting the answer in the read stage and
-one leaving in the same cycle, so a client that always takes its answers can
-still be granted every cycle.
+``ldw_bucket_respond`` forms the update and purge answers and queues them. A
+client is granted only while its queue has room for every answer already
+queued or in the read stage. An answer that leaves in the same cycle is not
+counted, so the request ready never depends on the client's ``rsp_ready``.
+The update queue has three entries, which lets an update client that always
+takes its answers be granted every cycle. The purge queue has one, because
+the purge is granted at most once in four cycles and takes every answer at
+once, which empties the queue before its next grant.
 
 The shared access reaches about 200 macro address pins at full size. To keep
 that off one net, each of the nine RAMs gets its own copy of the address,

@@ -27,7 +27,10 @@ module ldw_bucket
 );
 
   localparam int ADDR_W = (BUCKET_COUNT > 1) ? $clog2(BUCKET_COUNT) : 1;
-  localparam int RESPONSE_DEPTH = 2;
+  // The purge is granted at most once per PURGE_PORT_WINDOW cycles, so its
+  // answer has left before the next grant and one entry keeps it at full rate
+  localparam int UPD_RESPONSE_DEPTH = 3;
+  localparam int PRG_RESPONSE_DEPTH = (PURGE_PORT_WINDOW >= 3) ? 1 : 4 - PURGE_PORT_WINDOW;
   localparam int PENDING_DEPTH = 4;
   localparam int PREFETCH_DEPTH = 4;
   localparam int ECC_DEPTH = 4;
@@ -585,8 +588,8 @@ module ldw_bucket
   assign prg.rsp = response_data[CLIENT_PRG];
 
   ldw_bucket_respond #(
-      .CLIENTS(CLIENTS),
-      .DEPTH  (RESPONSE_DEPTH)
+      .UPD_DEPTH(UPD_RESPONSE_DEPTH),
+      .PRG_DEPTH(PRG_RESPONSE_DEPTH)
   ) u_respond (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -38,6 +38,10 @@ module ldw_bucket_checker
     input logic        prg_rsp_valid,
     input logic        prg_rsp_ready,
     input bucket_rsp_t prg_rsp,
+    input logic        upd_answer_push,
+    input logic        upd_answer_room,
+    input logic        prg_answer_push,
+    input logic        prg_answer_room,
 
     // Arbitration
     input logic [WALK_COUNT-1:0] walk_write_grant,
@@ -128,6 +132,12 @@ module ldw_bucket_checker
       prg_rsp_valid && !prg_rsp_ready |=> prg_rsp_valid && $stable(
       prg_rsp
   ));
+
+  // Every answer finds room in its queue
+  a_upd_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_answer_push |-> upd_answer_room);
+  a_prg_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) prg_answer_push |-> prg_answer_room);
 
   // ECC events name a bucket RAM
   a_ecc_ram :
@@ -266,6 +276,10 @@ bind ldw_bucket ldw_bucket_checker #(
     .prg_rsp_valid    (prg.rsp_valid),
     .prg_rsp_ready    (prg.rsp_ready),
     .prg_rsp          (prg.rsp),
+    .upd_answer_push  (response_push[0]),
+    .upd_answer_room  (u_respond.g_client[0].push_ready),
+    .prg_answer_push  (response_push[1]),
+    .prg_answer_room  (u_respond.g_client[1].push_ready),
     .walk_write_grant (walk_write_grant),
     .walk_read_grant  (walk_read_grant),
     .upd_grant        (upd_grant),

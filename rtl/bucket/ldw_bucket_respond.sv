@@ -1,13 +1,15 @@
 // Update and purge answers of the bucket store. The read stage forms one
 // answer per cycle and queues it for its client. A client is granted only
-// while its queue will have room when the answer arrives, counting the answer
-// in the read stage and the one leaving the queue in the same cycle, so two
-// entries keep a client that always takes its answers at one access a cycle.
+// while its queue has room for every answer queued or in the read stage, not
+// counting one that leaves in the same cycle, so no request ready waits for
+// rsp_ready. Three entries keep an update client that always takes its
+// answers going at one access a cycle.
 module ldw_bucket_respond
   import ldw_pkg::*;
 #(
-    parameter int CLIENTS = 2,
-    parameter int DEPTH   = 2
+    parameter  int UPD_DEPTH = 3,
+    parameter  int PRG_DEPTH = 1,
+    localparam int CLIENTS   = 2
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -27,8 +29,6 @@ module ldw_bucket_respond
     input  logic           [CLIENTS-1:0] rsp_ready,
     output bucket_rsp_t    [CLIENTS-1:0] rsp_data
 );
-
-  localparam int COUNT_W = $clog2(DEPTH + 1);
 
   bucket_rsp_t response;
 
@@ -53,9 +53,11 @@ module ldw_bucket_respond
   end
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    localparam int DEPTH = (c == 0) ? UPD_DEPTH : PRG_DEPTH;
+    localparam int COUNT_W = $clog2(DEPTH + 1);
+
     logic [COUNT_W-1:0] count;
-    logic pop;
-    // Credits keep the queue from filling, so ready is always high here
+    // Read only by the bound checker, the credits keep the queue from filling
     /* verilator lint_off UNUSEDSIGNAL */
     logic push_ready;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -76,9 +78,7 @@ module ldw_bucket_respond
         .count  (count)
     );
 
-    assign pop = rsp_valid[c] && rsp_ready[c];
-    assign credit[c] = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push[c]) <
-        (COUNT_W + 1)'(DEPTH) + (COUNT_W + 1)'(pop);
+    assign credit[c] = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push[c]) < (COUNT_W + 1)'(DEPTH);
   end
 
 endmodule
