@@ -66,7 +66,9 @@ module ldw_bucket_pending
     slot_status_t status;
   } entry_t;
 
-  entry_t               entries            [DEPTH];
+  // Kept packed on purpose. Unpacked, the partition flow writes the table out
+  // as a memory with a write enable per bit, which synthesis is very slow to read.
+  entry_t [  DEPTH-1:0] entries;
   logic                 first_found;
   logic                 second_found;
   logic   [INDEX_W-1:0] first_free;
