@@ -572,6 +572,77 @@ class ldw_test_compaction_idle extends ldw_test;
   endtask
 endclass
 
+// Records built at load (rejects, closed adds and mass-cancel acks) packed
+// between sweeps, cancels and covered-order removals on the same instruments,
+// with the report stream slow so the record queue is often one entry from full.
+// Participant 7's orders are the ones mass cancels cover. With the default
+// size of 3 lots no background delta can take the totals of a later message's
+// delta, which the scoreboard would match to that message.
+class ldw_test_load_records extends ldw_test;
+  int        rounds               = 120;
+  int        covered_quantity     = 3;
+  bit [63:0] next_order_id        = 1;
+  bit [63:0] resting[int]    [$];
+
+  function new(ldw_env env, string name = "load_records");
+    super.new(env, name);
+  endfunction
+
+  function ldw_msg rest(int instrument, bit [15:0] participant, int price);
+    int quantity = participant == 7 ? covered_quantity : 2;
+    resting[instrument].push_back(next_order_id);
+    return builder.add(
+        8'(instrument), next_order_id++, SIDE_SELL, 32'(price), 32'(quantity), participant
+    );
+  endfunction
+
+  task body();
+    int latency;
+
+    // Instrument 6 is closed, the rest open
+    for (int i = 0; i < 8; i++) env.write_instrument(i, i == 6 ? STATE_CLOSED : STATE_OPEN, 2'd0);
+    for (int p = 0; p < 8; p++) env.write_participant(p, 1'b1, 3'd1);
+    env.commit(latency);
+
+    env.reports.ready.set(35, 20, 30);
+    env.deltas.ready.set(60, 5, 20);
+    env.ingress.gap_max = 0;
+
+    for (int r = 0; r < rounds; r++) begin
+      int i = r % 6;
+      int j = (r + 1) % 6;
+
+      // Book for the round, some of it to be covered
+      env.send(rest(i, 1, 100));
+      env.send(rest(i, 7, 100));
+      env.send(rest(i, 2, 101));
+      env.send(rest(j, 7, 100));
+
+      // Reject at load right behind a sweep, and a cancel right behind that
+      env.send(builder.add(8'(i), next_order_id++, SIDE_BUY, 101, 3, 3));
+      env.send(builder.add(8'(i), next_order_id++, SIDE_BUY, 100, 0, 3));
+      if (resting[i].size() > 0)
+        env.send(builder.cancel(8'(i), resting[i][$urandom_range(resting[i].size()-1)]));
+
+      // Closed add and an ack on another instrument between them
+      env.send(builder.add(6, next_order_id++, SIDE_BUY, 100, 1, 3));
+      env.send(builder.mass_cancel(8'(j), SCOPE_PARTICIPANT, 16'(5)));
+
+      // Mass cancel and a sweep into its covered orders on the same instrument
+      if (r % 3 == 0) begin
+        env.send(builder.mass_cancel(8'(i), SCOPE_PARTICIPANT, 7));
+        env.send(builder.add(8'(i), next_order_id++, SIDE_BUY, 101, 4, 3, OT_IOC));
+        env.send(builder.add(8'(j), next_order_id++, SIDE_BUY, 100, 0, 3));
+        env.send(builder.add(8'(j), next_order_id++, SIDE_BUY, 100, 1, 3, OT_IOC));
+      end
+
+      while (env.ingress.pending.size() > 24) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+    env.check_counters();
+  endtask
+endclass
+
 function automatic ldw_test make_storage_test(string name, ldw_env env);
   ldw_test_covered_reuse     covered_reuse;
   ldw_test_covered_many      covered_many;
@@ -580,6 +651,7 @@ function automatic ldw_test make_storage_test(string name, ldw_env env);
   ldw_test_oid_lost_entry    oid_lost_entry;
   ldw_test_status_recovery   status_recovery;
   ldw_test_compaction_idle   compaction_idle;
+  ldw_test_load_records      load_records;
   case (name)
     "covered_reuse": begin
       covered_reuse = new(env);
@@ -608,6 +680,15 @@ function automatic ldw_test make_storage_test(string name, ldw_env env);
     "compaction_idle": begin
       compaction_idle = new(env);
       return compaction_idle;
+    end
+    "load_records": begin
+      load_records = new(env);
+      return load_records;
+    end
+    "load_records_same_size": begin
+      load_records = new(env, "load_records_same_size");
+      load_records.covered_quantity = 2;
+      return load_records;
     end
     default: return null;
   endcase

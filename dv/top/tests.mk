@@ -51,7 +51,7 @@ endif
 
 # Covered orders, storage errors and compaction
 STORAGE_TESTS := covered_reuse covered_many oid_fault_rewrite oid_lost_entry oid_error_burst \
-  status_recovery compaction_idle
+  status_recovery compaction_idle load_records load_records_same_size
 TESTS += $(STORAGE_TESTS:%=top_%)
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
