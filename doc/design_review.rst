@@ -293,3 +293,18 @@ found them sound apart from the rows below.
        records and deltas wait in two-entry queues. At the layout sizes the
        unit cell count fell from 225,262 to 104,950.
      - Cell count at the layout sizes
+   * - 31
+     - The scoreboard, not the block. Instrument 1 has covered ask orders of
+       1 and 2 lots at 100. The purge removes the 1-lot order and sends 2
+       lots in one order. An IOC buy of 1 at 100 then removes the 2-lot order
+       (0 lots), and an add of 2 at 100 follows. The model expects no delta
+       from the IOC and 2 lots in one order from the add, so the purge's
+       delta is taken as the add's and the deltas after it are reported as
+       mismatches.
+     - Low
+     - No change in the design, whose deltas follow the ordering rules. A
+       delta is matched to the first waiting message on its level whenever
+       its totals fit, before it is tried as a background removal, so equal
+       totals make the match ambiguous. ``top_load_records`` sizes its
+       covered orders at 3 lots to stay clear of it.
+     - ``top_load_records_same_size`` (known failure)
