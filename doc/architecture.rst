@@ -266,8 +266,9 @@ before the first step of any message it applies to. It closes only after the
 purge has taken every order it covers, so the old copy can at most send a
 message through a covered-order check that finds nothing.
 
-A token is loaded in the cycle it arrives. The token port's ready does not
-look at the tag, because dispatch names only idle contexts, so the port has
+A token is loaded in the cycle it arrives, except right after a load that
+left a record in ``ldw_update_start``, when the port's ready is low for that
+one cycle. The token port's ready does not look at the tag, because dispatch names only idle contexts, so the port has
 no path from the token to its ready. ``ldw_update_first`` builds the
 first phase from the token and uses the engine's write path, and a settled
 context that loses that cycle to the load keeps its place and steps in the
