@@ -52,6 +52,8 @@ export MACRO_PLACE_HALO = 2 2
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PRE_CTS_TCL = $(LDW_ROOT)/syn/repair_hook.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LDW_ROOT)/syn/repair_hook.tcl
 
 # An empty adder map keeps the Kogge-Stone carry logic that Yosys builds,
 # rather than chains of full-adder cells

@@ -10,13 +10,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set input_max 1725
 set output_max 1725
 
-# Hold share. A port may change no earlier than 150 ps after the edge, which
-# is the sender's clock tree (about as deep as the receiver's, 100 to 150 ps
-# after clock tree synthesis) and a clock-to-output delay. Inputs are timed
-# for hold from that point, and every output must hold that long, which a
-# negative minimum output delay asks for.
-set input_min 150
-set output_min -150
+# Hold share. A port may change no earlier than 50 ps after the edge (a
+# clock-to-output delay at the fast corner), so inputs are timed for hold from
+# there and every output must hold that long, which a negative minimum output
+# delay asks for. The receiver's own clock tree is not in this share, so its
+# input registers get hold buffers (syn/repair_hook.tcl).
+set input_min 50
+set output_min -50
 
 # Table lookups. The dispatch unit drives the instrument and participant
 # indices straight from registers and cfg returns the active table entry and
