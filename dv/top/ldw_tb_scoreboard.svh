@@ -72,16 +72,16 @@ class ldw_scoreboard;
 
   ldw_record_queue         expected[int];
   ldw_record               unordered          [ $];
-  ldw_record               mass_cancels[bit         [71:0]];
-  ldw_record               mass_done[bit            [31:0]];
-  int                      mass_open[bit            [31:0]];
+  ldw_record               mass_cancels[bit         [103:0]];
+  ldw_record               mass_done[bit            [ 31:0]];
+  int                      mass_open[bit            [ 31:0]];
   ldw_group_queue          groups[int];
-  bit               [47:0] published_total[bit      [40:0]];
-  bit               [15:0] published_count[bit      [40:0]];
-  int                      published_index[bit      [40:0]];
-  ldw_quantity_list        covered[bit              [40:0]];
-  ldw_delta                last_seen[bit            [40:0]];
-  ldw_life                 lives[bit                [71:0]];
+  bit               [47:0] published_total[bit      [ 40:0]];
+  bit               [15:0] published_count[bit      [ 40:0]];
+  int                      published_index[bit      [ 40:0]];
+  ldw_quantity_list        covered[bit              [ 40:0]];
+  ldw_delta                last_seen[bit            [ 40:0]];
+  ldw_life                 lives[bit                [ 71:0]];
 
   // Commit window: message indices seen under the old and the new epoch
   int                      window_max_old;
@@ -90,16 +90,16 @@ class ldw_scoreboard;
   // Instruments whose book the model no longer knows (after a storage
   // fault), checked by rule from then on, with their messages by sequence
   bit                      by_rule[int];
-  ldw_msg                  rule_msgs[bit            [63:0]];
-  bit                      rule_faulted[bit         [63:0]];
+  ldw_msg                  rule_msgs[bit            [ 63:0]];
+  bit                      rule_faulted[bit         [ 63:0]];
   int                      faults_seen;
   longint                  rule_records;
   longint                  rule_deltas;
-  ldw_delta                rule_last_seen[bit       [40:0]];
+  ldw_delta                rule_last_seen[bit       [ 40:0]];
 
   string                   errors             [ $];
-  int                      max_errors                        = 20;
-  int                      subset_limit                      = 1 << 18;
+  int                      max_errors                         = 20;
+  int                      subset_limit                       = 1 << 18;
   int                      widest_search;
   longint                  records_checked;
   longint                  deltas_checked;
@@ -167,7 +167,7 @@ class ldw_scoreboard;
     foreach (o.unordered[i]) unordered.push_back(o.unordered[i]);
     foreach (o.mass_cancels[i]) begin
       ldw_record r = o.mass_cancels[i];
-      mass_cancels[order_key(r.instrument, r.order_id)] = r;
+      mass_cancels[mass_key(r)] = r;
       if (!mass_open.exists(r.other[31:0])) mass_open[r.other[31:0]] = 0;
       mass_open[r.other[31:0]]++;
     end
@@ -187,6 +187,13 @@ class ldw_scoreboard;
       if (!groups.exists(o.instrument)) groups[o.instrument] = new();
       groups[o.instrument].items.push_back(g);
     end
+  endfunction
+
+  // An add can reuse the ID of a covered order before the block's record for
+  // that order is compared, and a later mass cancel can cover the new order,
+  // so the generation is part of the key
+  function bit [103:0] mass_key(ldw_record r);
+    return {r.other[31:0], order_key(r.instrument, r.order_id)};
   endfunction
 
   // Epoch check for a message that may sit on either side of a commit
@@ -230,7 +237,7 @@ class ldw_scoreboard;
     observe(r);
 
     if (r.rec_type == REC_MASS_CANCEL) begin
-      bit [71:0] k = order_key(r.instrument, r.order_id);
+      bit [103:0] k = mass_key(r);
       if (!mass_cancels.exists(k)) begin
         error($sformatf("unexpected %s", r.describe()));
         return;
