@@ -581,6 +581,15 @@ class ldw_scoreboard;
     );
   endfunction
 
+  // A background removal can leave exactly the totals that the next message
+  // is expected to give. That delta proves nothing, because the message's
+  // own delta may still follow with a covered order in it.
+  function bit background_ok(ldw_delta d);
+    bit [40:0] k = d.key();
+    if (!covered.exists(k) || !published_total.exists(k)) return 1'b0;
+    return value_ok(d, published_count[k], published_total[k], published_index[k], 1'b1);
+  endfunction
+
   function void on_delta(ldw_delta d);
     bit             [40:0] k = d.key();
     ldw_delta_group        g;
@@ -608,7 +617,8 @@ class ldw_scoreboard;
         if (value_ok(d, e.count, e.total, e.msg_index, 1'b0)) begin
           if (!epoch_ok(e.epoch, e.epoch_either, e.msg_index, d.epoch))
             error($sformatf("delta epoch: expected %s, seen %s", e.describe(), d.describe()));
-          if (d.count == e.count && d.total == e.total) prune_covered(k, e.msg_index);
+          if (d.count == e.count && d.total == e.total && !background_ok(d))
+            prune_covered(k, e.msg_index);
           published_total[k] = e.total;
           published_count[k] = e.count;
           published_index[k] = e.msg_index;
