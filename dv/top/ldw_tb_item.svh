@@ -96,6 +96,15 @@ class ldw_stim_context;
     return null;
   endfunction
 
+  // An order at the touch of a side that has an own order on the other side,
+  // or null. A sweep from the other side meets it before anything deeper.
+  function ldw_order touch_with_partner(bit [7:0] instrument, bit side);
+    ldw_level best = model.best_level(instrument, side);
+    if (best == null) return null;
+    foreach (best.orders[i]) if (own_partner(best.orders[i]) != null) return best.orders[i];
+    return null;
+  endfunction
+
   // A resting order on the other side that is an own order of the given one
   // in its instrument's scope
   function ldw_order own_partner(ldw_order o);
@@ -137,6 +146,7 @@ class ldw_msg_item extends ldw_msg;
   rand bit           [ 2:0] add_type;
   rand bit                  post_only_modify;
   rand bit                  override;
+  rand bit           [ 2:0] override_policy;
   rand lot_e                lot;
   rand change_e             change;
   rand bit                  duplicate_id;
@@ -166,9 +176,13 @@ class ldw_msg_item extends ldw_msg;
   int unsigned              weight_ten           = 25;
   int unsigned              weight_small         = 40;
   int unsigned              weight_large         = 10;
+  int unsigned              weight_no_override   = 70;
+  int unsigned              weight_override      = 30;
   int unsigned              weight_no_fault      = 100;
   int unsigned              weight_fault         = 1;
-  int unsigned              weight_scope_fault   = 1;
+  int unsigned              weight_part_fault    = 3;
+  int unsigned              weight_type_fault    = 2;
+  int unsigned              weight_scope_fault   = 3;
 
   function new(ldw_stim_context stim);
     this.stim           = stim;
@@ -208,8 +222,19 @@ class ldw_msg_item extends ldw_msg;
   }
   constraint c_override {
     override dist {
-      0 := 70,
-      1 := 30
+      0 := weight_no_override,
+      1 := weight_override
+    };
+  }
+
+  // A plain range would be left to the solver, which favours some values
+  constraint c_override_policy {
+    override_policy dist {
+      POL_CANCEL_NEWEST := 1,
+      POL_CANCEL_OLDEST := 1,
+      POL_CANCEL_BOTH   := 1,
+      POL_DECREMENT     := 1,
+      POL_SKIP          := 1
     };
   }
   constraint c_lot {
@@ -266,9 +291,9 @@ class ldw_msg_item extends ldw_msg;
       FAULT_NONE        := weight_no_fault,
       FAULT_SEQUENCE    := weight_fault,
       FAULT_INSTRUMENT  := weight_fault,
-      FAULT_PARTICIPANT := weight_fault,
+      FAULT_PARTICIPANT := weight_part_fault,
       FAULT_SIDE        := weight_fault,
-      FAULT_ORDER_TYPE  := weight_fault,
+      FAULT_ORDER_TYPE  := weight_type_fault,
       FAULT_POLICY      := weight_fault,
       FAULT_QUANTITY    := weight_fault,
       FAULT_SCOPE       := weight_scope_fault
@@ -314,7 +339,7 @@ class ldw_msg_item extends ldw_msg;
   }
   constraint c_policy {
     fault != FAULT_POLICY && !override -> policy == POL_NONE;
-    fault != FAULT_POLICY && override -> policy inside {[POL_CANCEL_NEWEST : POL_SKIP]};
+    fault != FAULT_POLICY && override -> policy == 8'(override_policy);
     fault == FAULT_POLICY -> policy > POL_SKIP;
   }
 

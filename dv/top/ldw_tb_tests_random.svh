@@ -39,16 +39,18 @@ endclass
 class ldw_msg_item_own extends ldw_msg_item;
   function new(ldw_stim_context stim);
     super.new(stim);
-    weight_add          = 60;
+    weight_add          = 45;
     weight_cancel       = 0;
-    weight_modify       = 40;
+    weight_modify       = 55;
     weight_mass_cancel  = 0;
     weight_unknown_type = 0;
-    weight_limit        = 35;
-    weight_market       = 15;
+    weight_limit        = 30;
+    weight_market       = 20;
     weight_ioc          = 25;
     weight_fok          = 25;
     weight_post_only    = 0;
+    weight_no_override  = 40;
+    weight_override     = 60;
   endfunction
 
   constraint c_fault {fault == FAULT_NONE;}
@@ -59,19 +61,26 @@ class ldw_msg_item_own extends ldw_msg_item;
     ldw_order resting;
     ldw_order partner;
     super.post_randomize();
-    resting = stim.resting(instrument, !side[0], pick);
-    if (resting == null || resting.side == side[0]) return;
+
+    // Add
     if (msg_type == MSG_ADD) begin
+      resting = stim.resting(instrument, !side[0], pick);
+      if (resting == null || resting.side == side[0]) return;
       participant = resting.participant;
       firm        = resting.firm;
       stp_key     = resting.stp_key;
       price       = side[0] ? resting.price - price_offset : resting.price + price_offset;
-    end else begin
-      partner = stim.own_partner(resting);
-      if (partner == null) return;
-      order_id = partner.order_id;
-      price    = partner.side ? resting.price - price_offset : resting.price + price_offset;
+      return;
     end
+
+    // Modify, whose sweep would rarely get past the levels ahead of a
+    // resting order drawn from the whole side
+    resting = stim.touch_with_partner(instrument, !side[0]);
+    if (resting == null) resting = stim.touch_with_partner(instrument, side[0]);
+    if (resting == null) return;
+    partner  = stim.own_partner(resting);
+    order_id = partner.order_id;
+    price    = partner.side ? resting.price - price_offset : resting.price + price_offset;
   endfunction
 endclass
 
@@ -113,8 +122,16 @@ class ldw_stim_tables;
     };
   }
   constraint c_scope {
-    first_scope <= SCOPE_STP_GROUP;
-    second_scope <= SCOPE_STP_GROUP;
+    first_scope dist {
+      SCOPE_PARTICIPANT := 1,
+      SCOPE_FIRM        := 1,
+      SCOPE_STP_GROUP   := 1
+    };
+    second_scope dist {
+      SCOPE_PARTICIPANT := 1,
+      SCOPE_FIRM        := 1,
+      SCOPE_STP_GROUP   := 1
+    };
   }
   constraint c_participant {
     participant_change dist {
@@ -122,7 +139,13 @@ class ldw_stim_tables;
       1 := 1
     };
     participant < participants;
-    policy inside {[POL_CANCEL_NEWEST : POL_SKIP]};
+    policy dist {
+      POL_CANCEL_NEWEST := 1,
+      POL_CANCEL_OLDEST := 1,
+      POL_CANCEL_BOTH   := 1,
+      POL_DECREMENT     := 1,
+      POL_SKIP          := 1
+    };
   }
 endclass
 
@@ -177,13 +200,13 @@ class ldw_stim_phase;
 
   constraint c_action {
     action dist {
-      ACTION_TRAFFIC    := 15,
+      ACTION_TRAFFIC    := 10,
       ACTION_COMMIT     := 25,
       ACTION_REANCHOR   := 12,
       ACTION_ECC        := 10,
       ACTION_MASS_BURST := 10,
       ACTION_SWEEP      := 12,
-      ACTION_SELF_TRADE := 20
+      ACTION_SELF_TRADE := 25
     };
   }
   constraint c_messages {messages inside {[30 : 120]};}
@@ -242,6 +265,11 @@ class ldw_test_random_all extends ldw_test;
   int              frozen_second                       = -1;
   int              frozen_participant                  = -1;
 
+  // Instrument for the next message, or for the next mass cancel, unless it
+  // draws an unknown one
+  int              chosen_instrument                   = -1;
+  int              closed_instrument                   = -1;
+
   int unsigned     sent;
   int unsigned     action_count       [stim_action_e];
   int unsigned     reanchor_results   [            4];
@@ -259,11 +287,17 @@ class ldw_test_random_all extends ldw_test;
     return item;
   endfunction
 
+  // Half of the mass cancels go to a closed instrument when there is one,
+  // because instruments are seldom closed
   task send_item(ldw_msg_item item);
+    closed_instrument = $urandom_range(1) ? pick_instrument(STATE_CLOSED) : -1;
     if (!item.randomize() with {
           instrument != frozen_first;
           instrument != frozen_second;
           participant != frozen_participant;
+          chosen_instrument < 0 || fault == FAULT_INSTRUMENT || instrument == chosen_instrument;
+          msg_type != MSG_MASS_CANCEL || closed_instrument < 0 || fault == FAULT_INSTRUMENT ||
+          instrument == closed_instrument;
         }) begin
       randomize_failures++;
       env.error("message randomization failed");
@@ -382,6 +416,17 @@ class ldw_test_random_all extends ldw_test;
     join
   endtask
 
+  // A random instrument in the given state, or -1 when none is in it
+  function int pick_instrument(bit [1:0] state);
+    int candidates[$];
+    for (int i = 0; i < int'(instruments); i++) begin
+      if (i == frozen_first || i == frozen_second) continue;
+      if (env.model.effective_state(i) == state) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
   task mass_burst(int unsigned count);
     ldw_msg_item_mass mass;
     repeat (5) begin
@@ -400,12 +445,15 @@ class ldw_test_random_all extends ldw_test;
     end
   endtask
 
+  // Own orders meet only on an open instrument, so the own messages go to one
   task self_trade(int unsigned count);
     ldw_msg_item_own own;
     for (int n = 0; n < int'(count); n++) begin
       if (n % 2 == 0) begin
         own = new(stim);
+        chosen_instrument = pick_instrument(STATE_OPEN);
         send_item(own);
+        chosen_instrument = -1;
       end else begin
         send_item(create_item());
       end
