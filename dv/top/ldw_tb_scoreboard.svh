@@ -73,16 +73,16 @@ class ldw_scoreboard;
 
   ldw_record_queue         expected[int];
   ldw_record               unordered          [ $];
-  ldw_record               mass_cancels[bit         [71:0]];
-  ldw_record               mass_done[bit            [31:0]];
-  int                      mass_open[bit            [31:0]];
+  ldw_record               mass_cancels[bit         [103:0]];
+  ldw_record               mass_done[bit            [ 31:0]];
+  int                      mass_open[bit            [ 31:0]];
   ldw_group_queue          groups[int];
-  bit               [47:0] published_total[bit      [40:0]];
-  bit               [15:0] published_count[bit      [40:0]];
-  int                      published_index[bit      [40:0]];
-  ldw_quantity_list        covered[bit              [40:0]];
-  ldw_delta                last_seen[bit            [40:0]];
-  ldw_life                 lives[bit                [71:0]];
+  bit               [47:0] published_total[bit      [ 40:0]];
+  bit               [15:0] published_count[bit      [ 40:0]];
+  int                      published_index[bit      [ 40:0]];
+  ldw_quantity_list        covered[bit              [ 40:0]];
+  ldw_delta                last_seen[bit            [ 40:0]];
+  ldw_life                 lives[bit                [ 71:0]];
 
   // Commit window: message indices seen under the old and the new epoch
   int                      window_max_old;
@@ -91,16 +91,16 @@ class ldw_scoreboard;
   // Instruments whose book the model no longer knows (after a storage
   // fault), checked by rule from then on, with their messages by sequence
   bit                      by_rule[int];
-  ldw_msg                  rule_msgs[bit            [63:0]];
-  bit                      rule_faulted[bit         [63:0]];
+  ldw_msg                  rule_msgs[bit            [ 63:0]];
+  bit                      rule_faulted[bit         [ 63:0]];
   int                      faults_seen;
   longint                  rule_records;
   longint                  rule_deltas;
-  ldw_delta                rule_last_seen[bit       [40:0]];
+  ldw_delta                rule_last_seen[bit       [ 40:0]];
 
   string                   errors             [ $];
-  int                      max_errors                        = 20;
-  int                      subset_limit                      = 1 << 18;
+  int                      max_errors                         = 20;
+  int                      subset_limit                       = 1 << 18;
   int                      widest_search;
   longint                  records_checked;
   longint                  deltas_checked;
@@ -168,7 +168,7 @@ class ldw_scoreboard;
     foreach (o.unordered[i]) unordered.push_back(o.unordered[i]);
     foreach (o.mass_cancels[i]) begin
       ldw_record r = o.mass_cancels[i];
-      mass_cancels[order_key(r.instrument, r.order_id)] = r;
+      mass_cancels[mass_key(r)] = r;
       if (!mass_open.exists(r.other[31:0])) mass_open[r.other[31:0]] = 0;
       mass_open[r.other[31:0]]++;
     end
@@ -188,6 +188,13 @@ class ldw_scoreboard;
       if (!groups.exists(o.instrument)) groups[o.instrument] = new();
       groups[o.instrument].items.push_back(g);
     end
+  endfunction
+
+  // An add can reuse the ID of a covered order before the block's record for
+  // that order is compared, and a later mass cancel can cover the new order,
+  // so the generation is part of the key
+  function bit [103:0] mass_key(ldw_record r);
+    return {r.other[31:0], order_key(r.instrument, r.order_id)};
   endfunction
 
   // Epoch check for a message that may sit on either side of a commit
@@ -231,7 +238,7 @@ class ldw_scoreboard;
     observe(r);
 
     if (r.rec_type == REC_MASS_CANCEL) begin
-      bit [71:0] k = order_key(r.instrument, r.order_id);
+      bit [103:0] k = mass_key(r);
       if (!mass_cancels.exists(k)) begin
         error($sformatf("unexpected %s", r.describe()));
         return;
@@ -574,6 +581,15 @@ class ldw_scoreboard;
     );
   endfunction
 
+  // A background removal can leave exactly the totals that the next message
+  // is expected to give. That delta proves nothing, because the message's
+  // own delta may still follow with a covered order in it.
+  function bit background_ok(ldw_delta d);
+    bit [40:0] k = d.key();
+    if (!covered.exists(k) || !published_total.exists(k)) return 1'b0;
+    return value_ok(d, published_count[k], published_total[k], published_index[k], 1'b1);
+  endfunction
+
   function void on_delta(ldw_delta d);
     bit             [40:0] k = d.key();
     ldw_delta_group        g;
@@ -601,7 +617,8 @@ class ldw_scoreboard;
         if (value_ok(d, e.count, e.total, e.msg_index, 1'b0)) begin
           if (!epoch_ok(e.epoch, e.epoch_either, e.msg_index, d.epoch))
             error($sformatf("delta epoch: expected %s, seen %s", e.describe(), d.describe()));
-          if (d.count == e.count && d.total == e.total) prune_covered(k, e.msg_index);
+          if (d.count == e.count && d.total == e.total && !background_ok(d))
+            prune_covered(k, e.msg_index);
           published_total[k] = e.total;
           published_count[k] = e.count;
           published_index[k] = e.msg_index;
