@@ -201,7 +201,7 @@ module tb_top #(
     forever begin
       @(posedge clk);
       if (ctrl.cycle > max_cycles)
-        $fatal(1, "watchdog: test still running word_after %0d cycles", max_cycles);
+        $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
     end
   end
 
