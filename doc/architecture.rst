@@ -347,12 +347,17 @@ drops the held delta, so the only delta for the level is the walk's.
 
 An uncorrectable response marks its context. Once the phase has settled, the
 next step ends the message with a ``FAULT`` record and gives back an order-ID
-entry that an add still owns. A held delta still goes out at the end. The lookup of a held level
-runs after the message's last record, so a fault there is handled like
-background work: no record is sent and the held delta goes out. Reset clears
-the state, every pending and wait flag, the arbiters, the walk bindings, the
-slice and the queues. A load writes every message field, so nothing from the
-previous message on the tag is read.
+entry that an add still owns. That includes an entry inserted by the faulted
+probe itself. The insert can be answered ``OID_OK`` while the best read or the
+own-level lookup of the same phase fails. The fault step then takes the place
+of the probe step that would have marked the entry as owned, so it also
+deletes the entry whenever the probe's insert was answered ``OID_OK``. A later
+add of that ID must not be refused as a duplicate. A held delta still goes out
+at the end. The lookup of a held level runs after the message's last record,
+so a fault there is handled like background work. No record is sent and the
+held delta goes out. Reset clears the state, every pending and wait flag, the
+arbiters, the walk bindings, the slice and the queues. A load writes every
+message field, so nothing from the previous message on the tag is read.
 
 Storage servers
 ---------------

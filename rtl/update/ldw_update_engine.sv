@@ -80,6 +80,7 @@ module ldw_update_engine
   // Crossing test and band
   logic   probe_best_found;
   logic   probe_own_found;
+  logic   probe_inserted;
   logic   probe_band_ok;
   logic   probe_crossing;
   price_t probe_price;
@@ -89,6 +90,7 @@ module ldw_update_engine
   assign probe_best_found = kept.first.status == LVL_OK;
   assign probe_best_price = kept.first.price;
   assign probe_own_found = kept.second.status == LVL_OK;
+  assign probe_inserted = order.probe_insert && (kept.oid.status == OID_OK);
   assign probe_band_ok = market || in_band(probe_price, kept.second.anchor);
   assign probe_crossing = probe_best_found && (market
       || ((order.order_side == SIDE_BUY) ? (probe_price >= probe_best_price)
@@ -168,7 +170,9 @@ module ldw_update_engine
         record = fault_record(tok, terminal);
         phase.rec_valid = 1'b1;
         phase.rec = one_record(record);
-        if (order.owns_entry && !order.resting) begin
+        // An insert answered OK in the faulted probe is not marked owned yet,
+        // because the probe step never ran, so we give that entry back too.
+        if ((order.owns_entry || probe_inserted) && !order.resting) begin
           phase.oid_valid = 1'b1;
           phase.oid =
               oid_request(OID_DELETE, tok.msg.instrument, order_attr.order_id, order.entry_handle);
@@ -183,7 +187,7 @@ module ldw_update_engine
           next.best_level = kept.first.level;
           next.own_level  = kept.second.level;
           next.own_second = 1'b1;
-          if (order.probe_insert && kept.oid.status == OID_OK) begin
+          if (probe_inserted) begin
             next.owns_entry   = 1'b1;
             next.entry_handle = '0;
           end
