@@ -75,6 +75,13 @@ cheap directed and random tests.
        chain over several buckets and two levels, FOK under every policy,
        covered slots, random books, the 1,000-order sweep figure, the
        response bound on short sweeps
+   * - ``ldw_update``
+     - ``update_*``
+     - Random messages against behavioural servers and a reference book,
+       covered-order deltas and reused order IDs, uncorrectable answers
+       injected into order-ID, level and bucket reads at a chosen operation or
+       at random (``+fault_server``, ``+fault_at``, ``+fault_percent``), and
+       reset in the middle of a phase
    * - ``ldw_purge``
      - ``purge_*``
      - Every scope, compaction, the generation watermark, filter reuse, ECC
