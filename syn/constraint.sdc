@@ -49,12 +49,18 @@ foreach port [get_ports -quiet {tables.inst_entry* tables.part_entry* tables.fau
 
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set outputs [all_outputs]
-set plain_inputs [delete_from_list $inputs $table_inputs]
+set plain_inputs [delete_from_list [delete_from_list $inputs $table_inputs] [get_ports rst_n]]
 set plain_outputs [delete_from_list $outputs $table_outputs]
 set_input_delay -max $input_max -clock clk $plain_inputs
 set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk $plain_outputs
 set_output_delay -min $output_min -clock clk $outputs
+
+# The reset comes from the system's reset synchronizer through a buffer tree,
+# not from a unit's logic, so it arrives within 1,000 ps of the edge. Its
+# paths to the outputs (every valid and ready is held low while rst_n is low)
+# are timed by the clock like any input, not as a pass-through.
+set_input_delay -max 1000 -clock clk [get_ports rst_n]
 
 # In cfg the index is an input and the entry an output, in dispatch the other
 # way round

@@ -89,36 +89,47 @@ of four slots). The long run `top_sustained_rate_full` uses the full sizes.
 The logic, not the storage, sets the cell count, so the block is laid out
 unit by unit at the reduced sizes. `make pnr PART=<name>` cuts one instance
 out of `ldw_top` as a flat-port module (`syn/partition.tcl`), then runs the
-stock flow from the one `syn/config.mk` and `syn/constraint.sdc`. The SDC
-gives every port the same budgets, so that a path between two units adds up
-to one cycle (1,400 ps in the sender, 325 ps of wire, 1,400 ps in the
-receiver), and it says how a ready computed from valids passes through a unit.
-`make pnr-table` collects every partition's sign-off summary into one table
-and fails on a partition without one.
+stock flow from the one `syn/config.mk` and `syn/constraint.sdc`.
+`make pnr-synth PART=<name>` stops after synthesis and a static timing run at
+both corners, and `make pnr-table` collects every partition's sign-off summary
+into one table and fails on a partition without one.
 
-| Partition | Instance | Cells after synthesis (`make pnr-synth`) |
-|---|---|---|
-| `ingress` | `u_ingress` | 11,306 |
-| `dispatch` | `u_dispatch` | 17,462 |
-| `cfg` | `u_cfg` | 33,653 |
-| `report` | `u_report` | not synthesized on its own yet |
-| `oid` | `u_oid` | not synthesized on its own yet |
-| `level` | `u_level` | 60,869, over the limit |
-| `bucket` | `u_bucket` | not synthesized on its own yet |
-| `purge` | `u_purge` | not synthesized on its own yet |
-| `update_context` | `u_update.g_context[0].u_context` | not synthesized on its own yet |
-| `update_engine` | `u_update.u_engine` | not synthesized on its own yet |
-| `update_start` | `u_update.u_start` | not synthesized on its own yet |
-| `walk_context` | `u_walk.u_context0` | 43,918 |
+The SDC gives every port the same budgets, so that a path between two units
+adds up to one cycle: 1,400 ps in the sender, 325 ps of wire and 1,400 ps in
+the receiver. A ready that a unit computes from the valids it receives may
+pass through it in 225 ps. The cfg table lookups have their own shares,
+because dispatch drives the index from a register and cfg answers without
+one (200 ps in dispatch, 1,200 ps in cfg, 1,075 ps back in dispatch). For
+hold, every port may change 50 ps after the edge at the earliest, so outputs
+must hold 50 ps and input registers get hold buffers for the receiver's clock
+tree. Pins are placed on two layers each way, because several partitions have
+more port bits than cells.
 
-The whole `ldw_top` at these sizes is 578,392 cells after synthesis (the
-first step of `make gls`), against the 600,000 of the plan.
+| Partition | Instance | Cells after synthesis | WC setup slack before placement | Layout (`make pnr`) |
+|---|---|---|---|---|
+| `ingress` | `u_ingress` | 11,306 | +167.5 ps | @INGRESS@ |
+| `dispatch` | `u_dispatch` | 19,917 | +100.7 ps | @DISPATCH@ |
+| `cfg` | `u_cfg` | 33,653 | +155.0 ps | @CFG@ |
+| `report` | `u_report` | 10,315 | +197.9 ps | @REPORT@ |
+| `oid` | `u_oid` | 51,800 | +512.1 ps | not run |
+| `level` | `u_level` | 56,714 | +419.6 ps | not run |
+| `bucket` | `u_bucket` | 44,798 | -573.6 ps | not run |
+| `purge` | `u_purge` | 33,297 | +705.7 ps | not run |
+| `update_context` | `u_update.g_context[0].u_context` | 8,658 | +1,158.3 ps | not run |
+| `update_engine` | `u_update.u_engine` | 28,124 | +461.4 ps | not run |
+| `update_start` | `u_update.u_start` | 1,229 | +1,110.5 ps | not run |
+| `walk_context` | `u_walk.u_context0` | 44,736 | +304.8 ps | @WALK@ |
 
-`ldw_update` as a whole is 131,140 cells, over the 60,000-cell partition
-limit, so its engine, its load step and one of its eight identical context
-entries are the partitions. Its remaining glue (arbiters, request queues and
-the context-table muxes) is not laid out on its own, because cut out of the
-unit it has about 30,600 port bits.
+The cell counts and slacks come from `make pnr-synth PART=<name>` on the
+unit's final RTL. The whole `ldw_top` at these sizes is @GLSCELLS@ cells after
+synthesis (the first step of `make gls`), against the 600,000 of the plan.
+
+`ldw_update` as a whole is 139,029 cells (+473.7 ps, `make pnr-synth
+PART=update`), over the 60,000-cell partition limit, so its engine, its load
+step and one of its eight identical context entries are the partitions. Its
+remaining glue (arbiters, request queues, the first-phase decode and the
+context-table muxes) is not laid out on its own, because cut out of the unit
+it has about 27,800 port bits.
 
 ## Measured results
 
