@@ -107,10 +107,10 @@ more port bits than cells.
 
 | Partition | Instance | Cells after synthesis | WC setup slack before placement | Layout (`make pnr`) |
 |---|---|---|---|---|
-| `ingress` | `u_ingress` | 11,306 | +167.5 ps | @INGRESS@ |
-| `dispatch` | `u_dispatch` | 19,917 | +100.7 ps | @DISPATCH@ |
-| `cfg` | `u_cfg` | 33,653 | +155.0 ps | @CFG@ |
-| `report` | `u_report` | 10,315 | +197.9 ps | @REPORT@ |
+| `ingress` | `u_ingress` | 11,306 | +167.5 ps | PASS: setup +104.3 / +167.2 ps, hold +37.6 / +28.0 ps, 30,555 instances, 1,755 µm² |
+| `dispatch` | `u_dispatch` | 19,917 | +100.7 ps | started, not finished (see the known issues) |
+| `cfg` | `u_cfg` | 33,653 | +155.0 ps | PASS: setup +78.3 / +170.1 ps, hold +44.8 / +15.1 ps, 86,542 instances, 4,627 µm² |
+| `report` | `u_report` | 10,315 | +197.9 ps | PASS: setup +94.2 / +162.0 ps, hold +21.7 / +22.5 ps, 34,162 instances, 2,049 µm² |
 | `oid` | `u_oid` | 51,800 | +512.1 ps | not run |
 | `level` | `u_level` | 56,714 | +419.6 ps | not run |
 | `bucket` | `u_bucket` | 44,798 | -573.6 ps | not run |
@@ -118,11 +118,20 @@ more port bits than cells.
 | `update_context` | `u_update.g_context[0].u_context` | 8,658 | +1,158.3 ps | not run |
 | `update_engine` | `u_update.u_engine` | 28,124 | +461.4 ps | not run |
 | `update_start` | `u_update.u_start` | 1,229 | +1,110.5 ps | not run |
-| `walk_context` | `u_walk.u_context0` | 44,736 | +304.8 ps | @WALK@ |
+| `walk_context` | `u_walk.u_context0` | 44,736 | +304.8 ps | started, not finished (see the known issues) |
 
 The cell counts and slacks come from `make pnr-synth PART=<name>` on the
-unit's final RTL. The whole `ldw_top` at these sizes is @GLSCELLS@ cells after
-synthesis (the first step of `make gls`), against the 600,000 of the plan.
+unit's final RTL. The layout figures are the sign-off check of `make pnr`
+(`syn/pnr_check.tcl`, slow / fast corner) against the final SDC. `cfg` and
+`report` were built with earlier versions of the SDC, because the reset
+budget, the hold share and the table shares changed while they ran, and the
+check was then repeated on their routed results. Under its own earlier SDC,
+which timed the reset as a pass-through, `cfg` missed by 10.7 ps on `rst_n`
+to `s_axil_bvalid`, and `report` passed with +31.3 ps. `ingress` was built
+with the final SDC.
+
+The whole `ldw_top` at these sizes is 567,344 cells after synthesis (the
+first step of `make gls`), against the 600,000 of the plan.
 
 `ldw_update` as a whole is 139,029 cells (+473.7 ps, `make pnr-synth
 PART=update`), over the 60,000-cell partition limit, so its engine, its load
@@ -136,42 +145,50 @@ it has about 27,800 port bits.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
-| 200,000 messages, one per 8 cycles, 256 instruments, full storage sizes | no ingress backpressure | 0 cycles of backpressure in 1,616,589 cycles | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
-| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles of backpressure | `make test-top_sustained_rate` |
-| Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 547 cycles | `make test-top_sweep_target` |
-| FOK version of the same sweep | no requirement | 1,072 cycles | `make test-top_sweep_target` |
+| 200,000 messages, one per 8 cycles, 256 instruments, full storage sizes | no ingress backpressure | 0 cycles of backpressure in 1,616,593 cycles | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
+| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles of backpressure in 161,230 cycles | `make test-top_sustained_rate` |
+| Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles | `make test-top_sweep_target` |
+| FOK version of the same sweep | no requirement | 1,076 cycles | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Line coverage of `rtl/` | 90% | 99.4% (902 of 907 points) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.6% (1,207 of 1,224 points) | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.9% (919 of 929 points) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.5% (1,206 of 1,224 points) | `make coverage` |
 | Test plan cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 stimulus bins | `make coverage` |
 | Formal proofs | all pass | 7 of 7 | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `ldw_update` at the `make pnr` sizes | at most 150,000 cells | 131,140 cells | `make pnr-synth PART=update` |
-| Partitions laid out | every partition | 1 of 12 (`ingress`: every net routed, no DRC violation, setup slack +90.1 ps at the slow and +160.2 ps at the fast corner, hold slack +28.8 ps and +25.8 ps, 30,590 cells, 1,754 square microns) | `make pnr PART=<name>`, `make pnr-table` |
+| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 567,344 cells | `make gls` (synthesis step) |
+| `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 139,029, 19,917 and 44,736 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
+| Full-size synthesis, slow corner, before placement | positive setup slack | 725,452 cells, 524 macros, setup slack +532.3 ps at the slow and +973.5 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +979 ps or better | `make synth` |
+| Gate-level simulation of the `make pnr` sizes from X | one top-level test passes and control outputs are known after reset | PASS | `make gls` |
+| Partitions laid out | every partition | 3 of 12 (`ingress`, `cfg` and `report`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC) | `make pnr PART=<name>`, `make pnr-table` |
+
+`make test`, `make formal`, `make coverage` and `make mutants` ran through
+`.ci/run` on the final RTL. `make synth` ran on the RTL before the bucket's
+answer-credit change and the executor's faulted-probe fix, and `make gls` and
+`top_sustained_rate_full` on the final RTL.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout is not complete | `ingress` is laid out and passes every check (see the results). `cfg` was started three times. The first two detailed routes were stopped by the machine running out of memory while other builds ran, and the third was still in detailed routing when these results were written. The other partitions were not laid out yet, because each takes about an hour per 30,000 cells, so release 1.0 is not declared |
-| The `level` partition is 60,869 cells, just over the 60,000-cell limit | `make pnr-synth PART=level` stops it before floorplan. Its answer queues or its RAM port muxes have to shrink a little further, or it has to be split into its sub-blocks |
-| The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues and context-table muxes have about 30,600 port bits. The engine, the load step and one context entry are partitions of their own |
-| The `cfg` table lookups pass through the unit without a register | `tables.part_index` to `part_entry` and `tables.inst_index` to `inst_entry` take more than the 225 ps that the SDC gives a pass-through, by 333 ps at the full sizes (partition synthesis, before placement) |
-| `make synth` was not run on the final RTL | The last full-size run, before the long-path fixes and the executor rework, gave 949,845 cells, 524 macros and -959.8 ps of setup slack at the slow corner, on a compare chain in the purge scan that has since been replaced by a mux tree (+544.9 ps in the purge partition at full size). The other worst paths were +120 ps or better |
-| `make gls` has not passed on the final RTL | On the netlist before the last fix, `m_axis_rpt_tvalid` and `m_axis_dlt_tvalid` went unknown during traffic. Unwritten bucket data in the empty slots of an order-ID delete row reached the delete queue's SECDED decoder, and its unknown syndrome spread to the order-ID server's valids and from there to the executor. The walk and the purge now send empty slots as zero. Forcing that on the old netlist made `make gls` pass, but the flow was not run again on the fixed RTL. Its synthesis step gave 578,392 cells for the whole block |
-| `top_random_all_long` has not run since the re-anchor fix | It failed after about 7,900 messages when the block refused a re-anchor for orders that a mass cancel covered. That cause is fixed (a re-anchor now waits until every filter opened before it has closed, `make test-top_reanchor_covered`), but the long run (`make test-top_random_all_long LONG=1`) did not finish again in time, so it stays in dv/known_failures.txt |
+| Layout is not complete | `ingress`, `cfg` and `report` are laid out and pass every check. `dispatch` was in detailed routing and `walk_context` in timing repair after global placement (-73.8 ps at the slow corner at the last report) when these results were written. `oid`, `level`, `purge` and the three executor partitions were not started, because a layout takes about an hour per 30,000 cells on this machine, and `bucket` fails its pass-through budget before placement (below). `make pnr-table` therefore fails, and release 1.0 is not declared |
+| The `bucket` partition misses its pass-through budget by 573.6 ps before placement | The update request's decode, address mux, pending-row compare and priority chain reach the walk and purge readies in about 800 ps, against the 225 ps the SDC gives a pass-through. The flat `make synth` has more than +900 ps on the same logic, so the chip meets timing and only the partition budget fails. Readies taken from registers with a skid per port would fix it, but the walk assumes a read is answered a fixed time after it is taken, and the update port would have to drop its own register slice to keep the add latency. Not done |
+| The `dispatch` table index ports have +100.7 ps before placement, below the +150 ps aimed at | Each index is driven straight from its own register, and the clock-to-output delay alone is about 100 ps at the slow corner |
+| The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues, first-phase decode and context-table muxes have about 27,800 port bits. The engine, the load step and one context entry are partitions of their own |
+| `ldw_update_first` is instantiated twice | The glue uses it to load a context and `ldw_update_start` uses it to build the first-phase record. Its cell cost was not measured |
 | The walk response bound is proven for level answers within 12 cycles | Under load the level server answers in 8 to 17 cycles for reads and writes and 11 to 19 for next and delete, so most top-level sweeps fall outside the proven environment, and the simulation check `a_response_time` skips those commands (`make formal`, `make test-walk_response_time`) |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | Every skip produces a record and the report port takes two records per cycle for both contexts together. With two own orders per bucket the rate of one bucket every two cycles per context is met (`make test-walk_skip_rate`) |
 | The purge leaves a bucket with a bad link word, or a bad attribute word under a valid status, as it is | A bad link also ends the walk of the level, which then keeps its recorded totals less the removed orders and is never deleted. The specification does not cover these cases |
 | A compaction pass that drops a damaged order with no mass cancel open sends its delta with epoch 0 | The purge does not see the active epoch |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark, and an instrument with a busy sweep stays marked |
-| An executor fault right after a covered order's removal has no test | The unit testbench injects no faults (design review row 23) |
+| The executor's fault tests inject errors into reads only | Failed writes (create, delete, insert, allocate) and the walk's fault bit are not injected, the servers' write-back of damaged words is not modelled, and after a fault the unit testbench rebuilds its book from the servers' storage rather than predicting it (`make test-update_fault_midphase`) |
+| The `FAULT` record's `TERMINAL` flag for a requeued modify is not named by the specification | The design sets it when the modified order has left the book, which matches the flag's definition, and the executor's testbench expects that |
 | Two cases of the storage-error rules are open in the specification | An add that reuses a lost order ID while that order still rests, and whether a mass cancel removes damaged orders outside its scope. The book model fails a test that meets either rather than guess |
 | The two-deltas defect of an add that reuses a covered order's ID cannot be seen at the ports | A first delta looks like a legal background removal at the boundary before the add, so `top_covered_reuse` passed before the fix too. `make test-update_covered_reuse` catches it |
 | The compaction hazard defect is not seen at the ports at these sizes | `top_compaction_idle` passed before the fix too. `make test-purge_compact_idle` catches it (370 hazard grants before, 2 after) |
+| The scoreboard matches a delta to the first waiting message on its level whose totals fit | A correct delta can be taken as a later message's, and the ones after it are then flagged, so `top_load_records_same_size` fails and is listed in dv/known_failures.txt (design review row 31). The same greedy match could also accept a wrong delta |
 | The book model applies a commit's shadow copy 32 cycles after the block does | A shadow write inside that gap would leak into the earlier commit, and the scoreboard keeps one commit window. `top_random_all` settles before every commit to stay clear of both |
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (dv/top/README.rst) |
-| Some stimulus bins are hit only once or twice over the three CI seeds | A change in design timing could leave one unhit, which `make coverage` reports as a failure |
-| In the level and bucket servers `req_ready` depends on `rsp_ready` in the same cycle | Every consumer ties `rsp_ready` high today, so the path is not live |
-| `ldw_oid.sv` (about 670 lines), `ldw_purge_level.sv` (about 690) and `ldw_level.sv` (about 700, 610 of logic) exceed about 600 lines | Most of the excess is declarations and port maps |
+| `top_random_all_long` passed on the stimulus before the last weight change only | With seed 4 it took 40,009 messages in 893,563 cycles without an error. The run on the final stimulus was stopped after 39 minutes without an error |
+| A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
+| The bucket proof can run past the time limit of formal/run.sh on a loaded machine | Its bounded check took 521 s once under load, against 400 s |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
