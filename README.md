@@ -108,7 +108,7 @@ more port bits than cells.
 | Partition | Instance | Cells after synthesis | WC setup slack before placement | Layout (`make pnr`) |
 |---|---|---|---|---|
 | `ingress` | `u_ingress` | 11,306 | +167.5 ps | PASS: setup +104.3 / +167.2 ps, hold +37.6 / +28.0 ps, 30,555 instances, 1,755 µm² |
-| `dispatch` | `u_dispatch` | 19,917 | +100.7 ps | started, not finished (see the known issues) |
+| `dispatch` | `u_dispatch` | 19,917 | +100.7 ps | FAIL: setup -165.9 / +2.8 ps, hold +67.0 / -5.0 ps, 2 router DRC violations, 54,731 instances, 3,528 µm² |
 | `cfg` | `u_cfg` | 33,653 | +155.0 ps | PASS: setup +78.3 / +170.1 ps, hold +44.8 / +15.1 ps, 86,542 instances, 4,627 µm² |
 | `report` | `u_report` | 10,315 | +197.9 ps | PASS: setup +94.2 / +162.0 ps, hold +21.7 / +22.5 ps, 34,162 instances, 2,049 µm² |
 | `oid` | `u_oid` | 51,800 | +512.1 ps | not run |
@@ -170,7 +170,7 @@ answer-credit change and the executor's faulted-probe fix, and `make gls` and
 
 | Item | Reason |
 |---|---|
-| Layout is not complete | `ingress`, `cfg` and `report` are laid out and pass every check. `dispatch` was in detailed routing and `walk_context` in timing repair after global placement (-73.8 ps at the slow corner at the last report) when these results were written. `oid`, `level`, `purge` and the three executor partitions were not started, because a layout takes about an hour per 30,000 cells on this machine, and `bucket` fails its pass-through budget before placement (below). `make pnr-table` therefore fails, and release 1.0 is not declared |
+| Layout is not complete | `ingress`, `cfg` and `report` are laid out and pass every check. `dispatch` was laid out once and fails: its table index outputs miss by 165.9 ps at the slow corner because the 200 ps share of the SDC leaves out the partition's own clock insertion delay (224 ps on the worst path), it has 2 router DRC violations and -5.0 ps of hold at the fast corner. `walk_context` in timing repair after global placement (-73.8 ps at the slow corner at the last report) when these results were written. `oid`, `level`, `purge` and the three executor partitions were not started, because a layout takes about an hour per 30,000 cells on this machine, and `bucket` fails its pass-through budget before placement (below). `make pnr-table` therefore fails, and release 1.0 is not declared |
 | The `bucket` partition misses its pass-through budget by 573.6 ps before placement | The update request's decode, address mux, pending-row compare and priority chain reach the walk and purge readies in about 800 ps, against the 225 ps the SDC gives a pass-through. The flat `make synth` has more than +900 ps on the same logic, so the chip meets timing and only the partition budget fails. Readies taken from registers with a skid per port would fix it, but the walk assumes a read is answered a fixed time after it is taken, and the update port would have to drop its own register slice to keep the add latency. Not done |
 | The `dispatch` table index ports have +100.7 ps before placement, below the +150 ps aimed at | Each index is driven straight from its own register, and the clock-to-output delay alone is about 100 ps at the slow corner |
 | The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues, first-phase decode and context-table muxes have about 27,800 port bits. The engine, the load step and one context entry are partitions of their own |
