@@ -792,17 +792,43 @@ a background-loss entry (kind 5) only when background work lost the entry,
 because no record reports that loss. The order of a
 lost entry stays in the book, where a sweep or a mass cancel can still reach
 it, but a cancel or modify that names it is rejected with ``UNKNOWN_ID``.
+Every lost entry is also counted in ``LOST_OID_ENTRIES``. An add that reuses
+the order ID of a lost entry while that order still rests is accepted, because
+the table no longer knows the ID. The book then holds two orders with that ID.
+The older one leaves only through a sweep or a mass cancel, and its records
+carry the same ID, while a cancel or modify of the ID acts on the newer one.
 
-A slot whose status word does not decode is counted as empty by the mass-cancel
-removal and compaction, which write it back empty, and its order, if it held
-one, leaves the book without a record. After such a pass the level's order
-count and total quantity are computed again from the orders that remain, and
-its delta carries those totals. A delta from a compaction pass with no mass
-cancel carries the epoch that is active when the delta is sent. A level left
-with no order is deleted and its buckets, the damaged one included, go back to
-the free list, because allocation writes every word of a bucket again. A mass
-cancel of the instrument is therefore how software recovers the levels of a
-fault-halted instrument.
+An operation that needs a word that does not decode answers with a fault and
+is not carried out, apart from the write-back of that word. A later operation
+on the same row sees the written-back row. This holds for a level delete too:
+the level keeps its record, its chain and whatever of its hash entry and
+bitmap bit survived, and none of its buckets is freed, because a chain is
+handed back to the free list only after its level's delete has succeeded. A
+later delete of the level succeeds even when its hash entry was lost, so the
+level can still be removed.
+
+A slot whose status word does not decode, or whose attribute word does not
+decode while its status word says valid, is counted as empty by the mass-cancel
+removal and compaction, whatever the scope of the filter, because its owner
+cannot be known. They write it back empty, and its order, if it held one, leaves
+the book without a record. A link word that does not decode cuts the chain
+there, because its next pointer is lost. The pass makes that bucket the tail of
+the level and rewrites its link without a next bucket, and the buckets behind it
+are counted in ``LOST_BUCKETS`` and never used again. Their orders leave the
+book without a record. At the end of the pass over a level, the orders that left
+it without a record are counted in ``LOST_ORDERS``. That count is the level's
+recorded order count before the pass, less the orders the pass removed with a
+record, less the orders that remain. After such a pass the level's order count
+and total quantity are computed again from the orders that remain, and its delta
+carries those totals. A delta from a compaction pass with no mass cancel carries
+the epoch that is active when the delta is sent. A level left with no order is
+deleted and its buckets, the damaged one included, go back to the free list,
+because allocation writes every word of a bucket again. A mass cancel of the
+instrument is therefore how software recovers the levels of a fault-halted
+instrument. After one uncorrectable error in a word that belongs to an
+instrument (a bucket word, a level record, a side row or a bitmap word), that
+mass cancel leaves the instrument with no level and no order, counts what it
+could not reach, and changes no other instrument's book.
 
 No error event is dropped between a storage unit and the error log. A server
 whose event buffer is full holds back its own operations until the event is
