@@ -798,14 +798,25 @@ the table no longer knows the ID. The book then holds two orders with that ID.
 The older one leaves only through a sweep or a mass cancel, and its records
 carry the same ID, while a cancel or modify of the ID acts on the newer one.
 
-An operation that needs a word that does not decode answers with a fault and
-is not carried out, apart from the write-back of that word. A later operation
-on the same row sees the written-back row. This holds for a level delete too:
-the level keeps its record, its chain and whatever of its hash entry and
-bitmap bit survived, and none of its buckets is freed, because a chain is
-handed back to the free list only after its level's delete has succeeded. A
-later delete of the level succeeds even when its hash entry was lost, so the
-level can still be removed.
+An operation that needs a word that does not decode answers with a fault and is
+not carried out, apart from the write-back of that word. A later operation on
+the same row sees the written-back row. A bitmap word is written back empty and
+its summary bit cleared, because the levels it marked are still found by the
+mass-cancel scan of the level pool. A side row is written back with an empty
+summary and no best price, and since its anchor is then unknown, software re-
+anchors that side once the instrument is recovered. These rules hold for a level
+delete too. The level keeps its record, its chain and whatever of its hash entry
+and bitmap bit survived, and none of its buckets is freed, because a chain goes
+back to the free list only after its level's delete has succeeded. The orders
+the message removed are already gone from the chain, and the message has already
+sent the level's delta with the totals it left. A later delete of the level
+succeeds even when its hash entry was lost, and when the key has meanwhile been
+created again for a new level, that delete releases only the old record and
+leaves the new level's bitmap bit alone. The recovery pass that deletes the
+level sends one more delta for it with total and count 0. A message whose
+operation faults after its order already ended (filled in full by its sweep, or
+removed as a requeued modify) sends its ``FAULT`` record without ``TERMINAL``,
+because the order has had its terminal report.
 
 A slot whose status word does not decode, or whose attribute word does not
 decode while its status word says valid, is counted as empty by the mass-cancel
