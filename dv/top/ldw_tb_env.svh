@@ -305,6 +305,7 @@ class ldw_env;
 
   function void echo(ldw_outcome o);
     ldw_delta d;
+    bit       echoed[bit [40:0]];
     foreach (o.records[i]) echo_record(o.records[i]);
     foreach (o.unordered[i]) echo_record(o.unordered[i]);
     foreach (o.mass_cancels[i]) echo_record(o.mass_cancels[i]);
@@ -322,6 +323,8 @@ class ldw_env;
     end
     foreach (o.covered[i]) begin
       bit [40:0] k = o.covered[i].level;
+      if (echoed.exists(k)) continue;
+      echoed[k]    = 1'b1;
       d            = new();
       d.instrument = k[40:33];
       d.side       = k[32];

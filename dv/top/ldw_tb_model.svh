@@ -16,8 +16,10 @@ class ldw_order;
   bit [15:0] stp_key;
   bit [31:0] stamp;
 
-  // Storage errors: a status word that does not decode, an order-ID entry lost
+  // Storage errors: a slot that does not decode, a bucket behind a cut link,
+  // an order-ID entry lost
   bit        damaged;
+  bit        cut_off;
   bit        id_lost;
 
   function bit [71:0] key();
@@ -29,7 +31,8 @@ class ldw_level;
   bit       [ 7:0] instrument;
   bit              side;
   bit       [31:0] price;
-  ldw_order        orders     [$];
+  ldw_order        orders      [$];
+  int              cut_buckets;
 
   function bit [47:0] total();
     bit [47:0] sum = 0;
@@ -63,6 +66,7 @@ class ldw_covered;
   bit [40:0] level;
   bit [31:0] quantity;
   bit [71:0] order;
+  bit        empty_level;
 endclass
 
 class ldw_outcome;
@@ -121,7 +125,21 @@ class ldw_model;
   // Orders that left the book without a record, and cases the specification leaves open
   bit                   silent[bit                    [71:0]];
   string                open_cases             [  $];
-  bit                   oid_fault[int];
+  int                   oid_fault[int];
+
+  // Resting orders whose order-ID entry is lost, so their ID is free again
+  ldw_order             lost_ids               [  $];
+
+  // Levels whose delete faulted, kept by the block with an empty chain until
+  // a mass cancel of the instrument deletes them
+  bit                   delete_fault[bit              [ 8:0]];
+  bit                   stale_levels[bit              [40:0]];
+  bit                   level_faulted;
+
+  // Saturating counters of LOST_BUCKETS, LOST_ORDERS and LOST_OID_ENTRIES
+  int unsigned          lost_buckets;
+  int unsigned          lost_orders;
+  int unsigned          lost_oid_entries;
 
   // Counters as the registers should show them
   int unsigned          cnt_msg                [  5];
@@ -190,6 +208,13 @@ class ldw_model;
     silent.delete();
     open_cases.delete();
     oid_fault.delete();
+    lost_ids.delete();
+    delete_fault.delete();
+    stale_levels.delete();
+    level_faulted    = 1'b0;
+    lost_buckets     = 0;
+    lost_orders      = 0;
+    lost_oid_entries = 0;
     foreach (cnt_msg[i]) cnt_msg[i] = 0;
     foreach (cnt_reject[i]) cnt_reject[i] = 0;
     foreach (cnt_stp[i]) cnt_stp[i] = 0;
@@ -303,49 +328,104 @@ class ldw_model;
 
   // Storage errors
 
-  // The status words of these orders no longer decode. The next mass-cancel
-  // removal that covers one drops it without a record.
-  function void damage_orders(bit [7:0] instrument);
-    foreach (orders[k]) if (orders[k].instrument == instrument) orders[k].damaged = 1'b1;
+  function int unsigned saturate(int unsigned count, int unsigned step);
+    longint sum = longint'(count) + longint'(step);
+    return sum > 64'hffff_ffff ? 32'hffff_ffff : int'(sum);
   endfunction
 
-  // The order stays in the book, but a cancel or modify can no longer find it
+  // Every resting order, those with a lost order-ID entry included
+  function void resting_orders(ref ldw_order list[$]);
+    list.delete();
+    foreach (orders[k]) list.push_back(orders[k]);
+    foreach (lost_ids[i]) list.push_back(lost_ids[i]);
+  endfunction
+
+  function int resting_count();
+    return orders.num() + lost_ids.size();
+  endfunction
+
+  function bit holds(ldw_order o);
+    if (o.id_lost) begin
+      foreach (lost_ids[i]) if (lost_ids[i] == o) return 1'b1;
+      return 1'b0;
+    end
+    return orders.exists(o.key()) && orders[o.key()] == o;
+  endfunction
+
+  // The slots of these orders no longer decode (status word, or attribute
+  // word under a valid status). The next pass over their level drops them
+  // without a record.
+  function void damage_orders(bit [7:0] instrument);
+    ldw_order list[$];
+    resting_orders(list);
+    foreach (list[i]) if (list[i].instrument == instrument) list[i].damaged = 1'b1;
+  endfunction
+
+  function void damage_order(bit [7:0] instrument, bit [63:0] order_id);
+    bit [71:0] k = order_key(instrument, order_id);
+    if (orders.exists(k)) orders[k].damaged = 1'b1;
+  endfunction
+
+  // The link word behind the first kept orders of a level no longer decodes.
+  // The orders after them sit in the given number of buckets, which the next
+  // pass over the level cuts off.
+  function void cut_chain(bit [7:0] instrument, bit side, bit [31:0] price, int kept, int buckets);
+    ldw_level lvl = levels[level_key(instrument, side, price)];
+    for (int i = kept; i < lvl.orders.size(); i++) lvl.orders[i].cut_off = 1'b1;
+    lvl.cut_buckets = buckets;
+  endfunction
+
+  // The order stays in the book, but a cancel or modify can no longer find
+  // it, and an add may use its ID again
   function void lose_order_id(bit [7:0] instrument, bit [63:0] order_id);
     bit [71:0] k = order_key(instrument, order_id);
-    if (orders.exists(k)) orders[k].id_lost = 1'b1;
+    if (!orders.exists(k)) return;
+    orders[k].id_lost = 1'b1;
+    lost_ids.push_back(orders[k]);
+    orders.delete(k);
   endfunction
 
-  // The next cancel or modify on the instrument reads an order-ID row that
-  // does not decode. It ends with FAULT, the instrument is fault-halted and
-  // the named order, if live, loses its entry.
-  function void expect_oid_fault(int instrument);
-    oid_fault[instrument] = 1'b1;
+  // The next cancel or modify on the instrument reads order-ID words that do
+  // not decode, as many as given. It ends with FAULT, the instrument is
+  // fault-halted and the named order, if live, loses its entry.
+  function void expect_oid_fault(int instrument, int entries = 1);
+    oid_fault[instrument] = entries;
   endfunction
 
   function bit oid_fault_now();
-    ldw_record r;
     if (!oid_fault.exists(msg.instrument)) return 1'b0;
+    lost_oid_entries = saturate(lost_oid_entries, oid_fault[msg.instrument]);
     oid_fault.delete(msg.instrument);
-    r          = record(REC_FAULT, msg.instrument);
-    r.order_id = msg.order_id;
-    r.other    = msg.seq_num;
-    r.code     = RJ_ENGINE_FAULT;
-    emit(r);
-    fault_halt[msg.instrument] = 1'b1;
+    fault(8'h00);
     lose_order_id(msg.instrument, msg.order_id);
     return 1'b1;
   endfunction
 
+  // The next level delete on this side of the instrument reads a bitmap word
+  // or side row that does not decode
+  function void expect_delete_fault(bit [7:0] instrument, bit side);
+    delete_fault[{instrument, side}] = 1'b1;
+  endfunction
+
+  function void fault(bit [7:0] flags);
+    ldw_record r = record(REC_FAULT, msg.instrument);
+    r.order_id = msg.order_id;
+    r.other    = msg.seq_num;
+    r.code     = RJ_ENGINE_FAULT;
+    r.flags    = flags;
+    emit(r);
+    fault_halt[msg.instrument] = 1'b1;
+  endfunction
+
   function bit known(bit [71:0] k);
-    return orders.exists(k) && !orders[k].id_lost;
+    return orders.exists(k);
   endfunction
 
   // A message that reads a damaged slot ends with FAULT, which only a check by rule follows
   function void meet_damaged(ldw_order o);
-    if (o.damaged)
+    if (o.damaged || o.cut_off)
       open_cases.push_back(
-          $sformatf(
-          "message meets order %0d with a damaged status word: %s", o.order_id, msg.describe()));
+          $sformatf("message meets order %0d in a damaged bucket: %s", o.order_id, msg.describe()));
   endfunction
 
   // Book queries
@@ -415,9 +495,9 @@ class ldw_model;
   function bit [7:0] capacity_code(bit [7:0] instrument, bit side, bit [31:0] price);
     bit new_level = !levels.exists(level_key(instrument, side, price));
     if (new_level && levels.num() >= int'(level_count)) return RJ_LEVEL_FULL;
-    if (orders.num() >= 4 * int'(bucket_count)) return RJ_BUCKET_FULL;
+    if (resting_count() >= 4 * int'(bucket_count)) return RJ_BUCKET_FULL;
     if ((new_level && levels.num() * 10 >= int'(level_count) * 9) ||
-        orders.num() * 10 >= int'(bucket_count) * 9)
+        resting_count() * 10 >= int'(bucket_count) * 9)
       near_capacity_warnings++;
     return 0;
   endfunction
@@ -426,7 +506,7 @@ class ldw_model;
   function bit capacity_allowed(bit [7:0] instrument, bit side, bit [31:0] price);
     bit new_level = !levels.exists(level_key(instrument, side, price));
     if (new_level && levels.num() * 10 >= int'(level_count) * 9) return 1'b1;
-    if (orders.num() * 10 >= int'(bucket_count) * 9) return 1'b1;
+    if (resting_count() * 10 >= int'(bucket_count) * 9) return 1'b1;
     return orders.num() * 2 >= 2 * int'(oid_rows) * 4 + 8;
   endfunction
 
@@ -441,7 +521,7 @@ class ldw_model;
         break;
       end
     end
-    orders.delete(o.key());
+    forget(o);
     if (lvl.orders.size() == 0) drop_level(lvl);
     cnt_acks--;
     cnt_reject[code[4:0]]++;
@@ -564,8 +644,35 @@ class ldw_model;
     ldw_order o = lvl.orders[position];
     touch(lvl);
     lvl.orders.delete(position);
-    orders.delete(o.key());
-    if (lvl.orders.size() == 0) drop_level(lvl);
+    forget(o);
+    if (lvl.orders.size() == 0) empty_level(lvl);
+  endfunction
+
+  function void forget(ldw_order o);
+    if (!o.id_lost) begin
+      orders.delete(o.key());
+      return;
+    end
+    foreach (lost_ids[i]) begin
+      if (lost_ids[i] == o) begin
+        lost_ids.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // A faulted delete leaves the level with the block. The message has sent
+  // its delta already, and its FAULT record follows its other records.
+  function void empty_level(ldw_level lvl);
+    bit [8:0] k = {lvl.instrument, lvl.side};
+    drop_level(lvl);
+    if (!delete_fault.exists(k)) return;
+    delete_fault.delete(k);
+    stale_levels[level_key(lvl.instrument, lvl.side, lvl.price)] = 1'b1;
+    level_faulted = 1'b1;
+    if (msg.msg_type != MSG_CANCEL)
+      open_cases.push_back($sformatf("level delete faults in a sweep or modify: %s", msg.describe()
+                           ));
   endfunction
 
   function void take_out_order(ldw_order o);
@@ -584,13 +691,14 @@ class ldw_model;
                            bit [1:0] scope, bit [31:0] from_aggressor, bit [31:0] from_resting,
                            bit [7:0] flags);
     ldw_record r = record(REC_STP, aggressor.instrument);
-    r.order_id = aggressor.order_id;
-    r.other    = resting.order_id;
-    r.code     = 8'(policy);
-    r.detail   = 8'(scope);
-    r.price    = from_aggressor;
-    r.quantity = from_resting;
-    r.flags    = flags | side_flag(aggressor.side);
+    r.order_id   = aggressor.order_id;
+    r.other      = resting.order_id;
+    r.code       = 8'(policy);
+    r.detail     = 8'(scope);
+    r.price      = from_aggressor;
+    r.quantity   = from_resting;
+    r.flags      = flags | side_flag(aggressor.side);
+    r.lost_other = resting.id_lost;
     emit(r);
   endfunction
 
@@ -655,6 +763,7 @@ class ldw_model;
           r.quantity = fill;
           r.flags = side_flag(aggressor.side) | (fill == remaining ? FLAG_TERMINAL : 8'h00) |
               (fill == o.remaining ? FLAG_TERMINAL_OTHER : 8'h00);
+          r.lost_other = o.id_lost;
           emit(r);
           touch(lvl);
           remaining -= fill;
@@ -764,12 +873,14 @@ class ldw_model;
       return out;
     end
 
+    level_faulted = 1'b0;
     case (m.msg_type)
       MSG_ADD: process_add();
       MSG_CANCEL: process_cancel();
       MSG_MODIFY: process_modify();
       default: process_mass_cancel();
     endcase
+    if (level_faulted) fault(8'h00);
     close_deltas();
     return out;
   endfunction
@@ -808,9 +919,6 @@ class ldw_model;
       reject(RJ_PRICE_BAND);
       return;
     end
-    if (orders.exists(o.key()) && orders[o.key()].id_lost)
-      open_cases.push_back($sformatf(
-                           "add reuses the lost order ID of a resting order: %s", msg.describe()));
     if (orders.exists(o.key())) begin
       reject(RJ_DUPLICATE_ID);
       return;
@@ -997,10 +1105,13 @@ class ldw_model;
   endfunction
 
   function void process_mass_cancel();
-    ldw_record  r;
-    ldw_order   victims     [$];
-    ldw_covered c;
-    int         removed = 0;
+    ldw_record         r;
+    ldw_order          list        [$];
+    ldw_order          victims     [$];
+    ldw_covered        c;
+    bit                reached     [bit [40:0]];
+    bit         [40:0] stale       [$];
+    int                removed = 0;
 
     generation++;
     r       = record(REC_MASS_ACK, msg.instrument);
@@ -1010,32 +1121,73 @@ class ldw_model;
     r.aux   = msg.mc_value;
     emit(r);
 
-    foreach (orders[k]) begin
-      if (covered_by(orders[k], msg.mc_scope, msg.mc_value, msg.instrument))
-        victims.push_back(orders[k]);
-      else if (orders[k].damaged)
+    // The removal passes over every level that holds a covered order, and
+    // over no level of another instrument when the scope is one instrument
+    resting_orders(list);
+    foreach (list[i])
+    if (covered_by(list[i], msg.mc_scope, msg.mc_value, msg.instrument))
+      reached[level_key(list[i].instrument, list[i].side, list[i].price)] = 1'b1;
+
+    // A damaged slot or a cut-off bucket counts as empty whatever the scope,
+    // so its order leaves with any pass over its level
+    foreach (list[i]) begin
+      ldw_order o = list[i];
+      if (covered_by(o, msg.mc_scope, msg.mc_value, msg.instrument)) victims.push_back(o);
+      else if ((o.damaged || o.cut_off) && reached.exists(level_key(o.instrument, o.side, o.price)))
+        victims.push_back(o);
+      else if ((o.damaged || o.cut_off) && msg.mc_scope != SCOPE_INSTRUMENT)
         open_cases.push_back($sformatf(
                              "damaged order %0d outside the mass cancel may leave with it: %s",
-                             orders[k].order_id,
+                             o.order_id,
                              msg.describe()
                              ));
     end
 
+    // Buckets behind a cut link are lost once the pass reaches them
+    foreach (reached[k]) begin
+      if (levels[k].cut_buckets == 0) continue;
+      lost_buckets = saturate(lost_buckets, levels[k].cut_buckets);
+      levels[k].cut_buckets = 0;
+      fault_halt[k[40:33]] = 1'b1;
+    end
+
+    // A level whose delete faulted is deleted by the pass over its
+    // instrument, which sends one more delta with total and count 0
+    foreach (stale_levels[k]) begin
+      if (msg.mc_scope != SCOPE_INSTRUMENT)
+        open_cases.push_back($sformatf(
+                             "a mass cancel of scope %0d may delete the level %h: %s",
+                             msg.mc_scope,
+                             k,
+                             msg.describe()
+                             ));
+      else if (k[40:33] == msg.instrument) stale.push_back(k);
+    end
+    foreach (stale[i]) begin
+      c             = new();
+      c.level       = stale[i];
+      c.empty_level = 1'b1;
+      out.covered.push_back(c);
+      stale_levels.delete(stale[i]);
+    end
+
     // Covered orders leave the model book now and the block's book later, so
-    // their removal is checked by rule rather than as a delta of this message.
-    // A damaged slot counts as empty, so its order leaves without a record
+    // their removal is checked by rule rather than as a delta of this message
     foreach (victims[i]) begin
       ldw_order o = victims[i];
       ldw_level lvl = levels[level_key(o.instrument, o.side, o.price)];
-      if (o.damaged) begin
-        silent[o.key()] = 1'b1;
+      if (o.damaged || o.cut_off) begin
+        silent[o.key()]          = 1'b1;
+        lost_orders              = saturate(lost_orders, 1);
+        fault_halt[o.instrument] = 1'b1;
       end else begin
-        r          = record(REC_MASS_CANCEL, o.instrument);
-        r.order_id = o.order_id;
-        r.other    = generation;
-        r.price    = o.price;
-        r.quantity = o.remaining;
-        r.flags    = FLAG_TERMINAL | side_flag(o.side);
+        r            = record(REC_MASS_CANCEL, o.instrument);
+        r.order_id   = o.order_id;
+        r.other      = generation;
+        r.price      = o.price;
+        r.quantity   = o.remaining;
+        r.flags      = FLAG_TERMINAL | side_flag(o.side);
+        r.lost_order = o.id_lost;
         out.mass_cancels.push_back(r);
         removed++;
       end
@@ -1050,7 +1202,7 @@ class ldw_model;
           break;
         end
       end
-      orders.delete(o.key());
+      forget(o);
       if (lvl.orders.size() == 0) drop_level(lvl);
     end
     cnt_mass_removed += removed;

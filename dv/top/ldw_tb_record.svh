@@ -22,6 +22,11 @@ class ldw_record;
   bit       [ 7:0] epoch_max;
   bit              skip_aux;
 
+  // The order in order_id or other is the older of two resting orders with
+  // that ID, whose order-ID entry was lost
+  bit              lost_order;
+  bit              lost_other;
+
   // Set on the ACK_ADD of an add that may meet a capacity reject instead
   bit              capacity_optional;
   ldw_order        optional_order;

@@ -17,6 +17,9 @@ endclass
 class ldw_quantity_list;
   bit [31:0] items     [$];
   int        covered_by[$];
+
+  // Mass cancels that delete the level with total and count 0 and remove no order
+  int        empty_by  [$];
 endclass
 
 // Life of one order as seen on the report stream
@@ -84,6 +87,10 @@ class ldw_scoreboard;
   ldw_delta                last_seen[bit            [ 40:0]];
   ldw_life                 lives[bit                [ 71:0]];
 
+  // The older of two orders with one ID, after its order-ID entry was lost
+  ldw_life                 older_lives[bit          [ 71:0]];
+  int                      zero_deltas[bit          [ 40:0]];
+
   // Commit windows by the epoch they leave: the message indices seen under
   // the old and the new epoch, and the window of each message in one
   int                      window_old[int];
@@ -150,6 +157,8 @@ class ldw_scoreboard;
     resting.delete();
     proven_gone.delete();
     lives.delete();
+    older_lives.delete();
+    zero_deltas.delete();
     by_rule.delete();
     rule_msgs.delete();
     rule_faulted.delete();
@@ -198,6 +207,11 @@ class ldw_scoreboard;
     foreach (o.unordered[i]) unordered.push_back(o.unordered[i]);
     foreach (o.mass_cancels[i]) begin
       ldw_record r = o.mass_cancels[i];
+      if (mass_cancels.exists(mass_key(r)))
+        error($sformatf(
+              "two covered orders share an ID, so their records cannot be told apart: %s",
+              r.describe()
+              ));
       mass_cancels[mass_key(r)] = r;
       if (!mass_open.exists(r.other[31:0])) mass_open[r.other[31:0]] = 0;
       mass_open[r.other[31:0]]++;
@@ -208,6 +222,10 @@ class ldw_scoreboard;
     end
     foreach (o.covered[i]) begin
       if (!covered.exists(o.covered[i].level)) covered[o.covered[i].level] = new();
+      if (o.covered[i].empty_level) begin
+        covered[o.covered[i].level].empty_by.push_back(o.index);
+        continue;
+      end
       covered[o.covered[i].level].items.push_back(o.covered[i].quantity);
       covered[o.covered[i].level].covered_by.push_back(o.index);
     end
@@ -287,7 +305,7 @@ class ldw_scoreboard;
       check_by_rule(r);
       return;
     end
-    observe(r);
+    observe(r, expectation(r));
 
     if (r.rec_type == REC_MASS_CANCEL) begin
       bit [103:0] k = mass_key(r);
@@ -460,8 +478,22 @@ class ldw_scoreboard;
 
   // Invariants on the report stream alone
 
-  function ldw_life live(bit [7:0] instrument, bit [63:0] order_id, ldw_record r);
+  // The expected record that the block's record will be compared with
+  function ldw_record expectation(ldw_record r);
+    if (r.rec_type == REC_MASS_CANCEL)
+      return mass_cancels.exists(mass_key(r)) ? mass_cancels[mass_key(r)] : null;
+    if (!expected.exists(r.instrument) || expected[r.instrument].items.size() == 0) return null;
+    return expected[r.instrument].items[0];
+  endfunction
+
+  function ldw_life live(bit [7:0] instrument, bit [63:0] order_id, ldw_record r, bit older = 1'b0);
     bit [71:0] k = order_key(instrument, order_id);
+    if (older && older_lives.exists(k)) begin
+      if (older_lives[k].terminals > 0)
+        error($sformatf("record after the terminal record of order %0d: %s", order_id, r.describe()
+              ));
+      return older_lives[k];
+    end
     if (!lives.exists(k)) begin
       error($sformatf("record names an order never acknowledged: %s", r.describe()));
       lives[k] = new();
@@ -476,17 +508,22 @@ class ldw_scoreboard;
     l.terminals++;
   endfunction
 
-  function void observe(ldw_record r);
+  function void observe(ldw_record r, ldw_record hint);
     ldw_life a;
     ldw_life b;
     bit [71:0] k;
     bit [63:0] left;
+    bit older_order = hint != null && hint.lost_order;
+    bit older_other = hint != null && hint.lost_other;
 
     case (r.rec_type)
       REC_ACK_ADD: begin
         k = order_key(r.instrument, r.order_id);
-        if (lives.exists(k) && lives[k].terminals == 0)
-          error($sformatf("ACK_ADD for an order that is still live: %s", r.describe()));
+        if (lives.exists(k) && lives[k].terminals == 0) begin
+          if (lives[k].order != null && lives[k].order.id_lost && !older_lives.exists(k))
+            older_lives[k] = lives[k];
+          else error($sformatf("ACK_ADD for an order that is still live: %s", r.describe()));
+        end
         a             = new();
         a.quantity_in = r.quantity;
         a.side        = r.flags[2];
@@ -510,7 +547,7 @@ class ldw_scoreboard;
         end
       end
       REC_CANCEL, REC_EXPIRE, REC_MASS_CANCEL: begin
-        a = live(r.instrument, r.order_id, r);
+        a = live(r.instrument, r.order_id, r, older_order);
         a.quantity_out += r.quantity;
         end_life(a, r.flags[0], r);
       end
@@ -520,7 +557,7 @@ class ldw_scoreboard;
       end
       REC_TRADE, REC_STP: begin
         a = live(r.instrument, r.order_id, r);
-        b = live(r.instrument, r.other, r);
+        b = live(r.instrument, r.other, r, older_other);
         if (r.rec_type == REC_TRADE) begin
           trades_seen++;
           a.quantity_out += r.quantity;
@@ -632,6 +669,8 @@ class ldw_scoreboard;
         covered[k].covered_by.delete(i);
       end
     end
+    for (int i = covered[k].empty_by.size() - 1; i >= 0; i--)
+    if (covered[k].empty_by[i] < reference_index) covered[k].empty_by.delete(i);
   endfunction
 
   function bit value_ok(ldw_delta d, bit [15:0] count, bit [47:0] total, int reference_index,
@@ -652,6 +691,9 @@ class ldw_scoreboard;
     if (!covered.exists(k)) return 1'b0;
     foreach (covered[k].covered_by[i])
     if (covered[k].covered_by[i] >= gone_before && covered[k].covered_by[i] < removable_before)
+      return 1'b1;
+    foreach (covered[k].empty_by[i])
+    if (covered[k].empty_by[i] >= gone_before && covered[k].empty_by[i] < removable_before)
       return 1'b1;
     return 1'b0;
   endfunction
@@ -926,6 +968,10 @@ class ldw_scoreboard;
     ldw_reading_set        s;
 
     deltas_checked++;
+    if (d.count == 0 && d.total == 0) begin
+      if (!zero_deltas.exists(k)) zero_deltas[k] = 0;
+      zero_deltas[k]++;
+    end
     if (d.side_invalid || d.reserved != 0) error($sformatf("malformed delta: %s", d.describe()));
     if (int'(d.instrument) >= int'(instr_count)) begin
       error($sformatf("delta on an unknown instrument: %s", d.describe()));
@@ -1030,10 +1076,34 @@ class ldw_scoreboard;
     return n;
   endfunction
 
+  function void check_life(bit [71:0] k, ldw_life l);
+    bit [63:0] left = l.quantity_in - l.quantity_out;
+    ldw_order o = l.order;
+    if (by_rule.exists(k[71:64]) || model.silent.exists(k)) return;
+    if (o == null && model.orders.exists(k)) o = model.orders[k];
+    if (o != null && model.holds(o)) begin
+      if (l.terminals != 0) error($sformatf("resting order %h has a terminal record", k));
+      if (left != 64'(o.remaining))
+        error($sformatf(
+              "order %h: quantity in %0d out %0d, resting %0d",
+              k,
+              l.quantity_in,
+              l.quantity_out,
+              o.remaining
+              ));
+    end else begin
+      if (l.terminals != 1)
+        error($sformatf("order %h ended with %0d terminal records", k, l.terminals));
+      if (left != 0)
+        error($sformatf(
+              "order %h: quantity in %0d out %0d, nothing resting", k, l.quantity_in, l.quantity_out
+              ));
+    end
+  endfunction
+
   function void final_check();
     bit [47:0] total;
     bit [15:0] count;
-    bit [63:0] left;
 
     close_readings();
     foreach (model.open_cases[i])
@@ -1081,30 +1151,7 @@ class ldw_scoreboard;
     end
 
     // Conservation and terminal records per order
-    foreach (lives[k]) begin
-      if (by_rule.exists(k[71:64]) || model.silent.exists(k)) continue;
-      left = lives[k].quantity_in - lives[k].quantity_out;
-      if (model.orders.exists(k)) begin
-        if (lives[k].terminals != 0) error($sformatf("resting order %h has a terminal record", k));
-        if (left != 64'(model.orders[k].remaining))
-          error($sformatf(
-                "order %h: quantity in %0d out %0d, resting %0d",
-                k,
-                lives[k].quantity_in,
-                lives[k].quantity_out,
-                model.orders[k].remaining
-                ));
-      end else begin
-        if (lives[k].terminals != 1)
-          error($sformatf("order %h ended with %0d terminal records", k, lives[k].terminals));
-        if (left != 0)
-          error($sformatf(
-                "order %h: quantity in %0d out %0d, nothing resting",
-                k,
-                lives[k].quantity_in,
-                lives[k].quantity_out
-                ));
-      end
-    end
+    foreach (lives[k]) check_life(k, lives[k]);
+    foreach (older_lives[k]) check_life(k, older_lives[k]);
   endfunction
 endclass

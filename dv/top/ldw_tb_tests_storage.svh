@@ -441,6 +441,7 @@ class ldw_test_status_recovery extends ldw_test;
       env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == damaged / 32 ? 32'(1) << (damaged % 32) : 0,
                      $sformatf("FAULT_HALT[%0d]", k));
     env.write_reg(REG_FAULT_HALT + 16'(4 * (damaged / 32)), 32'(1) << (damaged % 32));
+    env.model.fault_halt[damaged] = 1'b0;
     env.write_reg(REG_INT_STATUS, 32'h3f);
 
     // The same prices again, then a sweep through them
@@ -464,6 +465,7 @@ class ldw_test_status_recovery extends ldw_test;
     flip_status(1'b1);
     if (!env.loopback && env.sb.faults_seen == 0) env.error("no FAULT record from the cancel");
     env.write_reg(REG_FAULT_HALT + 16'(4 * (damaged / 32)), 32'(1) << (damaged % 32));
+    env.model.fault_halt[damaged] = 1'b0;
     env.write_reg(REG_INT_STATUS, 32'h3f);
     env.sb.rejoin(damaged);
     rest_book(401);
@@ -643,6 +645,326 @@ class ldw_test_load_records extends ldw_test;
   endtask
 endclass
 
+// One uncorrectable word planted in the storage of one instrument, found by
+// a mass-cancel pass or a level delete, and the recovery by a mass cancel of
+// the instrument. The words are found through the error log: a single-bit
+// error in every word of one RAM copy is corrected and logged with its row
+// by the messages that read it.
+virtual class ldw_test_damage extends ldw_test;
+  bit [7:0] target = 5;
+  bit [7:0] others[$] = '{8'd2, 8'd9};
+
+  function new(ldw_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task other_books();
+    foreach (others[i]) begin
+      env.send(builder.add(others[i], 900, SIDE_BUY, 100, 5, 20));
+      env.send(builder.add(others[i], 901, SIDE_BUY, 100, 3, 21));
+      env.send(builder.add(others[i], 902, SIDE_BUY, 99, 4, 20));
+      env.send(builder.add(others[i], 903, SIDE_SELL, 110, 6, 21));
+      env.send(builder.add(others[i], 904, SIDE_SELL, 111, 2, 20));
+    end
+    env.settle();
+  endtask
+
+  // The level RAMs hold a side row per side and a bitmap word per 64 prices
+  // of a side, beyond the words that the whole-RAM flips reach
+  function int words_of(int ram);
+    backdoor_ram_t rams[$];
+    if (ram == RAM_LEVEL_SIDE) return 2 * int'(env.instr_count);
+    if (ram == RAM_LEVEL_BITMAP) return 2 * (BAND_TICKS / 64) * int'(env.instr_count);
+    env.backdoor_rams(rams);
+    foreach (rams[i]) if (rams[i].ram == ram) return rams[i].words;
+    return 0;
+  endfunction
+
+  task clear_log();
+    bit [31:0] count;
+    env.read_reg(REG_ERRLOG_COUNT, count);
+    repeat (count) env.write_reg(REG_ERRLOG_POP, 0);
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+  endtask
+
+  // Rows of one RAM copy that the probe messages read
+  task probe(int ram, int copy, ldw_msg probes[$], output int rows[$]);
+    int        words = words_of(ram);
+    bit [31:0] count;
+    bit [31:0] data;
+    bit [31:0] address;
+    bit        known                 [int];
+    rows.delete();
+    clear_log();
+    env.flip(ram, copy, 0, words, 0);
+    foreach (probes[i]) env.send(probes[i]);
+    env.settle();
+    env.flip(ram, copy, 0, words, 0, -1, 1'b1);
+    env.read_reg(REG_ERRLOG_COUNT, count);
+    for (int i = 0; i < int'(count); i++) begin
+      env.read_reg(REG_ERRLOG_DATA0, data);
+      env.read_reg(REG_ERRLOG_DATA1, address);
+      env.write_reg(REG_ERRLOG_POP, 0);
+      if (data[7:0] != ERRLOG_ECC_CORRECTED || data[15:8] != 8'(ram)) continue;
+      if (known.exists(int'(address))) continue;
+      known[int'(address)] = 1'b1;
+      rows.push_back(int'(address));
+    end
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+  endtask
+
+  // Slot and bucket of a resting order of the target, found by quantity-down
+  // modifies, each of which reads and writes the order's slot
+  task locate_order(bit [63:0] order_id, output int slot, output int bucket);
+    int     rows  [$];
+    ldw_msg probes[$];
+    slot   = 0;
+    bucket = 0;
+    if (env.loopback) return;
+    for (int copy = 0; copy < 4; copy++) begin
+      ldw_order o = env.model.orders[order_key(target, order_id)];
+      probes.delete();
+      probes.push_back(builder.modify(target, order_id, o.price, o.remaining - 1));
+      probe(RAM_BUCKET_STATUS, copy, probes, rows);
+      if (rows.size() == 0) continue;
+      if (rows.size() > 1) env.error($sformatf("order %0d: status rows %p read", order_id, rows));
+      slot   = copy;
+      bucket = rows[0];
+      $display("%s: order %0d in slot %0d of bucket %0d", name, order_id, slot, bucket);
+      return;
+    end
+    env.error($sformatf("order %0d: no status word read by its modify", order_id));
+  endtask
+
+  task plant(int ram, int copy, int row);
+    $display("%s: double-bit error in RAM %0d copy %0d row %0d", name, ram, copy, row);
+    env.flip(ram, copy, row, 1, 0, 1);
+  endtask
+
+  task wait_mass_done(int count);
+    for (int i = 0; i < 50000 && env.sb.type_seen[REC_MASS_DONE[3:0]] < count; i += 10)
+      env.wait_cycles(10);
+    if (env.sb.type_seen[REC_MASS_DONE[3:0]] < count)
+      env.error("MASS_DONE not seen within 50,000 cycles");
+    env.wait_cycles(200);
+  endtask
+
+  task mass_cancel(bit [7:0] scope, bit [15:0] value);
+    int done = env.sb.type_seen[REC_MASS_DONE[3:0]];
+    env.send(builder.mass_cancel(target, scope, value));
+    env.settle();
+    wait_mass_done(done + 1);
+  endtask
+
+  task expect_fault_halt(bit halted);
+    env.expect_reg(REG_FAULT_HALT + 16'(4 * (target / 32)), halted ? 32'(1) << (target % 32) : 0,
+                   $sformatf("FAULT_HALT of instrument %0d", target));
+  endtask
+
+  task expect_lost(int buckets, int orders, int entries);
+    if (env.model.lost_buckets != buckets || env.model.lost_orders != orders ||
+        env.model.lost_oid_entries != entries)
+      env.error($sformatf(
+                "model counts %0d lost buckets, %0d orders, %0d entries, the plant gives %0d, %0d, %0d",
+                env.model.lost_buckets,
+                env.model.lost_orders,
+                env.model.lost_oid_entries,
+                buckets,
+                orders,
+                entries
+                ));
+    env.expect_reg(REG_LOST_BUCKETS, env.model.lost_buckets, "LOST_BUCKETS");
+    env.expect_reg(REG_LOST_ORDERS, env.model.lost_orders, "LOST_ORDERS");
+    env.expect_reg(REG_LOST_OID_ENTRIES, env.model.lost_oid_entries, "LOST_OID_ENTRIES");
+  endtask
+
+  // The mass cancel of the fault-halted instrument, then proof that its book
+  // is empty and works again, and that the other books are as they were
+  task recover(bit halted, int buckets, int orders, int entries);
+    expect_fault_halt(halted);
+    mass_cancel(SCOPE_INSTRUMENT, 0);
+    expect_fault_halt(halted || buckets != 0 || orders != 0);
+    expect_lost(buckets, orders, entries);
+    mass_cancel(SCOPE_INSTRUMENT, 0);
+    if (env.sb.mass_done.num() != 0) env.error("a mass cancel is still open");
+    after_recovery();
+    env.write_reg(REG_FAULT_HALT + 16'(4 * (target / 32)), 32'(1) << (target % 32));
+    env.model.fault_halt[target] = 1'b0;
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+
+    // Anything left on either side would trade with these
+    env.send(builder.add(target, 800, SIDE_BUY, 2000, 1000, 9, OT_IOC));
+    env.send(builder.add(target, 801, SIDE_SELL, 1, 1000, 9, OT_IOC));
+    env.send(builder.add(target, 802, SIDE_BUY, 100, 3, 10));
+    env.send(builder.add(target, 803, SIDE_BUY, 99, 2, 11));
+    env.send(builder.add(target, 804, SIDE_SELL, 110, 4, 12));
+    env.send(builder.add(target, 805, SIDE_SELL, 99, 4, 13));
+    foreach (others[i]) env.send(builder.add(others[i], 810, SIDE_BUY, 111, 100, 22, OT_IOC));
+    env.settle();
+    mass_cancel(SCOPE_INSTRUMENT, 0);
+    expect_lost(buckets, orders, entries);
+    env.check_counters();
+  endtask
+
+  virtual task after_recovery();
+  endtask
+endclass
+
+// A participant-scope mass cancel meets a slot whose status word does not
+// decode and whose order belongs to another participant, at a level where it
+// removes an order of its own
+class ldw_test_damage_slot extends ldw_test_damage;
+  int       ram   = RAM_BUCKET_STATUS;
+  bit [7:0] scope = SCOPE_PARTICIPANT;
+
+  function new(ldw_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task body();
+    int slot;
+    int bucket;
+    other_books();
+    env.send(builder.add(target, 1, SIDE_BUY, 100, 10, 2, OT_LIMIT, 0, 0, 8));
+    env.send(builder.add(target, 2, SIDE_BUY, 100, 4, 1, OT_LIMIT, 0, 0, 7));
+    env.send(builder.add(target, 3, SIDE_BUY, 100, 6, 3, OT_LIMIT, 0, 0, 9));
+    env.send(builder.add(target, 4, SIDE_BUY, 99, 5, 3, OT_LIMIT, 0, 0, 9));
+    env.send(builder.add(target, 5, SIDE_SELL, 110, 7, 2, OT_LIMIT, 0, 0, 8));
+    env.send(builder.add(target, 6, SIDE_SELL, 111, 3, 1, OT_LIMIT, 0, 0, 7));
+    env.settle();
+
+    locate_order(1, slot, bucket);
+    plant(ram, slot, bucket);
+    env.model.damage_order(target, 1);
+    mass_cancel(scope, scope == SCOPE_PARTICIPANT ? 16'd1 : 16'd7);
+    recover(1'b1, 0, 1, 0);
+  endtask
+endclass
+
+// A chain of three buckets at one level whose middle link word does not decode
+class ldw_test_damage_link_cut extends ldw_test_damage;
+  function new(ldw_env env);
+    super.new(env, "damage_link_cut");
+  endfunction
+
+  task body();
+    int slot;
+    int buckets[3];
+    other_books();
+    for (int n = 0; n < 12; n++)
+      env.send(builder.add(target, 64'(21 + n), SIDE_BUY, 100, 32'(10 + n), 16'(1 + n % 3)));
+    env.send(builder.add(target, 40, SIDE_BUY, 99, 5, 4));
+    env.send(builder.add(target, 41, SIDE_SELL, 110, 6, 4));
+    env.settle();
+
+    // Orders 21 to 24 fill the head bucket, 25 to 28 the middle one
+    locate_order(22, slot, buckets[0]);
+    locate_order(26, slot, buckets[1]);
+    locate_order(30, slot, buckets[2]);
+    if (!env.loopback &&
+        (buckets[0] == buckets[1] || buckets[1] == buckets[2] || buckets[0] == buckets[2]))
+      env.error($sformatf("the level does not span three buckets: %p", buckets));
+    plant(RAM_BUCKET_LINK, 0, buckets[1]);
+    env.model.cut_chain(target, 1'b0, 100, 8, 1);
+    recover(1'b0, 1, 4, 0);
+  endtask
+endclass
+
+// A level delete that meets a bitmap word or side row that does not decode.
+// The cancel that empties the level on that side faults, and the recovery
+// deletes the level with one more delta of total and count 0.
+class ldw_test_damage_level extends ldw_test_damage;
+  int ram;
+
+  function new(ldw_env env, string name, int ram);
+    super.new(env, name);
+    this.ram = ram;
+  endfunction
+
+  task body();
+    int     rows  [$];
+    ldw_msg probes[$];
+    other_books();
+    env.send(builder.add(target, 41, SIDE_BUY, 100, 5, 1));
+    env.send(builder.add(target, 42, SIDE_BUY, 98, 3, 2));
+    env.send(builder.add(target, 43, SIDE_BUY, 98, 4, 3));
+    env.send(builder.add(target, 44, SIDE_SELL, 110, 6, 2));
+    env.send(builder.add(target, 45, SIDE_SELL, 112, 2, 3));
+    env.settle();
+
+    // Only the delete of a bid level in the same 64-price word reads the word
+    if (!env.loopback) begin
+      env.send(builder.add(target, 49, SIDE_BUY, 101, 1, 6));
+      env.settle();
+      probes.push_back(builder.cancel(target, 49));
+      probe(ram, 0, probes, rows);
+      if (rows.size() != 1) env.error($sformatf("RAM %0d rows %p read by the probe", ram, rows));
+      if (rows.size() > 0) plant(ram, 0, rows[0]);
+    end
+    env.model.expect_delete_fault(target, 1'b0);
+    env.send(builder.cancel(target, 41));
+    env.settle();
+    recover(1'b1, 0, 0, 0);
+  endtask
+
+  // Software sets the anchor again, which the damaged side row lost
+  task after_recovery();
+    bit [40:0] emptied = level_key(target, 1'b0, 100);
+    int        zeros = env.sb.zero_deltas.exists(emptied) ? env.sb.zero_deltas[emptied] : 0;
+    if (zeros != 2)
+      env.error($sformatf("%0d deltas of total and count 0 for the emptied level, expected 2", zeros
+                ));
+    env.reanchor(target, 1'b0, env.model.anchor[target][0]);
+  endtask
+endclass
+
+// An order-ID entry lost while its order rests, then an add of the same ID.
+// Cancels and modifies act on the new order, and a sweep takes the old one
+// with records that carry the same ID. Only the first order is in the table
+// when every entry is bad, so the cancel loses the eight entries it reads,
+// all of them empty but that one.
+class ldw_test_lost_id_reuse extends ldw_test_damage;
+  function new(ldw_env env);
+    super.new(env, "lost_id_reuse");
+  endfunction
+
+  task flip_table(bit restore);
+    for (int copy = 0; copy < 8; copy++)
+      env.flip(RAM_OID_ENTRY, copy, 0, int'(env.model.oid_rows), 0, 1, restore);
+  endtask
+
+  task body();
+    env.send(builder.add(target, 50, SIDE_SELL, 105, 5, 1));
+    env.settle();
+    flip_table(1'b0);
+    env.model.expect_oid_fault(target, 8);
+    env.send(builder.cancel(target, 50));
+    env.settle();
+    flip_table(1'b1);
+    expect_fault_halt(1'b1);
+    expect_lost(0, 0, 8);
+
+    // Not crossing, so the halted instrument takes them
+    other_books();
+    env.send(builder.add(target, 51, SIDE_SELL, 107, 3, 2));
+    env.send(builder.add(target, 52, SIDE_BUY, 100, 4, 2));
+    env.send(builder.add(target, 50, SIDE_SELL, 106, 2, 3));
+    env.send(builder.modify(target, 50, 106, 1));
+    env.settle();
+    env.write_reg(REG_FAULT_HALT + 16'(4 * (target / 32)), 32'(1) << (target % 32));
+    env.model.fault_halt[target] = 1'b0;
+    env.write_reg(REG_INT_STATUS, 32'h3f);
+
+    env.send(builder.add(target, 53, SIDE_BUY, 105, 6, 4, OT_IOC));
+    env.send(builder.cancel(target, 50));
+    env.send(builder.cancel(target, 50));
+    env.send(builder.add(target, 50, SIDE_BUY, 101, 2, 3));
+    env.send(builder.add(target, 54, SIDE_SELL, 101, 1, 4));
+    env.settle();
+    recover(1'b0, 0, 0, 8);
+  endtask
+endclass
+
 function automatic ldw_test make_storage_test(string name, ldw_env env);
   ldw_test_covered_reuse     covered_reuse;
   ldw_test_covered_many      covered_many;
@@ -652,6 +974,10 @@ function automatic ldw_test make_storage_test(string name, ldw_env env);
   ldw_test_status_recovery   status_recovery;
   ldw_test_compaction_idle   compaction_idle;
   ldw_test_load_records      load_records;
+  ldw_test_damage_slot       damage_slot;
+  ldw_test_damage_link_cut   damage_link_cut;
+  ldw_test_damage_level      damage_level;
+  ldw_test_lost_id_reuse     lost_id_reuse;
   case (name)
     "covered_reuse": begin
       covered_reuse = new(env);
@@ -689,6 +1015,32 @@ function automatic ldw_test make_storage_test(string name, ldw_env env);
       load_records = new(env, "load_records_same_size");
       load_records.covered_quantity = 2;
       return load_records;
+    end
+    "damage_status_outside_scope": begin
+      damage_slot = new(env, name);
+      return damage_slot;
+    end
+    "damage_attr_valid": begin
+      damage_slot       = new(env, name);
+      damage_slot.ram   = RAM_BUCKET_ATTR;
+      damage_slot.scope = SCOPE_STP_GROUP;
+      return damage_slot;
+    end
+    "damage_link_cut": begin
+      damage_link_cut = new(env);
+      return damage_link_cut;
+    end
+    "damage_bitmap": begin
+      damage_level = new(env, name, RAM_LEVEL_BITMAP);
+      return damage_level;
+    end
+    "damage_side_row": begin
+      damage_level = new(env, name, RAM_LEVEL_SIDE);
+      return damage_level;
+    end
+    "lost_id_reuse": begin
+      lost_id_reuse = new(env);
+      return lost_id_reuse;
     end
     default: return null;
   endcase

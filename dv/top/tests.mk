@@ -51,7 +51,8 @@ endif
 
 # Covered orders, storage errors and compaction
 STORAGE_TESTS := covered_reuse covered_many oid_fault_rewrite oid_lost_entry oid_error_burst \
-  status_recovery compaction_idle load_records load_records_same_size
+  status_recovery compaction_idle load_records load_records_same_size damage_status_outside_scope \
+  damage_attr_valid damage_link_cut damage_bitmap damage_side_row lost_id_reuse
 TESTS += $(STORAGE_TESTS:%=top_%)
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))

@@ -197,7 +197,7 @@ RTL.
 | The executor's fault tests do not inject errors into deletes or order-ID handle writes | Reads, level creates, bucket inserts and allocations, and the walk's answer are injected. Level deletes, order-ID deletes and handle writes are not, because the specification does not say whether a server that finds a damaged word in the row still carries out the operation on the words that decode. The servers' write-back of damaged words is not modelled, and after a fault the unit testbench rebuilds its book from the servers' storage rather than predicting it (`make test-update_fault_midphase`, `make test-update_fault_writes`) |
 | A level delete of the executor that is answered uncorrectable leaves the level in place | When a removal empties a level, the executor sends the level delete and the free of its bucket chain in the same phase. The level server carries out no delete whose hash row, side row or bitmap word does not decode, so the level keeps its head and tail while its buckets go back to the free list and can be handed to another level. A faulted delete of a level that a faulted placement left empty keeps that level with no bucket in the same way. Freeing the chain only after the delete is answered would add a phase to every removal that empties a level, and the fault tests inject no errors into deletes, so this is not changed |
 | The `FAULT` record's `TERMINAL` flag for a requeued modify is not named by the specification | The design sets it when the modified order has left the book, which matches the flag's definition, and the executor's testbench expects that |
-| Two cases of the storage-error rules are open in the specification | An add that reuses a lost order ID while that order still rests, and whether a mass cancel removes damaged orders outside its scope. The book model fails a test that meets either rather than guess |
+| The book model cannot tell whether a mass cancel of participant, firm or STP-key scope passes over a level where it covers no order | A damaged slot counts as empty whatever the filter's scope, but whether such a pass visits a level with nothing to remove decides when a damaged order there leaves and whether the level gets a delta. The model fails a test that meets this, so the storage-error tests rest a covered order beside the damaged one. It also fails a test in which one mass cancel covers two orders with the same ID, because their records cannot be told apart |
 | The two-deltas defect of an add that reuses a covered order's ID cannot be seen at the ports | A first delta looks like a legal background removal at the boundary before the add, so `top_covered_reuse` passed before the fix too. `make test-update_covered_reuse` catches it |
 | The compaction hazard defect is not seen at the ports at these sizes | `top_compaction_idle` passed before the fix too. `make test-purge_compact_idle` catches it (370 hazard grants before, 2 after) |
 | The scoreboard checks a delta against subsets of the covered orders at its level, not against the ones earlier deltas showed removed | Only the number and quantity of covered orders still resting are carried from one delta to the next. With covered orders of 1 and 2 lots, a background delta that leaves the 2-lot order, followed by an add's delta that shows the 1-lot order instead, is accepted |
