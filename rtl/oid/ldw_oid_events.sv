@@ -2,7 +2,8 @@
 // each keep the damaged words of four reads, and we send one event per
 // damaged word, uncorrectable words first, taking the two buffers in turn.
 // Neither buffer can overflow, because the server holds issue and the queue
-// holds its pop while the count says an event might not fit.
+// holds its pop while the count says an event might not fit. The port is
+// driven from a register, and the error log takes every event it is offered.
 module ldw_oid_events
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
@@ -43,6 +44,8 @@ module ldw_oid_events
   logic              [        TABLE_BITS-1:0] pick;
   logic                                       last;
   logic              [$clog2(TABLE_BITS)-1:0] pick_index;
+  logic                                       event_valid;
+  ecc_event_t                                 event_data;
 
   // Buffers
   ldw_fifo #(
@@ -98,15 +101,15 @@ module ldw_oid_events
     last = (words & ~pick) == '0;
   end
 
-  assign ecc.valid = table_head_valid || queue_head_valid;
-  assign table_pop = serve_table && last;
-  assign queue_pop = !serve_table && queue_head_valid && last;
+  assign event_valid = table_head_valid || queue_head_valid;
+  assign table_pop   = serve_table && last;
+  assign queue_pop   = !serve_table && queue_head_valid && last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent <= '0;
       queue_turn <= 1'b0;
-    end else if (ecc.valid) begin
+    end else if (event_valid) begin
       if (last) begin
         sent <= '0;
         queue_turn <= serve_table;
@@ -119,24 +122,37 @@ module ldw_oid_events
   // Event of the picked word
   always_comb begin
     int word;
-    ecc.ecc = '0;
+    event_data = '0;
     if (serve_table) begin
       word = int'(pick_index) % TABLE_WORDS;
-      ecc.ecc.uncorrectable = int'(pick_index) < TABLE_WORDS;
-      ecc.ecc.ram_id = RAM_OID_ENTRY;
-      ecc.ecc.instrument_valid = 1'b1;
-      ecc.ecc.instrument = table_head.instrument;
-      ecc.ecc.address = RAM_ADDR_W'({
+      event_data.uncorrectable = int'(pick_index) < TABLE_WORDS;
+      event_data.ram_id = RAM_OID_ENTRY;
+      event_data.instrument_valid = 1'b1;
+      event_data.instrument = table_head.instrument;
+      event_data.address = RAM_ADDR_W'({
         ENTRY_INDEX_W'(word % OID_ENTRIES), table_head.rows[word/OID_ENTRIES]
       });
     end else begin
       word = int'(pick_index) % SLOT_COUNT;
-      ecc.ecc.uncorrectable = int'(pick_index) < SLOT_COUNT;
-      ecc.ecc.ram_id = RAM_OID_DELETE;
-      ecc.ecc.address = queue_head.address;
-      ecc.ecc.instrument_valid = !ecc.ecc.uncorrectable;
-      ecc.ecc.instrument = ecc.ecc.uncorrectable ? '0 : queue_head.instrument[word];
+      event_data.uncorrectable = int'(pick_index) < SLOT_COUNT;
+      event_data.ram_id = RAM_OID_DELETE;
+      event_data.address = queue_head.address;
+      event_data.instrument_valid = !event_data.uncorrectable;
+      event_data.instrument = event_data.uncorrectable ? '0 : queue_head.instrument[word];
     end
+  end
+
+  // Output register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc.valid <= 1'b0;
+    end else begin
+      ecc.valid <= event_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ecc.ecc <= event_data;
   end
 
 endmodule
