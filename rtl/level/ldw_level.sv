@@ -272,10 +272,12 @@ module ldw_level
   word_index_t word_index3;
   bitmap_word_t word3;
   logic reads_word3;
+  logic word_fault3;
   logic fault3;
   level_t key_level3;
   logic set_hit;
   level_t set_hit_level;
+  logic set_hit_other3;
   logic set_full3;
   logic set_write3;
   logic set_write_bank3;
@@ -298,6 +300,9 @@ module ldw_level
   level_status_e status3;
   logic create_ok3;
   logic delete_ok3;
+  logic delete_index3;
+  logic side_lost3;
+  side_row_t repaired_row3;
   logic anchor_ok3;
   track_t track3;
 
@@ -311,12 +316,12 @@ module ldw_level
   // bitmap RAM needs no clearing after reset.
   assign word3 = side_rdata.summary[word_index3] ? bitmap_rdata : '0;
 
+  assign word_fault3 = reads_word3 && side_rdata.summary[word_index3] && bitmap_uncorrectable;
   assign fault3 = (uses_hash_key(
       op3.op
   ) && hash_uncorrectable != '0) || (uses_side(
       op3.op
-  ) && side_uncorrectable) ||
-      (reads_word3 && side_rdata.summary[word_index3] && bitmap_uncorrectable);
+  ) && side_uncorrectable) || word_fault3;
 
   assign key_level3 = (op3.op == LVL_CREATE) ? s3.alloc_level : op3.level;
 
@@ -344,6 +349,7 @@ module ldw_level
       .level      (key_level3),
       .hit        (set_hit),
       .hit_level  (set_hit_level),
+      .hit_other  (set_hit_other3),
       .full       (set_full3),
       .write_valid(set_write3),
       .write_bank (set_write_bank3),
@@ -369,7 +375,6 @@ module ldw_level
     case (op3.op)
       LVL_LOOKUP: status3 = set_hit ? LVL_OK : LVL_NOT_FOUND;
       LVL_CREATE: status3 = (s3.pool_empty || set_full3) ? LVL_FULL : LVL_OK;
-      LVL_DELETE: status3 = set_write3 ? LVL_OK : LVL_NOT_FOUND;
       LVL_BEST, LVL_RANGE: status3 = side_rdata.best_valid ? LVL_OK : LVL_NOT_FOUND;
       default: ;
     endcase
@@ -382,9 +387,26 @@ module ldw_level
   assign delete_ok3 = op3.op == LVL_DELETE && status3 == LVL_OK;
   assign anchor_ok3 = op3.op == LVL_SET_ANCHOR && status3 == LVL_OK;
 
+  // A delete is carried out whenever its words decode, because the client
+  // names a live level. When its key is held by another level (a way was
+  // lost and the price was created again), only the record is freed. The
+  // bitmap and summary stay with the other level, which also takes over the
+  // best price if the freed level held it.
+  assign delete_index3 = delete_ok3 && !set_hit_other3;
+
+  // A faulted delete writes a damaged side row or start word back as an empty
+  // side, so that every level of the side can still be deleted. The anchor
+  // survives only when the side row itself decoded.
+  assign side_lost3 = op3.op == LVL_DELETE && (side_uncorrectable || word_fault3);
+
+  always_comb begin
+    repaired_row3 = '0;
+    repaired_row3.anchor = side_uncorrectable ? '0 : side_rdata.anchor;
+  end
+
   // Search plan. It never looks at the start word's own summary bit or at the
   // start bit, so it can take the words as read and skip the delete's update.
-  assign search3 = (op3.op == LVL_NEXT && !fault3) || (delete_ok3 && side_search3);
+  assign search3 = (op3.op == LVL_NEXT && !fault3) || (delete_index3 && side_search3);
   assign search_up3 = (op3.op == LVL_NEXT) ? op3.side == SIDE_SELL : side_search_up3;
 
   ldw_level_search u_search (
@@ -422,7 +444,16 @@ module ldw_level
     track3.status = status3;
     track3.fault = fault3;
     track3.hit = set_hit;
-    track3.row = (create_ok3 || delete_ok3 || anchor_ok3) ? side_row3 : side_rdata;
+    if (create_ok3 || delete_index3 || anchor_ok3) begin
+      track3.row = side_row3;
+    end else if (delete_ok3) begin
+      track3.row = side_rdata;
+      if (side_rdata.best_level == op3.level) track3.row.best_level = set_hit_level;
+    end else if (side_lost3) begin
+      track3.row = repaired_row3;
+    end else begin
+      track3.row = side_rdata;
+    end
     track3.search = search3;
     track3.search_best = op3.op == LVL_NEXT || side_search_best3;
     track3.search_up = search_up3;
@@ -451,6 +482,7 @@ module ldw_level
 
   // Stage 4 writes
   logic hash_write4;
+  logic [LEVEL_BANKS-1:0] hash_repair4;
   logic hash_bank4;
   hash_set_t hash_row4;
   logic bitmap_write4;
@@ -475,13 +507,18 @@ module ldw_level
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hash_write4 <= 1'b0;
+      hash_repair4 <= '0;
       bitmap_write4 <= 1'b0;
       side_write4 <= 1'b0;
       pool_en4 <= 1'b0;
       push4 <= 1'b0;
     end else begin
       hash_write4 <= s3.valid && set_write3;
-      bitmap_write4 <= s3.valid && (create_ok3 || delete_ok3);
+      // A create or delete writes a bank that does not decode back empty
+      hash_repair4 <= (s3.valid && op3.op inside {LVL_CREATE, LVL_DELETE}) ?
+          hash_uncorrectable : '0;
+      bitmap_write4 <= s3.valid &&
+          (create_ok3 || delete_index3 || (op3.op == LVL_DELETE && word_fault3));
       side_write4 <= s3.valid && (create_ok3 || anchor_ok3);
       pool_en4 <= s3.valid && (track3.pool_read || s3.alloc_valid || delete_ok3 ||
           (op3.op == LVL_WRITE && (POOL_COUNT_W + 1)'(op3.level) <
@@ -493,7 +530,7 @@ module ldw_level
   always_ff @(posedge clk) begin
     hash_bank4 <= set_write_bank3;
     hash_row4 <= set_row3;
-    word4 <= side_word3;
+    word4 <= word_fault3 ? '0 : side_word3;
     pool_we4 <= op3.op inside {LVL_CREATE, LVL_DELETE, LVL_WRITE};
     pool_level4 <= track3.level;
     pool_record4 <= '0;
@@ -551,6 +588,7 @@ module ldw_level
       .write_stage (stages[4]),
       .delete_stage(stages[9]),
       .hash_write  (hash_write4),
+      .hash_repair (hash_repair4),
       .hash_bank   (hash_bank4),
       .hash_row    (hash_row4),
       .lookup_read (track6.lookup_read),

@@ -29,6 +29,7 @@ module ldw_level_ports
     input  set_index_t                                  lookup_set1,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                        hash_write,
+    input  logic         [  LEVEL_BANKS-1:0]            hash_repair,
     input  logic                                        hash_bank,
     input  hash_set_t                                   hash_row,
     input  logic                                        lookup_read,
@@ -101,10 +102,11 @@ module ldw_level_ports
         hash_we[b] = 1'b1;
         hash_addr[b] = SET_W'(clear_index);
         hash_wdata[b] = '0;
-      end else if (hash_write && hash_bank == b[0]) begin
+      end else if ((hash_write && hash_bank == b[0]) || hash_repair[b]) begin
         hash_en[b]   = 1'b1;
         hash_we[b]   = 1'b1;
         hash_addr[b] = SET_W'(b == 0 ? write_stage.op.set0 : write_stage.op.set1);
+        if (hash_repair[b]) hash_wdata[b] = '0;
       end else if (read_stage.valid && uses_hash_key(read_stage.op.op)) begin
         hash_en[b]   = 1'b1;
         hash_addr[b] = SET_W'(b == 0 ? read_stage.op.set0 : read_stage.op.set1);

@@ -105,7 +105,9 @@ module ldw_level_respond
         long_rsp.level  = long_track.lookup_level;
       end
     end
-    if (long_track.fault) begin
+    // A delete that passed stage 3 has freed its level, so a fault of its
+    // search is left to the event and the answer stays LVL_OK
+    if (long_track.fault && long_op.op != LVL_DELETE) begin
       long_rsp.status = LVL_FAULT;
     end
   end

@@ -87,11 +87,16 @@ module ldw_level_result
     track[9] <= track8;
   end
 
-  // Stage 9: a delete writes its side row with the search result
+  // Stage 9: a delete writes its side row with the search result. A search
+  // that meets a damaged word, or a best price whose way was lost, leaves the
+  // side empty, as a faulted delete does.
   always_comb begin
     row9 = track[9].row;
     if (track[9].search) begin
-      if (track[9].fault || !track[9].found || (track[9].search_best && !track[9].lookup_hit)) begin
+      if (track[9].fault || (track[9].found && track[9].search_best && !track[9].lookup_hit)) begin
+        row9.summary = '0;
+        row9.best_valid = 1'b0;
+      end else if (!track[9].found) begin
         row9.best_valid = 1'b0;
       end else if (track[9].search_best) begin
         row9.best_price = track[9].found_price;
@@ -102,7 +107,7 @@ module ldw_level_result
     end
   end
 
-  assign side_write9 = stages[9].valid && stages[9].op.op == LVL_DELETE &&
-      track[9].status == LVL_OK;
+  // Every delete writes its row, a faulted one the row it read or the repair
+  assign side_write9 = stages[9].valid && stages[9].op.op == LVL_DELETE;
 
 endmodule

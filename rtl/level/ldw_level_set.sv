@@ -1,6 +1,7 @@
 // Decision on the two candidate hash sets of one key: the lookup hit, the way
 // a create fills (first free way of the emptier set, bank 0 on a tie) and the
-// row a create or delete writes back.
+// row a create or delete writes back. A delete also learns whether its key is
+// held by another level, which happens only after a way was lost.
 module ldw_level_set
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -13,6 +14,7 @@ module ldw_level_set
     input  level_t    level,
     output logic      hit,
     output level_t    hit_level,
+    output logic      hit_other,
     output logic      full,
     output logic      write_valid,
     output logic      write_bank,
@@ -56,6 +58,7 @@ module ldw_level_set
 
   assign hit = (match0 | match1) != '0;
   assign hit_level = hit_bank ? row1[hit_way].level : row0[hit_way].level;
+  assign hit_other = hit && hit_level != level;
 
   // Emptier set
   assign insert_bank = used1 < used0;

@@ -715,6 +715,265 @@ module tb_level;
     if (env.ecc_events.size() != 0) env.model.error("ECC events after the flips were undone");
   endtask
 
+  // Deletes that meet a damaged word. A faulted delete changes nothing but the
+  // word it writes back: a hash bank goes back empty, a side row or start word
+  // leaves the side empty. A later delete of the same level then frees its
+  // record, and every other level of the side can still be deleted.
+  task automatic own_check(level_req_t req, string what, level_status_e want,
+                           output level_rsp_t rsp);
+    env.model.test_checks_next = 1'b1;
+    run_op(0, req, rsp);
+    env.model.checks++;
+    if (rsp.status != want) begin
+      env.model.error($sformatf("%s: status %s, expected %s", what, rsp.status.name(), want.name()
+                      ));
+    end
+  endtask
+
+  function automatic level_req_t live_delete(int level);
+    level_req_t req;
+    req = level_env::make_req(LVL_DELETE, '0, SIDE_BUY, '0, level_t'(level));
+    req.record = env.model.pool[level];
+    return req;
+  endfunction
+
+  function automatic int free_levels();
+    return int'(u_dut.free_count);
+  endfunction
+
+  task automatic expect_free(string what, int want);
+    repeat (20) @(negedge clk);
+    if (free_levels() != want) begin
+      env.model.error($sformatf("%s: %0d free levels, expected %0d", what, free_levels(), want));
+    end
+  endtask
+
+  task automatic expect_no_event(string what);
+    repeat (8) @(negedge clk);
+    if (env.ecc_events.size() != 0) begin
+      env.model.error($sformatf("%s: %0d ECC events", what, env.ecc_events.size()));
+    end
+    env.ecc_events.delete();
+  endtask
+
+  // A price above another, in a given word, whose candidate sets differ from
+  // those of the other price
+  function automatic price_t apart_price(int instrument, side_e side, price_t from, price_t taken,
+                                         int word);
+    for (int b = word * 64; b < word * 64 + 64; b++) begin
+      if (b > int'(from) && b != int'(taken) && env.model.hash(
+              0, instr_t'(instrument), side, b
+          ) != env.model.hash(
+              0, instr_t'(instrument), side, int'(from)
+          ) && env.model.hash(
+              1, instr_t'(instrument), side, b
+          ) != env.model.hash(
+              1, instr_t'(instrument), side, int'(from)
+          )) begin
+        return price_t'(b);
+      end
+    end
+    $fatal(1, "FAIL %s: no price apart from %0d in word %0d", test_name, from, word);
+  endfunction
+
+  task automatic test_delete_fault();
+    level_rsp_t rsp;
+    level_t level;
+    int domain;
+    int first;
+    int second;
+    int third;
+    int bank;
+    int set_index;
+    int side_row;
+    int word_row;
+    int free_before;
+    price_t near_price;
+    price_t far_price;
+
+    // Hash bank of the best level. Its set is written back empty, so the
+    // level's way is gone, and the second delete finds no hash entry.
+    domain = level_model::domain_of(5, SIDE_SELL);
+    near_price = apart_price(5, SIDE_SELL, 300, 300, 4);
+    far_price = apart_price(5, SIDE_SELL, 300, near_price, 14);
+    create(5, SIDE_SELL, 300, level);
+    create(5, SIDE_SELL, near_price, level);
+    create(5, SIDE_SELL, far_price, level);
+    first = env.model.level_of(domain, 300);
+    second = env.model.level_of(domain, int'(near_price));
+    third = env.model.level_of(domain, int'(far_price));
+    bank = env.model.bank_of(first);
+    set_index = env.model.hash(bank, 5, SIDE_SELL, 300);
+    repeat (20) @(negedge clk);
+    free_before = free_levels();
+    env.ecc_events.delete();
+
+    flip(3, bank, set_index, 17);
+    flip(3, bank, set_index, 40);
+    expect_fault(live_delete(first));
+    expect_event("delete, hash bank", 1, 3, (bank << SET_W) | set_index, 5);
+    expect_free("faulted delete, hash bank", free_before);
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(first)), rsp);
+    simple_op(LVL_BEST, 5, SIDE_SELL, 0, rsp);
+    simple_op(LVL_RANGE, 5, SIDE_SELL, 0, rsp);
+    own_check(level_env::make_req(LVL_LOOKUP, 5, SIDE_SELL, 300), "lookup of the lost way",
+              LVL_NOT_FOUND, rsp);
+    simple_op(LVL_LOOKUP, 5, SIDE_SELL, near_price, rsp);
+    expect_no_event("hash bank written back");
+
+    run_op(0, live_delete(first), rsp);
+    expect_free("second delete, lost way", free_before + 1);
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(first)), rsp);
+    simple_op(LVL_BEST, 5, SIDE_SELL, 0, rsp);
+    expect_price("best after the lost way's delete", rsp, near_price);
+    simple_op(LVL_RANGE, 5, SIDE_SELL, 0, rsp);
+
+    // Side row. The side goes back empty with anchor 0, and its levels are
+    // then deleted one by one.
+    side_row = domain;
+    flip(11, 0, side_row, 70);
+    flip(11, 0, side_row, 5);
+    expect_fault(live_delete(second));
+    expect_event("delete, side row", 1, 11, side_row, 5);
+    expect_free("faulted delete, side row", free_before + 1);
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(second)), rsp);
+    simple_op(LVL_LOOKUP, 5, SIDE_SELL, near_price, rsp);
+    own_check(level_env::make_req(LVL_BEST, 5, SIDE_SELL), "best of the emptied side",
+              LVL_NOT_FOUND, rsp);
+    own_check(level_env::make_req(LVL_RANGE, 5, SIDE_SELL), "range of the emptied side",
+              LVL_NOT_FOUND, rsp);
+
+    run_op(0, live_delete(second), rsp);
+    expect_free("second delete, side row", free_before + 2);
+    run_op(0, live_delete(third), rsp);
+    expect_free("last level of the emptied side", free_before + 3);
+    simple_op(LVL_BEST, 5, SIDE_SELL, 0, rsp);
+    expect_no_event("side row written back");
+
+    // Start word. The word goes back zero and the side empty with its anchor.
+    domain = level_model::domain_of(6, SIDE_SELL);
+    simple_op(LVL_SET_ANCHOR, 6, SIDE_SELL, 100, rsp);
+    create(6, SIDE_SELL, 300, level);
+    create(6, SIDE_SELL, 310, level);
+    create(6, SIDE_SELL, 900, level);
+    first = env.model.level_of(domain, 300);
+    second = env.model.level_of(domain, 310);
+    third = env.model.level_of(domain, 900);
+    side_row = domain;
+    word_row = side_row * 32 + 300 / 64;
+    repeat (20) @(negedge clk);
+    free_before = free_levels();
+    env.ecc_events.delete();
+
+    flip(5, 0, word_row, 9);
+    flip(5, 0, word_row, 30);
+    expect_fault(live_delete(first));
+    expect_event("delete, start word", 1, 5, word_row, 6);
+    expect_free("faulted delete, start word", free_before);
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(first)), rsp);
+    simple_op(LVL_LOOKUP, 6, SIDE_SELL, 300, rsp);
+    own_check(level_env::make_req(LVL_BEST, 6, SIDE_SELL), "best after a lost start word",
+              LVL_NOT_FOUND, rsp);
+    if (rsp.anchor != 100)
+      env.model.error($sformatf("anchor %0d after a lost start word", rsp.anchor));
+
+    run_op(0, live_delete(first), rsp);
+    run_op(0, live_delete(third), rsp);
+    run_op(0, live_delete(second), rsp);
+    expect_free("levels of a lost start word", free_before + 3);
+    simple_op(LVL_BEST, 6, SIDE_SELL, 0, rsp);
+    create(6, SIDE_SELL, 320, level);
+    simple_op(LVL_BEST, 6, SIDE_SELL, 0, rsp);
+    expect_price("best after the word was written again", rsp, 320);
+    expect_no_event("start word written back");
+
+    // Second word of a delete's search. The level is already freed when the
+    // search meets the word, so the answer is LVL_OK and the side is left empty.
+    domain = level_model::domain_of(7, SIDE_SELL);
+    create(7, SIDE_SELL, 300, level);
+    create(7, SIDE_SELL, 900, level);
+    create(7, SIDE_SELL, 1000, level);
+    first = env.model.level_of(domain, 300);
+    second = env.model.level_of(domain, 900);
+    third = env.model.level_of(domain, 1000);
+    word_row = domain * 32 + 900 / 64;
+    repeat (20) @(negedge clk);
+    free_before = free_levels();
+    env.ecc_events.delete();
+
+    flip(5, 0, word_row, 9);
+    flip(5, 0, word_row, 30);
+    run_op(0, live_delete(first), rsp);
+    expect_event("delete search, second word", 1, 5, word_row, 7);
+    expect_free("delete with a faulted search", free_before + 1);
+    own_check(level_env::make_req(LVL_BEST, 7, SIDE_SELL), "best after a faulted search",
+              LVL_NOT_FOUND, rsp);
+    run_op(0, live_delete(second), rsp);
+    run_op(0, live_delete(third), rsp);
+    expect_free("levels after a faulted search", free_before + 3);
+    expect_no_event("retired second word");
+    create(7, SIDE_SELL, 900, level);
+    simple_op(LVL_BEST, 7, SIDE_SELL, 0, rsp);
+    expect_price("best after the second word was written again", rsp, 900);
+    expect_no_event("second word written again");
+
+    // A way lost to another key's faulted create. An add at the price then
+    // makes a second level there, and the delete of the first one frees only
+    // its record and hands the best price to the second.
+    domain = level_model::domain_of(4, SIDE_SELL);
+    create(4, SIDE_SELL, 500, level);
+    first = env.model.level_of(domain, 500);
+    bank = env.model.bank_of(first);
+    set_index = env.model.hash(bank, 4, SIDE_SELL, 500);
+    near_price = '0;
+    for (int b = 0; b < 2048; b++) begin
+      if (b != 500 && near_price == '0 && env.model.hash(bank, 4, SIDE_SELL, b) == set_index) begin
+        near_price = price_t'(b);
+      end
+    end
+    repeat (20) @(negedge clk);
+    free_before = free_levels();
+    env.ecc_events.delete();
+
+    flip(3, bank, set_index, 17);
+    flip(3, bank, set_index, 40);
+    expect_fault(create_req(4, SIDE_SELL, near_price));
+    expect_event("create, hash bank", 1, 3, (bank << SET_W) | set_index, 4);
+    expect_free("faulted create", free_before);
+    own_check(level_env::make_req(LVL_LOOKUP, 4, SIDE_SELL, 500),
+              "lookup after the create lost the way", LVL_NOT_FOUND, rsp);
+
+    begin
+      level_req_t again;
+      again = create_req(4, SIDE_SELL, 500);
+      own_check(again, "second level at the price", LVL_OK, rsp);
+      second = int'(rsp.level);
+      if (second == first) env.model.error("second level got the first one's index");
+      expect_free("second level at the price", free_before - 1);
+      own_check(level_env::make_req(LVL_LOOKUP, 4, SIDE_SELL, 500), "lookup of the second level",
+                LVL_OK, rsp);
+      if (int'(rsp.level) != second)
+        env.model.error($sformatf("lookup found level %0d", rsp.level));
+
+      run_op(0, live_delete(first), rsp);
+      expect_free("delete of the first level", free_before);
+      own_check(level_env::make_req(LVL_BEST, 4, SIDE_SELL), "best after the first level left",
+                LVL_OK, rsp);
+      if (rsp.price != 500 || int'(rsp.level) != second) begin
+        env.model.error(
+            $sformatf(
+            "best price %0d level %0d, expected 500 level %0d", rsp.price, rsp.level, second));
+      end
+
+      again = level_env::make_req(LVL_DELETE, '0, SIDE_BUY, '0, level_t'(second));
+      again.record = level_env::random_record(4, SIDE_SELL, 500);
+      own_check(again, "delete of the second level", LVL_OK, rsp);
+      expect_free("delete of the second level", free_before + 1);
+      simple_op(LVL_BEST, 4, SIDE_SELL, 0, rsp);
+      expect_no_event("second level at the price");
+    end
+  endtask
+
   // ECC burst: bit 0 flipped in every word of every level RAM under full-rate
   // traffic. We follow each RAM port to know which reads still see a flipped
   // word and expect one corrected event for each of them. A start word read
@@ -946,6 +1205,7 @@ module tb_level;
       "ecc_burst": test_ecc_burst();
       "reset": test_reset();
       "next_delete": test_next_delete(1500);
+      "delete_fault": test_delete_fault();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
     wait_idle();

@@ -55,6 +55,7 @@ package tb_level_pkg;
     int         live_count;
     int         lost_records;
     bit         fault_next;
+    bit         test_checks_next;
     int         errors;
     int         checks;
     string      name;
@@ -266,6 +267,11 @@ package tb_level_pkg;
           req.tag
       );
       if (rsp.tag != req.tag) error($sformatf("%s: tag %0d", what, rsp.tag));
+      // The test checks this response itself, because the book was damaged
+      if (test_checks_next) begin
+        test_checks_next = 1'b0;
+        return;
+      end
       // A corrupted word was planted for this operation
       if (fault_next) begin
         fault_next = 1'b0;

@@ -47,7 +47,8 @@ tb_level_full_TOP := tb_level
 tb_level_full_FILES := $(LEVEL_TB_FILES)
 tb_level_full_FLAGS := $(LEVEL_TB_FLAGS) -GINSTR_COUNT=256 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096
 
-LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete
+LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete \
+  delete_fault
 
 TESTS += $(LEVEL_TESTS:%=level_%) level_random_seed2 level_band_seed2 level_full_basic \
   level_full_random
