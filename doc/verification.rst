@@ -62,7 +62,9 @@ cheap directed and random tests.
      - ``level_*``
      - Random operations from three ports, two creates in one hash set,
        ``LVL_FULL`` only when both candidate sets are full, pool exhaustion,
-       best and next-best over unaligned anchors and the band wrap, ECC, reset
+       best and next-best over unaligned anchors and the band wrap, ECC,
+       deletes that meet a damaged hash set, side row or bitmap word and the
+       later delete that frees the level, reset
    * - ``ldw_bucket``
      - ``bucket_*``
      - All four clients at random, reuse of a freed bucket, exhaustion and
