@@ -782,9 +782,11 @@ background work (deleting order-ID entries, moving entries, mass-cancel
 removal) finds the error, no record is sent, and the work continues.
 
 An error must not spread to later operations, so the word is written back at
-detection, by foreground and background work alike. An order-ID entry or a
-hash-set way that does not decode is written invalid with fresh check bits,
-and the other entries of its row, which decode, are kept. A lost order-ID entry
+detection, by foreground and background work alike. An order-ID entry that
+does not decode is written invalid with fresh check bits, and the other
+entries of its row, which decode, are kept. A hash set is one word holding all
+eight ways of its bank, so a level create or delete that reads a hash set that
+does not decode writes the whole set back empty. A lost order-ID entry
 sets ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST``. Its instrument cannot be
 known, so only the instrument of the request is fault-halted. The error log
 gets one uncorrectable entry (kind 2) for every word that does not decode, and
@@ -800,23 +802,30 @@ carry the same ID, while a cancel or modify of the ID acts on the newer one.
 
 An operation that needs a word that does not decode answers with a fault and is
 not carried out, apart from the write-back of that word. A later operation on
-the same row sees the written-back row. A bitmap word is written back empty and
-its summary bit cleared, because the levels it marked are still found by the
-mass-cancel scan of the level pool. A side row is written back with an empty
-summary and no best price, and since its anchor is then unknown, software re-
-anchors that side once the instrument is recovered. These rules hold for a level
-delete too. The level keeps its record, its chain and whatever of its hash entry
-and bitmap bit survived, and none of its buckets is freed, because a chain goes
-back to the free list only after its level's delete has succeeded. The orders
-the message removed are already gone from the chain, and the message has already
+the same row sees the written-back row. A level delete that meets a side row or
+a bitmap word that does not decode writes the side back empty, with no summary
+and no best price, and the bitmap word as zero. The anchor is kept when the side
+row decoded and is 0 otherwise, and then software must re-anchor that side
+before the instrument is opened again. The levels still on an empty side are
+found by the mass-cancel scan of the level pool and can be deleted one at a
+time. Lookups, next-level and best-price reads and re-anchors leave a damaged
+word as it is. A faulted level delete has changed nothing but the word it wrote
+back. The level keeps its record, its chain and whatever of its hash entry and
+bitmap bit survived, and none of its buckets is freed, because a chain goes back
+to the free list only after its level's delete has succeeded. The orders the
+message removed are already gone from the chain, and the message has already
 sent the level's delta with the totals it left. A later delete of the level
-succeeds even when its hash entry was lost, and when the key has meanwhile been
-created again for a new level, that delete releases only the old record and
-leaves the new level's bitmap bit alone. The recovery pass that deletes the
-level sends one more delta for it with total and count 0. A message whose
-operation faults after its order already ended (filled in full by its sweep, or
-removed as a requeued modify) sends its ``FAULT`` record without ``TERMINAL``,
-because the order has had its terminal report.
+succeeds whenever the words it reads decode, even when the hash set no longer
+holds the level. When the key has meanwhile been created again for a new level,
+that delete frees only the old record and leaves the new level's bitmap bit
+alone. The recovery pass that deletes the level sends one more delta for it with
+total and count 0. A delete whose own words decode but whose search for the next
+best price meets a damaged bitmap word is carried out, and the side is written
+back empty. Its message gets no ``FAULT`` record, because its operation
+succeeded, but the error is logged and halts the instrument as usual. A message
+whose operation faults after its order already ended (filled in full by its
+sweep, or removed as a requeued modify or a cancel) sends its ``FAULT`` record
+without ``TERMINAL``, because the order has had its terminal report.
 
 A slot whose status word does not decode, or whose attribute word does not
 decode while its status word says valid, is counted as empty by the mass-cancel
