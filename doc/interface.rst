@@ -786,7 +786,11 @@ detection, by foreground and background work alike. An order-ID entry that
 does not decode is written invalid with fresh check bits, and the other
 entries of its row, which decode, are kept. A hash set is one word holding all
 eight ways of its bank, so a level create or delete that reads a hash set that
-does not decode writes the whole set back empty. A lost order-ID entry
+does not decode writes the whole set back empty. A level of another
+instrument that was in that set keeps its record and its orders, but lookups
+no longer find it, and that instrument is not halted. An add at its price then
+creates a second level at the same price, and the orders of the first are
+reached only by a cancel, a modify or a mass cancel. A lost order-ID entry
 sets ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST``. Its instrument cannot be
 known, so only the instrument of the request is fault-halted. The error log
 gets one uncorrectable entry (kind 2) for every word that does not decode, and
