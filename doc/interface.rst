@@ -942,6 +942,24 @@ map.
      - WO
      - n/a
      - Any write drops the oldest entry
+   * - 0x0050
+     - ``LOST_BUCKETS``
+     - RO
+     - 0
+     - Buckets cut off a level's chain behind a link word that does not
+       decode. Saturates at 0xFFFFFFFF and is cleared only by reset
+   * - 0x0054
+     - ``LOST_ORDERS``
+     - RO
+     - 0
+     - Orders that left the book without a record during mass-cancel removal
+       or compaction. Saturates at 0xFFFFFFFF and is cleared only by reset
+   * - 0x0058
+     - ``LOST_OID_ENTRIES``
+     - RO
+     - 0
+     - Order-ID entries written back invalid. Saturates at 0xFFFFFFFF and
+       is cleared only by reset
    * - 0x0100 + 4k
      - ``FAULT_HALT[k]``
      - W1C

@@ -20,6 +20,9 @@
 #define LDW_ERRLOG_DATA0            0x0044u
 #define LDW_ERRLOG_DATA1            0x0048u
 #define LDW_ERRLOG_POP              0x004Cu
+#define LDW_LOST_BUCKETS            0x0050u
+#define LDW_LOST_ORDERS             0x0054u
+#define LDW_LOST_OID_ENTRIES        0x0058u
 #define LDW_FAULT_HALT(k)           (0x0100u + 4u * (k))
 #define LDW_CNT_MSG_ADD             0x0200u
 #define LDW_CNT_MSG_CANCEL          0x0204u

@@ -48,6 +48,10 @@ module ldw_cfg
     input  logic                                   clear_done,
     input  logic                                   oid_lost,
     input  logic                                   background_loss,
+    input  logic                                   oid_entry_lost,
+    input  logic                                   lost_valid,
+    input  logic               [CHAIN_COUNT_W-1:0] lost_buckets,
+    input  logic               [LEVEL_COUNT_W-1:0] lost_orders,
     input  gen_t                                   generation,
     input  logic                                   framing_error,
     input  logic                                   sequence_gap,
@@ -77,6 +81,9 @@ module ldw_cfg
   localparam logic [AXIL_ADDR_W-1:0] ADDR_REANCHOR_TARGET = 16'h0030;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_REANCHOR_PRICE = 16'h0034;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_REANCHOR_CTRL = 16'h0038;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LOST_BUCKETS = 16'h0050;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LOST_ORDERS = 16'h0054;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LOST_OID_ENTRIES = 16'h0058;
 
   // Interrupt bits
   localparam int INT_ECC_UNCORRECTABLE = 0;
@@ -246,7 +253,8 @@ module ldw_cfg
     case (aw_address[AXIL_ADDR_W-1:2])
       ADDR_ID[AXIL_ADDR_W-1:2], ADDR_STATUS[AXIL_ADDR_W-1:2], ADDR_EPOCH[AXIL_ADDR_W-1:2],
           ADDR_GENERATION[AXIL_ADDR_W-1:2], ADDR_LAST_SEQ_LO[AXIL_ADDR_W-1:2],
-          ADDR_LAST_SEQ_HI[AXIL_ADDR_W-1:2]:
+          ADDR_LAST_SEQ_HI[AXIL_ADDR_W-1:2], ADDR_LOST_BUCKETS[AXIL_ADDR_W-1:2],
+          ADDR_LOST_ORDERS[AXIL_ADDR_W-1:2], ADDR_LOST_OID_ENTRIES[AXIL_ADDR_W-1:2]:
       misc_write_error = 1'b1;
       ADDR_CTRL[AXIL_ADDR_W-1:2], ADDR_INT_STATUS[AXIL_ADDR_W-1:2],
           ADDR_INT_ENABLE[AXIL_ADDR_W-1:2], ADDR_REANCHOR_PRICE[AXIL_ADDR_W-1:2]:
@@ -374,6 +382,40 @@ module ldw_cfg
 
   assign reanchor.cmd_valid = reanchor_busy && !reanchor_sent && clear_done;
 
+  // Storage loss counters. They saturate rather than wrap, and COUNTER_CLEAR
+  // leaves them alone.
+  logic [AXIL_DATA_W-1:0] bucket_losses;
+  logic [AXIL_DATA_W-1:0] order_losses;
+  logic [AXIL_DATA_W-1:0] entry_losses;
+  logic [CHAIN_COUNT_W-1:0] bucket_loss_step;
+  logic [LEVEL_COUNT_W-1:0] order_loss_step;
+  logic entry_loss_step;
+
+  function automatic logic [AXIL_DATA_W-1:0] saturating_add(logic [AXIL_DATA_W-1:0] count,
+                                                            logic [AXIL_DATA_W-1:0] step);
+    logic [AXIL_DATA_W:0] sum;
+    sum = {1'b0, count} + {1'b0, step};
+    return sum[AXIL_DATA_W] ? '1 : sum[AXIL_DATA_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bucket_loss_step <= '0;
+      order_loss_step <= '0;
+      entry_loss_step <= 1'b0;
+      bucket_losses <= '0;
+      order_losses <= '0;
+      entry_losses <= '0;
+    end else begin
+      bucket_loss_step <= lost_valid ? lost_buckets : '0;
+      order_loss_step <= lost_valid ? lost_orders : '0;
+      entry_loss_step <= oid_entry_lost;
+      bucket_losses <= saturating_add(bucket_losses, AXIL_DATA_W'(bucket_loss_step));
+      order_losses <= saturating_add(order_losses, AXIL_DATA_W'(order_loss_step));
+      entry_losses <= saturating_add(entry_losses, AXIL_DATA_W'(entry_loss_step));
+    end
+  end
+
   // Read mux of the control registers
   logic                   misc_read_hit;
   logic [AXIL_DATA_W-1:0] misc_read_data;
@@ -393,6 +435,9 @@ module ldw_cfg
       ADDR_GENERATION[AXIL_ADDR_W-1:2]: misc_read_data = generation;
       ADDR_LAST_SEQ_LO[AXIL_ADDR_W-1:2]: misc_read_data = last_sequence[31:0];
       ADDR_LAST_SEQ_HI[AXIL_ADDR_W-1:2]: misc_read_data = last_sequence[63:32];
+      ADDR_LOST_BUCKETS[AXIL_ADDR_W-1:2]: misc_read_data = bucket_losses;
+      ADDR_LOST_ORDERS[AXIL_ADDR_W-1:2]: misc_read_data = order_losses;
+      ADDR_LOST_OID_ENTRIES[AXIL_ADDR_W-1:2]: misc_read_data = entry_losses;
       ADDR_REANCHOR_TARGET[AXIL_ADDR_W-1:2]: begin
         misc_read_data[INSTR_W:0] = {target_side, target_instrument};
       end

@@ -110,6 +110,9 @@ module ldw_top
 
   assign clear_done = oid_clear_done && level_clear_done && bucket_clear_done;
 
+  // Loss counts
+  logic oid_entry_lost;
+
   // Message front
   ldw_ingress #(
       .INSTR_COUNT(INSTR_COUNT),
@@ -178,6 +181,10 @@ module ldw_top
       .clear_done     (clear_done),
       .oid_lost       (oid_lost),
       .background_loss(background_loss),
+      .oid_entry_lost (oid_entry_lost),
+      .lost_valid     (1'b0),
+      .lost_buckets   ('0),
+      .lost_orders    ('0),
       .generation     (generation),
       .framing_error  (framing_error),
       .sequence_gap   (sequence_gap),
@@ -254,6 +261,11 @@ module ldw_top
       .walk_bucket_valid(walk_bucket_fire),
       .walk_bucket_req  (walk_bucket_req)
   );
+
+  // Every order-ID entry that does not decode is written back invalid and
+  // reported once as an uncorrectable entry event, so that event is the loss
+  assign oid_entry_lost = oid_ecc.valid && oid_ecc.ecc.uncorrectable
+      && oid_ecc.ecc.ram_id == RAM_OID_ENTRY;
 
   // Storage
   ldw_oid #(

@@ -32,6 +32,10 @@ module tb_ldw_cfg #(
   logic                          clear_done;
   logic                          oid_lost;
   logic                          background_loss;
+  logic                          oid_entry_lost;
+  logic                          purge_lost_valid;
+  logic      [CHAIN_COUNT_W-1:0] purge_lost_buckets;
+  logic      [LEVEL_COUNT_W-1:0] purge_lost_orders;
   gen_t                          generation;
   logic                          framing_error;
   logic                          sequence_gap;
@@ -81,6 +85,10 @@ module tb_ldw_cfg #(
       .clear_done     (clear_done),
       .oid_lost       (oid_lost),
       .background_loss(background_loss),
+      .oid_entry_lost (oid_entry_lost),
+      .lost_valid     (purge_lost_valid),
+      .lost_buckets   (purge_lost_buckets),
+      .lost_orders    (purge_lost_orders),
       .generation     (generation),
       .framing_error  (framing_error),
       .sequence_gap   (sequence_gap),
@@ -345,6 +353,9 @@ module tb_ldw_cfg #(
     expect_read(16'h0044, 0);
     expect_read(16'h0048, 0);
     expect_read(16'h004C, 0);
+    expect_read(16'h0050, 0);
+    expect_read(16'h0054, 0);
+    expect_read(16'h0058, 0);
     for (int k = 0; k < 8; k++) expect_read(16'(16'h0100 + 4 * k), 0);
     for (int a = 16'h0200; a <= 16'h0220; a += 4) expect_read(16'(a), 0);
     for (int a = 16'h0280; a < 16'h0400; a += 4) begin
@@ -382,7 +393,7 @@ module tb_ldw_cfg #(
         16'h0028,
         16'h002C,
         16'h003C,
-        16'h0050,
+        16'h005C,
         16'h00FC,
         16'h0120,
         16'h01FC,
@@ -418,6 +429,9 @@ module tb_ldw_cfg #(
         16'h0040,
         16'h0044,
         16'h0048,
+        16'h0050,
+        16'h0054,
+        16'h0058,
         16'h0200,
         16'h0220,
         16'h0280,
@@ -649,6 +663,76 @@ module tb_ldw_cfg #(
     expect_read(16'h03CC, 0);
   endtask
 
+  // Loss counters: one pulse per cycle, each read after its pulses settle
+  task automatic lose(input int buckets, input int orders, input logic entry);
+    @(negedge clk);
+    purge_lost_valid = 1'b1;
+    purge_lost_buckets = CHAIN_COUNT_W'(buckets);
+    purge_lost_orders = LEVEL_COUNT_W'(orders);
+    oid_entry_lost = entry;
+    @(negedge clk);
+    purge_lost_valid = 1'b0;
+    purge_lost_buckets = '1;
+    purge_lost_orders = '1;
+    oid_entry_lost = 1'b0;
+  endtask
+
+  task automatic test_loss_counters();
+    longint orders;
+    expect_read(16'h0050, 0);
+    expect_read(16'h0054, 0);
+    expect_read(16'h0058, 0);
+
+    // Increments of one pass each, then an entry lost alone
+    lose(1, 3, 1'b1);
+    lose(0, 2, 1'b0);
+    lose(2, 0, 1'b1);
+    @(negedge clk);
+    oid_entry_lost = 1'b1;
+    repeat (4) @(negedge clk);
+    oid_entry_lost = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_read(16'h0050, 3);
+    expect_read(16'h0054, 5);
+    expect_read(16'h0058, 6);
+
+    // Read only, and left alone by COUNTER_CLEAR
+    expect_write(16'h0050, 32'hFFFF_FFFF, 4'hF, SLVERR);
+    expect_write(16'h0054, 32'hFFFF_FFFF, 4'hF, SLVERR);
+    expect_write(16'h0058, 32'hFFFF_FFFF, 4'hF, SLVERR);
+    expect_write(16'h0004, 32'h2, 4'h1, OKAY);
+    repeat (3) @(negedge clk);
+    expect_read(16'h0050, 3);
+    expect_read(16'h0054, 5);
+    expect_read(16'h0058, 6);
+
+    // LOST_ORDERS saturates at the largest per-pass step
+    orders = 5;
+    @(negedge clk);
+    purge_lost_valid   = 1'b1;
+    purge_lost_buckets = '0;
+    purge_lost_orders  = '1;
+    while (orders < 64'hFFFF_FFFF) begin
+      @(negedge clk);
+      orders += (1 << LEVEL_COUNT_W) - 1;
+    end
+    repeat (10) @(negedge clk);
+    purge_lost_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_read(16'h0054, 32'hFFFF_FFFF);
+    expect_read(16'h0050, 3);
+    lose(1, 1, 1'b0);
+    repeat (3) @(negedge clk);
+    expect_read(16'h0054, 32'hFFFF_FFFF);
+    expect_read(16'h0050, 4);
+
+    // Reset clears them
+    do_reset(3);
+    expect_read(16'h0050, 0);
+    expect_read(16'h0054, 0);
+    expect_read(16'h0058, 0);
+  endtask
+
   // Re-anchor command and status
   task automatic test_reanchor();
     expect_write(16'h0030, {23'd0, 1'b1, 8'(INSTRUMENTS - 2)}, 4'hF, OKAY);
@@ -756,8 +840,8 @@ module tb_ldw_cfg #(
       r_delay  = timing_cases[c][4];
       expect_write(16'h0034, 32'(c * 7 + 1), 4'hF, OKAY);
       expect_read(16'h0034, 32'(c * 7 + 1));
-      expect_write(16'h0050, 0, 4'hF, SLVERR);
-      expect_read(16'h0050, 0, SLVERR);
+      expect_write(16'h005C, 0, 4'hF, SLVERR);
+      expect_read(16'h005C, 0, SLVERR);
     end
     // reads and writes in flight together
     aw_delay = 0;
@@ -814,6 +898,10 @@ module tb_ldw_cfg #(
     clear_done = 1'b1;
     oid_lost = 1'b0;
     background_loss = 1'b0;
+    oid_entry_lost = 1'b0;
+    purge_lost_valid = 1'b0;
+    purge_lost_buckets = '0;
+    purge_lost_orders = '0;
     generation = 32'h0000_1234;
     last_sequence = 64'hDEAD_BEEF_0000_0042;
     framing_error = 1'b0;
@@ -848,9 +936,10 @@ module tb_ldw_cfg #(
         random_timing = 1'b1;
         test_reset_values();
       end
-      "cfg_access":   test_access();
+      "cfg_access": test_access();
       "cfg_reanchor": test_reanchor();
-      "cfg_timing":   test_timing();
+      "cfg_timing": test_timing();
+      "cfg_loss_counters": test_loss_counters();
       "cfg_random": begin
         random_timing = 1'b1;
         test_random(3000);

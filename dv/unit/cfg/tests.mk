@@ -23,11 +23,13 @@ tb_ldw_cfg_full_FILES := $(CFG_UNIT_FILES)
 tb_ldw_cfg_full_FLAGS := -Wno-lint -Wno-style -GINSTRUMENTS=256 -GPARTICIPANTS=1024
 
 TESTS += cfg_reset_values cfg_access cfg_reanchor cfg_timing cfg_random cfg_random_seed2
+TESTS += cfg_loss_counters
 TESTS += cfg_reset_values_full
 cfg_reset_values_TB := tb_ldw_cfg
 cfg_access_TB := tb_ldw_cfg
 cfg_reanchor_TB := tb_ldw_cfg
 cfg_timing_TB := tb_ldw_cfg
+cfg_loss_counters_TB := tb_ldw_cfg
 cfg_random_TB := tb_ldw_cfg
 cfg_random_ARGS := +seed=1
 cfg_random_seed2_TB := tb_ldw_cfg
