@@ -40,8 +40,12 @@ module ldw_purge
     input logic                              upd_bucket_valid,
     input bucket_req_t                       upd_bucket_req,
     input logic             [WALK_COUNT-1:0] walk_bucket_valid,
-    input bucket_walk_req_t [WALK_COUNT-1:0] walk_bucket_req
+    input bucket_walk_req_t [WALK_COUNT-1:0] walk_bucket_req,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                     lost_valid,
+    output logic [CHAIN_COUNT_W-1:0] lost_buckets,
+    output logic [LEVEL_COUNT_W-1:0] lost_orders
 );
 
   localparam int HOLE_PORTS = 2 + WALK_COUNT;
@@ -221,7 +225,10 @@ module ldw_purge
       .dlt             (dlt),
       .rec_valid       (worker_rec_valid),
       .rec_ready       (worker_rec_ready),
-      .rec_beat        (worker_rec_beat)
+      .rec_beat        (worker_rec_beat),
+      .lost_valid      (lost_valid),
+      .lost_buckets    (lost_buckets),
+      .lost_orders     (lost_orders)
   );
 
   // Report port. A MASS_DONE once offered keeps the port until taken.

@@ -16,15 +16,17 @@ module ldw_purge_checker
     input filter_t open_filter,
     input filter_t filters[FILTER_COUNT],
 
-    input logic        bkt_valid,
-    input logic        bkt_ready,
-    input bucket_req_t bkt_req,
-    input logic        lvl_valid,
-    input logic        lvl_ready,
-    input level_req_t  lvl_req,
-    input logic        oid_valid,
-    input logic        oid_ready,
-    input oid_req_t    oid_req,
+    input logic          bkt_valid,
+    input logic          bkt_ready,
+    input bucket_req_t   bkt_req,
+    input logic          lvl_valid,
+    input logic          lvl_ready,
+    input level_req_t    lvl_req,
+    input logic          lvl_rsp_valid,
+    input level_status_e lvl_rsp_status,
+    input logic          oid_valid,
+    input logic          oid_ready,
+    input oid_req_t      oid_req,
 
     input logic            del_valid,
     input logic            del_ready,
@@ -97,6 +99,32 @@ module ldw_purge_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       dlt_valid |-> held && dlt_delta.instrument == held_instrument);
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid && rec_has_cancel |-> held);
+
+  // Chain free after the delete's answer. The worker has nothing else
+  // outstanding on the level port while its delete is, so the next answer
+  // is the delete's.
+  logic delete_open;
+  logic delete_refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delete_open <= 1'b0;
+      delete_refused <= 1'b0;
+    end else begin
+      if (lvl_valid && lvl_ready && lvl_req.op == LVL_DELETE) begin
+        delete_open <= 1'b1;
+      end else if (lvl_rsp_valid && delete_open) begin
+        delete_open <= 1'b0;
+        delete_refused <= lvl_rsp_status != LVL_OK;
+      end
+      if (release_valid) delete_refused <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && bkt_req.op == BKT_FREE_CHAIN |-> !delete_open && !delete_refused);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && lvl_req.op == LVL_DELETE |-> !delete_open && !delete_refused);
 
   // Filter slots
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,6 +203,8 @@ bind ldw_purge ldw_purge_checker u_purge_checker (
     .lvl_valid       (lvl.req_valid),
     .lvl_ready       (lvl.req_ready),
     .lvl_req         (lvl.req),
+    .lvl_rsp_valid   (lvl.rsp_valid),
+    .lvl_rsp_status  (lvl.rsp.status),
     .oid_valid       (oid.req_valid),
     .oid_ready       (oid.req_ready),
     .oid_req         (oid.req),

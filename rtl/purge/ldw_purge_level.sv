@@ -1,7 +1,9 @@
 // Purge worker. A level that may hold covered orders, or may be compacted, is
 // taken under its instrument's hazard, re-read and walked bucket by bucket to
 // remove covered orders, unlink all-hole buckets and merge neighbours. The
-// level is then rewritten or deleted and the instrument released.
+// level is then rewritten or deleted and the instrument released. The chain
+// of a deleted level is freed only once the delete is answered LVL_OK, and on
+// any other answer the level is rewritten to name the buckets it still has.
 module ldw_purge_level
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -43,7 +45,11 @@ module ldw_purge_level
 
     output logic      rec_valid,
     input  logic      rec_ready,
-    output rec_beat_t rec_beat
+    output rec_beat_t rec_beat,
+
+    output logic                     lost_valid,
+    output logic [CHAIN_COUNT_W-1:0] lost_buckets,
+    output logic [LEVEL_COUNT_W-1:0] lost_orders
 );
 
   localparam int OUT_W = 3;
@@ -78,7 +84,6 @@ module ldw_purge_level
   bucket_word_t                                   word;
   slot_mask_t                                     damaged;
   slot_mask_t                                     attr_bad;
-  logic                                           pinned;
   logic                                           link_bad;
   slot_mask_t                                     covered;
   slot_mask_t                                     slot_hit;
@@ -92,19 +97,18 @@ module ldw_purge_level
   bucket_t                                        prev;
   bucket_link_t                                   prev_link;
   slot_mask_t                                     prev_live;
-  logic                                           prev_pinned;
   logic                                           more;
   bucket_t                                        next;
   bucket_t                                        head_new;
   bucket_t                                        tail_new;
   slot_mask_t                                     tail_free_new;
   logic         [CHAIN_COUNT_W-1:0]               bucket_count;
+  logic         [CHAIN_COUNT_W-1:0]               reached;
   logic         [LEVEL_COUNT_W-1:0]               removed_count;
   logic         [LEVEL_TOTAL_W-1:0]               removed_total;
   logic         [LEVEL_COUNT_W-1:0]               kept_count;
   logic         [LEVEL_TOTAL_W-1:0]               kept_total;
   logic                                           changed;
-  logic                                           chain_fault;
   logic                                           chain_cut;
   epoch_t                                         delta_epoch;
 
@@ -114,6 +118,8 @@ module ldw_purge_level
   logic         [              1:0]               bkt_sent;
   slot_count_t                                    oid_sent;
   logic                                           level_sent;
+  logic                                           delete_answered;
+  logic                                           delete_failed;
   logic                                           free_sent;
   logic                                           dlt_sent;
   logic         [        OUT_W-1:0]               bkt_outstanding;
@@ -130,6 +136,9 @@ module ldw_purge_level
   logic                                           apply_done;
   logic         [LEVEL_COUNT_W-1:0]               count_new;
   logic         [LEVEL_TOTAL_W-1:0]               total_new;
+  logic         [  LEVEL_COUNT_W:0]               lost_difference;
+  logic         [LEVEL_COUNT_W-1:0]               lost_count;
+  logic         [CHAIN_COUNT_W-1:0]               cut_count;
   logic                                           level_delete;
   logic                                           level_write;
   logic                                           delta_due;
@@ -194,14 +203,13 @@ module ldw_purge_level
       .word            (word),
       .damaged         (damaged),
       .attr_bad        (attr_bad),
-      .pinned          (pinned),
+      .link_bad        (link_bad),
       .covered         (covered),
       .cover_filter    (cover_filter),
       .prev_valid      (prev_valid),
       .prev            (prev),
       .prev_link       (prev_link),
       .prev_live       (prev_live),
-      .prev_pinned     (prev_pinned),
       .slot_hit        (slot_hit),
       .slot_filter     (slot_filter),
       .plan            (plan_d)
@@ -237,7 +245,7 @@ module ldw_purge_level
           if (lvl_rsp_valid) begin
             if (lvl_rsp.status == LVL_OK && lvl_rsp.record.valid
                 && lvl_rsp.record.instrument == level_instrument) begin
-              state <= S_READ_BUCKET;
+              state <= (lvl_rsp.record.bucket_count == '0) ? S_TOTALS : S_READ_BUCKET;
             end else begin
               state <= S_DRAIN;
             end
@@ -284,17 +292,10 @@ module ldw_purge_level
     end else if (state == S_APPLY && apply_done) begin
       current <= next;
     end
-    // A damaged status word makes its slot empty. A bucket with a bad link,
-    // or a bad attribute word under a valid status, is left as it is, and a
-    // bad link also ends the walk.
     if (state == S_WAIT_BUCKET && bkt.rsp_valid) begin
-      logic [SLOT_COUNT-1:0] stored_valid;
-      for (int s = 0; s < SLOT_COUNT; s++) stored_valid[s] = bkt.rsp.word.status[s].valid;
       word <= bkt.rsp.word;
       damaged <= bkt.rsp.uncorrectable.status;
       attr_bad <= bkt.rsp.uncorrectable.attr;
-      pinned <= bkt.rsp.uncorrectable.link
-          || (bkt.rsp.uncorrectable.attr & stored_valid & ~bkt.rsp.uncorrectable.status) != '0;
       link_bad <= bkt.rsp.uncorrectable.link;
     end
     if (state == S_CLASSIFY) begin
@@ -310,21 +311,20 @@ module ldw_purge_level
   always_ff @(posedge clk) begin
     if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
       prev_valid <= 1'b0;
-      prev_pinned <= 1'b0;
       prev_live <= '0;
       head_new <= lvl_rsp.record.head;
       tail_new <= lvl_rsp.record.tail;
       tail_free_new <= lvl_rsp.record.tail_free;
-      bucket_count <= lvl_rsp.record.bucket_count;
+      bucket_count <= '0;
+      reached <= '0;
       changed <= 1'b0;
-      chain_fault <= 1'b0;
       chain_cut <= 1'b0;
       delta_epoch <= level_epoch;
     end else if (state == S_PLAN) begin
       more <= !link_bad && word.link.has_next && !plan_d.is_tail;
       next <= word.link.next;
-      chain_fault <= chain_fault || pinned;
       chain_cut <= chain_cut || link_bad;
+      reached <= reached + 1'b1;
       if (plan_d.record_count != '0) delta_epoch <= filters[plan_d.last_filter].epoch;
       if (plan_d.action != ACT_KEEP) changed <= 1'b1;
       unique case (plan_d.action)
@@ -334,12 +334,10 @@ module ldw_purge_level
           end else begin
             head_new <= word.link.next;
           end
-          bucket_count <= bucket_count - 1'b1;
         end
         ACT_MERGE: begin
           prev_link <= plan_d.prev_link;
           prev_live <= prev_live | plan_d.move_mask;
-          bucket_count <= bucket_count - 1'b1;
           if (plan_d.is_tail) begin
             tail_new <= prev;
             tail_free_new <= ~(prev_live | plan_d.move_mask);
@@ -351,8 +349,11 @@ module ldw_purge_level
           prev <= current;
           prev_link <= word.link;
           prev_live <= plan_d.live;
-          prev_pinned <= pinned;
-          if (plan_d.is_tail && !pinned) tail_free_new <= ~plan_d.live;
+          bucket_count <= bucket_count + 1'b1;
+          if (plan_d.is_tail) begin
+            tail_new <= current;
+            tail_free_new <= ~plan_d.live;
+          end
         end
       endcase
     end else if (state == S_TOTALS && !level_purge) begin
@@ -379,17 +380,16 @@ module ldw_purge_level
     end
   end
 
-  // Totals come from the orders the walk kept, so slots lost to a damaged
-  // status word drop out. Only a cut chain falls back to the record.
+  // Totals come from the orders the walk kept. Orders in damaged slots and
+  // behind a damaged link are counted lost, and so are the buckets cut off.
   always_ff @(posedge clk) begin
-    if (chain_cut) begin
-      count_new <= record.order_count - removed_count;
-      total_new <= record.total_quantity - removed_total;
-    end else begin
-      count_new <= kept_count;
-      total_new <= kept_total;
-    end
+    count_new <= kept_count;
+    total_new <= kept_total;
+    lost_difference <= {1'b0, record.order_count} - {1'b0, removed_count} - {1'b0, kept_count};
+    cut_count <= chain_cut ? record.bucket_count - reached : '0;
   end
+
+  assign lost_count = lost_difference[LEVEL_COUNT_W] ? '0 : lost_difference[LEVEL_COUNT_W-1:0];
 
   // Hand-off counters
   always_ff @(posedge clk) begin
@@ -404,14 +404,26 @@ module ldw_purge_level
       if (bkt_fire) bkt_sent <= bkt_sent + 1'b1;
       if (oid_fire) oid_sent <= oid_sent + 1'b1;
     end
-    if (state == S_APPLY) begin
+    if (state == S_TOTALS) begin
       level_sent <= 1'b0;
-      free_sent  <= 1'b0;
-      dlt_sent   <= 1'b0;
+      delete_answered <= 1'b0;
+      delete_failed <= 1'b0;
+      free_sent <= 1'b0;
+      dlt_sent <= 1'b0;
     end else if (state == S_LEVEL) begin
       if (lvl_fire) level_sent <= 1'b1;
       if (bkt_fire) free_sent <= 1'b1;
       if (dlt.valid && dlt.ready) dlt_sent <= 1'b1;
+
+      // The first answer in S_LEVEL is the delete's. A refused delete is
+      // followed by a write of the record, sent in place of the delete.
+      if (level_delete && level_sent && !delete_answered && lvl_rsp_valid) begin
+        delete_answered <= 1'b1;
+        if (lvl_rsp.status != LVL_OK) begin
+          delete_failed <= 1'b1;
+          level_sent <= 1'b0;
+        end
+      end
     end
   end
 
@@ -478,6 +490,7 @@ module ldw_purge_level
   end
 
   // Bucket operations of the plan, then the chain free of a deleted level
+  // once its delete is answered LVL_OK
   always_comb begin
     unique case (plan.action)
       ACT_WRITE: bkt_ops = 2'd1;
@@ -504,6 +517,9 @@ module ldw_purge_level
           bkt.req.op = BKT_WRITE;
           bkt.req.bucket = plan.bucket;
           bkt.req.enable.status = plan.cleared;
+          bkt.req.enable.link = plan.relink;
+          bkt.req.word.link.level = level_index;
+          for (int p = 0; p < SLOT_COUNT; p++) bkt.req.word.link.order[p] = SLOT_W'(p);
         end else if (bkt_sent == '0 && plan.prev_valid) begin
           bkt.req.op = BKT_WRITE;
           bkt.req.bucket = plan.prev;
@@ -527,7 +543,8 @@ module ldw_purge_level
         end
       end
       S_LEVEL: begin
-        bkt.req_valid = level_delete && level_sent && !free_sent;
+        bkt.req_valid = level_delete && delete_answered && !delete_failed && bucket_count != '0
+            && !free_sent;
         bkt.req.op = BKT_FREE_CHAIN;
         bkt.req.bucket = head_new;
         bkt.req.tail = tail_new;
@@ -555,11 +572,12 @@ module ldw_purge_level
       && (del_sent || plan.deleted == '0) && bkt_sent == bkt_ops
       && (plan.action != ACT_MERGE || oid_sent == plan.move_count);
 
-  // Level record and delta
-  assign delta_due = removed_count != '0 || count_new != record.order_count
-      || total_new != record.total_quantity;
-  assign level_delete = delta_due && count_new == '0 && !chain_fault;
+  // Level record and delta. A level left with no order is deleted, one that
+  // was already empty included, and every delete sends a delta.
+  assign level_delete = count_new == '0;
   assign level_write = !level_delete && changed;
+  assign delta_due = level_delete || removed_count != '0 || count_new != record.order_count
+      || total_new != record.total_quantity;
 
   always_comb begin
     lvl_req_valid = 1'b0;
@@ -576,8 +594,8 @@ module ldw_purge_level
       end
       S_LEVEL: begin
         lvl_req_valid = (level_delete || level_write) && !level_sent;
-        lvl_req.op = level_delete ? LVL_DELETE : LVL_WRITE;
-        if (!level_delete) begin
+        lvl_req.op = (level_delete && !delete_failed) ? LVL_DELETE : LVL_WRITE;
+        if (lvl_req.op == LVL_WRITE) begin
           lvl_req.record.head = head_new;
           lvl_req.record.tail = tail_new;
           lvl_req.record.tail_free = tail_free_new;
@@ -604,7 +622,22 @@ module ldw_purge_level
   end
 
   assign level_finish = state == S_LEVEL && (level_sent || !(level_delete || level_write))
-      && (free_sent || !level_delete) && (dlt_sent || !delta_due);
+      && (!level_delete || (delete_answered
+      && (free_sent || delete_failed || bucket_count == '0))) && (dlt_sent || !delta_due);
+
+  // Loss counts of the pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_valid <= 1'b0;
+    end else begin
+      lost_valid <= level_finish && (cut_count != '0 || lost_count != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lost_buckets <= cut_count;
+    lost_orders  <= lost_count;
+  end
 
   // Only the payload of a level re-read and of a bucket read is used
   logic unused_rsp;

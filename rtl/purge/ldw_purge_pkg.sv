@@ -27,6 +27,7 @@ package ldw_purge_pkg;
     bucket_action_e      action;
     bucket_t             bucket;
     logic                is_tail;
+    logic                relink;
     logic                prev_valid;
     bucket_t             prev;
     bucket_link_t        prev_link;

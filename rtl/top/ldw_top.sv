@@ -111,7 +111,10 @@ module ldw_top
   assign clear_done = oid_clear_done && level_clear_done && bucket_clear_done;
 
   // Loss counts
-  logic oid_entry_lost;
+  logic                     oid_entry_lost;
+  logic                     purge_lost_valid;
+  logic [CHAIN_COUNT_W-1:0] purge_lost_buckets;
+  logic [LEVEL_COUNT_W-1:0] purge_lost_orders;
 
   // Message front
   ldw_ingress #(
@@ -182,9 +185,9 @@ module ldw_top
       .oid_lost       (oid_lost),
       .background_loss(background_loss),
       .oid_entry_lost (oid_entry_lost),
-      .lost_valid     (1'b0),
-      .lost_buckets   ('0),
-      .lost_orders    ('0),
+      .lost_valid     (purge_lost_valid),
+      .lost_buckets   (purge_lost_buckets),
+      .lost_orders    (purge_lost_orders),
       .generation     (generation),
       .framing_error  (framing_error),
       .sequence_gap   (sequence_gap),
@@ -259,7 +262,10 @@ module ldw_top
       .upd_bucket_valid (upd_bucket_fire),
       .upd_bucket_req   (bucket_upd.req),
       .walk_bucket_valid(walk_bucket_fire),
-      .walk_bucket_req  (walk_bucket_req)
+      .walk_bucket_req  (walk_bucket_req),
+      .lost_valid       (purge_lost_valid),
+      .lost_buckets     (purge_lost_buckets),
+      .lost_orders      (purge_lost_orders)
   );
 
   // Every order-ID entry that does not decode is written back invalid and

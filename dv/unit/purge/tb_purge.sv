@@ -83,8 +83,31 @@ module tb_purge;
       .upd_bucket_valid (hole_valid),
       .upd_bucket_req   (hole_req),
       .walk_bucket_valid('0),
-      .walk_bucket_req  ('0)
+      .walk_bucket_req  ('0),
+      .lost_valid       (lost_valid),
+      .lost_buckets     (lost_buckets),
+      .lost_orders      (lost_orders)
   );
+
+  // Loss counts of the passes
+  logic                        lost_valid;
+  logic    [CHAIN_COUNT_W-1:0] lost_buckets;
+  logic    [LEVEL_COUNT_W-1:0] lost_orders;
+  longint                      seen_lost_buckets;
+  longint                      seen_lost_orders;
+  longint                      checked_lost_buckets;
+  longint                      checked_lost_orders;
+  bucket_t                     kept_bucket;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_lost_buckets <= 0;
+      seen_lost_orders  <= 0;
+    end else if (lost_valid) begin
+      seen_lost_buckets <= seen_lost_buckets + longint'(lost_buckets);
+      seen_lost_orders  <= seen_lost_orders + longint'(lost_orders);
+    end
+  end
 
   // Cancels elsewhere, seen as bucket writes that clear a slot
   logic hole_valid;
@@ -191,8 +214,12 @@ module tb_purge;
     end
   end
 
-  // Level server
-  level_pending_t level_queue[$];
+  // Level server. One delete of fault_level can be answered LVL_FAULT, and
+  // then the server carries none of it out.
+  level_pending_t level_queue     [$];
+  int             fault_level;
+  bit             fault_armed;
+  int             deletes_faulted;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -229,7 +256,13 @@ module tb_purge;
                 || level_mem[req.level].price != req.record.price) begin
               fail("level delete of a different level");
             end
-            level_mem[req.level].valid = 1'b0;
+            if (fault_armed && int'(req.level) == fault_level) begin
+              rsp.status  = LVL_FAULT;
+              fault_armed = 0;
+              deletes_faulted++;
+            end else begin
+              level_mem[req.level].valid = 1'b0;
+            end
           end
           default:  fail($sformatf("unexpected level op %0d", req.op));
         endcase
@@ -241,16 +274,24 @@ module tb_purge;
     end
   end
 
-  // Uncorrectable status words on one bucket, until written or freed
+  // Uncorrectable words on one bucket, until written or freed. A damaged
+  // attribute word reads back as a decoy that the open filter would cover,
+  // and a damaged link as a pointer into another level with a reversed
+  // time order.
   bit                               bad_valid;
   bucket_t                          bad_bucket;
   logic            [SLOT_COUNT-1:0] bad_slots;
+  logic            [SLOT_COUNT-1:0] bad_attr;
+  part_t                            decoy_participant;
   bit                               bad_link;
   int                               bad_level;
   bucket_t                          first_head;
+  int                               three_level;
+  bit                               force_three;
+  int                               empty_level;
 
   // Bucket server, one purge access in four cycles
-  bucket_pending_t                  bucket_queue[$];
+  bucket_pending_t                  bucket_queue      [$];
   int                               bucket_gap;
   int                               merges;
 
@@ -262,6 +303,7 @@ module tb_purge;
       bucket_free[b] = 1;
       if (bad_valid && b == bad_bucket) begin
         bad_slots = '0;
+        bad_attr  = '0;
         bad_link  = 0;
       end
       if (i == count - 1) begin
@@ -301,7 +343,22 @@ module tb_purge;
             rsp.word = bucket_mem[req.bucket];
             if (bad_valid && req.bucket == bad_bucket) begin
               rsp.uncorrectable.status = bad_slots;
+              rsp.uncorrectable.attr   = bad_attr;
               rsp.uncorrectable.link   = bad_link;
+              for (int s = 0; s < SLOT_COUNT; s++) begin
+                if (bad_attr[s]) begin
+                  rsp.word.attr[s].participant = decoy_participant;
+                  rsp.word.attr[s].stamp = '0;
+                end
+              end
+              if (bad_link) begin
+                rsp.word.link.has_next = 1'b1;
+                rsp.word.link.next = first_head;
+                rsp.word.link.level = '1;
+                for (int p = 0; p < SLOT_COUNT; p++) begin
+                  rsp.word.link.order[p] = slot_t'(SLOT_COUNT - 1 - p);
+                end
+              end
             end
           end
           BKT_WRITE: begin
@@ -314,6 +371,7 @@ module tb_purge;
             end
             if (bad_valid && req.bucket == bad_bucket) begin
               bad_slots &= ~req.enable.status;
+              bad_attr &= ~(req.enable.status | req.enable.attr);
               if (req.enable.link) bad_link = 0;
             end
           end
@@ -444,14 +502,18 @@ module tb_purge;
   end
 
   // Reference book
-  level_rec_t start_level [TB_LEVEL_COUNT];
-  order_t     start_orders[TB_LEVEL_COUNT] [$];
-  order_t     left_orders [TB_LEVEL_COUNT] [$];
-  record_t    want_records[    order_id_t];
-  order_id_t  want_order  [TB_LEVEL_COUNT] [$];
-  order_id_t  dropped     [             $];
-  filter_t    opened      [             $];
-  int         injected    [         gen_t];
+  level_rec_t start_level       [TB_LEVEL_COUNT];
+  order_t     start_orders      [TB_LEVEL_COUNT] [$];
+  order_t     left_orders       [TB_LEVEL_COUNT] [$];
+  record_t    want_records      [    order_id_t];
+  order_id_t  want_order        [TB_LEVEL_COUNT] [$];
+  order_id_t  dropped           [             $];
+  order_id_t  unknown_owner     [             $];
+  bucket_t    cut_buckets       [             $];
+  longint     want_lost_orders;
+  longint     want_lost_buckets;
+  filter_t    opened            [             $];
+  int         injected          [         gen_t];
 
   function automatic logic in_scope(filter_t filter, slot_attr_t attr, instr_t instrument);
     unique case (filter.scope)
@@ -487,6 +549,10 @@ module tb_purge;
       bucket_t    buckets[$];
       index = indices[n];
       chain = $urandom_range(1, 4);
+      if (n == 0 && force_three) begin
+        chain = 3;
+        three_level = index;
+      end
       record = '0;
       record.valid = 1'b1;
       record.instrument = instr_t'(n % TB_INSTR_COUNT);
@@ -508,9 +574,11 @@ module tb_purge;
         word.link.has_next = c < chain - 1;
         word.link.next = (c < chain - 1) ? buckets[c+1] : '0;
         empty = c > 0 && c < chain - 1 && $urandom_range(0, 99) < 15;
+        if (n == 0 && force_three) empty = 0;
         for (int s = 0; s < SLOT_COUNT; s++) begin
           word.status[s].valid = !empty && ((c == 0 && s == int'(word.link.order[SLOT_COUNT-1]))
               || $urandom_range(0, 99) < 55);
+          if (n == 0 && force_three) word.status[s].valid = 1'b1;
           word.status[s].quantity = qty_t'($urandom_range(1, 999));
           word.attr[s].order_id = order_id_t'(next_id);
           word.attr[s].participant = part_t'($urandom_range(1, 3));
@@ -609,18 +677,56 @@ module tb_purge;
     else if (held) hold_cycles <= hold_cycles + 1;
   end
 
-  // Expected removals: every covered order once, named by its oldest filter
+  // Expected removals: every covered order once, named by its oldest filter.
+  // Damaged slots and the buckets behind a damaged link leave without a
+  // record, and a bucket whose link is damaged is taken in slot order.
   task automatic expect_removals();
     want_records.delete();
     dropped.delete();
+    unknown_owner.delete();
+    cut_buckets.delete();
+    want_lost_orders  = 0;
+    want_lost_buckets = 0;
+    if (bad_valid && bad_link) begin
+      bucket_t b;
+      bit      past;
+      b = level_mem[bad_level].head;
+      past = 0;
+      for (int c = 0; c < int'(level_mem[bad_level].bucket_count); c++) begin
+        if (past) cut_buckets.push_back(b);
+        if (b == bad_bucket) past = 1;
+        b = bucket_mem[b].link.next;
+      end
+      want_lost_buckets = cut_buckets.size();
+    end
     for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      order_t ordered[$];
+      order_t in_bad [$];
       start_level[l] = level_mem[l];
       left_orders[l].delete();
       want_order[l].delete();
       foreach (start_orders[l][i]) begin
+        if (bad_link && l == bad_level && start_orders[l][i].bucket == bad_bucket) begin
+          if (in_bad.size() == 0) begin
+            for (int s = 0; s < SLOT_COUNT; s++) begin
+              foreach (start_orders[l][k]) begin
+                if (start_orders[l][k].bucket == bad_bucket && int'(start_orders[l][k].slot) == s)
+                  in_bad.push_back(start_orders[l][k]);
+              end
+            end
+            foreach (in_bad[k]) ordered.push_back(in_bad[k]);
+          end
+        end else begin
+          ordered.push_back(start_orders[l][i]);
+        end
+      end
+      foreach (ordered[i]) begin
         order_t o;
         int     pick;
-        o = start_orders[l][i];
+        bit     cut;
+        o   = ordered[i];
+        cut = 0;
+        foreach (cut_buckets[k]) cut |= l == bad_level && o.bucket == cut_buckets[k];
         pick = -1;
         foreach (opened[f]) begin
           if (in_scope(
@@ -631,10 +737,13 @@ module tb_purge;
             if (pick < 0 || gen_older(opened[f].generation, opened[pick].generation)) pick = f;
           end
         end
-        // A bad link ends the walk, so its bucket and those behind it stay
-        if (bad_valid && o.bucket == bad_bucket && bad_slots[o.slot]) begin
+        if (cut) begin
+          continue;
+        end else if (bad_valid && o.bucket == bad_bucket && bad_slots[o.slot]) begin
           dropped.push_back(o.id);
-        end else if (pick < 0 || (bad_link && l == bad_level && o.bucket >= bad_bucket)) begin
+        end else if (bad_valid && o.bucket == bad_bucket && bad_attr[o.slot]) begin
+          unknown_owner.push_back(o.id);
+        end else if (pick < 0) begin
           left_orders[l].push_back(o);
         end else begin
           record_t r;
@@ -651,6 +760,12 @@ module tb_purge;
           want_records[o.id] = r;
           want_order[l].push_back(o.id);
         end
+      end
+      // Lost orders by the counting rule: recorded count, less the orders
+      // removed with a record, less the orders that remain
+      if (start_orders[l].size() != 0) begin
+        want_lost_orders += longint'(start_level[l].order_count) - want_order[l].size()
+            - left_orders[l].size();
       end
     end
   endtask
@@ -810,6 +925,9 @@ module tb_purge;
       lost_here = 0;
       foreach (start_orders[l][i]) begin
         foreach (dropped[k]) lost_here |= start_orders[l][i].id == dropped[k];
+        foreach (unknown_owner[k]) lost_here |= start_orders[l][i].id == unknown_owner[k];
+        foreach (cut_buckets[k])
+        lost_here |= l == bad_level && start_orders[l][i].bucket == cut_buckets[k];
       end
       foreach (got_deltas[d]) begin
         if (start_orders[l].size() != 0 && got_deltas[d].price == start_level[l].price
@@ -861,14 +979,27 @@ module tb_purge;
                "level %0d delta epoch %0d, want the active epoch %0d", l, last.epoch, last_active));
         end
       end
-      if (left_orders[l].size() == 0) begin
+      if (left_orders[l].size() == 0 && l == fault_level && deletes_faulted != 0
+          && level_mem[l].valid) begin
+        // The faulted delete keeps the level with the bucket that was left,
+        // and the record names only that bucket
+        level_rec_t record;
+        record = level_mem[l];
+        if (record.head != record.tail || record.bucket_count != 1 || record.order_count != 0
+            || record.total_quantity != 0 || record.tail_free != '1) begin
+          fail($sformatf("record of level %0d after its faulted delete", l));
+        end
+        if (bucket_free[record.head]) fail($sformatf("level %0d kept a free bucket", l));
+        if (bucket_mem[record.head].link.has_next) fail("kept bucket has a next");
+        linked[record.head] = 1;
+        kept_bucket = record.head;
+      end else if (left_orders[l].size() == 0) begin
         if (level_mem[l].valid) fail($sformatf("emptied level %0d still valid", l));
       end else begin
         level_rec_t record;
         bucket_t    b;
         int         chain;
         bit         visited;
-        bit         past_bad;
         record = level_mem[l];
         if (!record.valid) fail($sformatf("level %0d deleted with orders left", l));
         // Only a level the purge visits has its empty buckets unlinked
@@ -879,16 +1010,14 @@ module tb_purge;
         end
         b = record.head;
         chain = 0;
-        past_bad = 0;
         while (1) begin
           bucket_word_t word;
           word = bucket_mem[b];
           chain++;
-          if (scenario == "ecc_link" && l == bad_level && b == bad_bucket) past_bad = 1;
           if (bucket_free[b]) fail($sformatf("level %0d links free bucket %0d", l, b));
           if (linked[b]) fail($sformatf("bucket %0d linked twice", b));
           linked[b] = 1;
-          if (visited && !past_bad && b != record.tail && word.status[0].valid + word.status[1].valid
+          if (visited && b != record.tail && word.status[0].valid + word.status[1].valid
               + word.status[2].valid + word.status[3].valid == 0) begin
             fail($sformatf("all-hole bucket %0d left ahead of the tail", b));
           end
@@ -935,9 +1064,25 @@ module tb_purge;
         end
       end
     end
+    foreach (cut_buckets[k]) begin
+      if (bucket_free[cut_buckets[k]]) fail($sformatf("cut-off bucket %0d freed", cut_buckets[k]));
+      linked[cut_buckets[k]] = 1;
+    end
     for (int b = 0; b < TB_BUCKET_COUNT; b++) begin
       if (!linked[b] && !bucket_free[b]) fail($sformatf("bucket %0d leaked", b));
     end
+    if (seen_lost_buckets - checked_lost_buckets != want_lost_buckets
+        || seen_lost_orders - checked_lost_orders != want_lost_orders) begin
+      fail($sformatf(
+           "lost %0d buckets and %0d orders, want %0d and %0d",
+           seen_lost_buckets - checked_lost_buckets,
+           seen_lost_orders - checked_lost_orders,
+           want_lost_buckets,
+           want_lost_orders
+           ));
+    end
+    checked_lost_buckets = seen_lost_buckets;
+    checked_lost_orders  = seen_lost_orders;
     foreach (want_records[id]) begin
       if (oid_table.exists(oid_key(want_records[id].instrument, id))) begin
         fail($sformatf("order-ID entry of order %0d left", id));
@@ -972,6 +1117,18 @@ module tb_purge;
     force_low = 0;
     bad_valid = 0;
     bad_link = 0;
+    bad_attr = '0;
+    bad_slots = '0;
+    bad_damaged = '0;
+    bad_level = -1;
+    decoy_participant = '0;
+    fault_level = -1;
+    fault_armed = 0;
+    deletes_faulted = 0;
+    three_level = -1;
+    checked_lost_buckets = 0;
+    checked_lost_orders = 0;
+    force_three = scenario inside {"delete_fault", "link_cut", "link_cut_empty"};
     inject_valid = 1'b0;
     inject_generation = '0;
     hole_valid = 1'b0;
@@ -1046,6 +1203,51 @@ module tb_purge;
         bad_slots = '0;
         bad_damaged = '0;
         bad_bucket = bucket_mem[level_mem[bad_level].head].link.next;
+        open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
+      end
+      "delete_fault": begin
+        // Every order of the three-bucket level is covered, and its delete
+        // is answered LVL_FAULT once
+        fault_level = three_level;
+        fault_armed = 1;
+        open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
+      end
+      "link_cut", "link_cut_empty": begin
+        // The middle bucket of the three has a bad link word, so the last
+        // bucket is cut off
+        bad_level  = three_level;
+        bad_valid  = 1;
+        bad_link   = 1;
+        bad_bucket = bucket_mem[level_mem[bad_level].head].link.next;
+        if (scenario == "link_cut") open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd15);
+        else open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
+      end
+      "attr_bad": begin
+        // One order of instrument 0 has a bad attribute word under a valid
+        // status, and the participant filter does not cover its owner
+        slot_t slot;
+        slot = bucket_mem[first_head].link.order[SLOT_COUNT-1];
+        bad_valid = 1;
+        bad_bucket = first_head;
+        bad_attr = 4'b0001 << slot;
+        decoy_participant = part_t'(bucket_mem[first_head].attr[slot].participant % 3 + 1);
+        open_filter(MC_PARTICIPANT, 16'(decoy_participant), '0, 32'd15);
+      end
+      "empty_level": begin
+        // A level of instrument 0 with no bucket, whose head field names a
+        // bucket of instrument 1
+        empty_level = -1;
+        for (int l = TB_LEVEL_COUNT - 1; l >= 0; l--) if (!level_mem[l].valid) empty_level = l;
+        for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+          if (level_mem[l].valid && level_mem[l].instrument == 8'd1) begin
+            level_mem[empty_level] = level_mem[l];
+          end
+        end
+        level_mem[empty_level].instrument = '0;
+        level_mem[empty_level].price = price_t'(5000);
+        level_mem[empty_level].bucket_count = '0;
+        level_mem[empty_level].order_count = '0;
+        level_mem[empty_level].total_quantity = '0;
         open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
       "ecc": begin
@@ -1133,6 +1335,41 @@ module tb_purge;
       check_book();
     end
 
+    if (scenario == "empty_level" && level_mem[empty_level].valid) begin
+      fail("level with no bucket not deleted");
+    end
+
+    // Recovery pass over the level whose delete faulted
+    if (scenario == "delete_fault") begin
+      bit gone_delta;
+      if (deletes_faulted != 1) fail($sformatf("%0d deletes faulted, want 1", deletes_faulted));
+      for (int l = 0; l < TB_LEVEL_COUNT; l++) start_orders[l] = left_orders[l];
+      got_records.delete();
+      got_deltas.delete();
+      active_at_delta.delete();
+      opened.delete();
+      hazard.oldest_valid = 1'b1;
+      hazard.oldest_generation = 32'd15;
+      open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd20);
+      expect_removals();
+      @(negedge clk);
+      hazard.oldest_valid = 1'b0;
+      wait_done(opened.size(), 100000);
+      settle();
+      check_records();
+      check_book();
+      if (level_mem[fault_level].valid) fail("faulted level not deleted by the recovery pass");
+      if (!bucket_free[kept_bucket]) fail("chain of the faulted level not freed");
+      gone_delta = 0;
+      foreach (got_deltas[d]) begin
+        if (got_deltas[d].instrument == '0 && got_deltas[d].price == start_level[fault_level].price
+            && got_deltas[d].order_count == '0 && got_deltas[d].total_quantity == '0) begin
+          gone_delta = 1;
+        end
+      end
+      if (!gone_delta) fail("no delta for the level deleted by the recovery pass");
+    end
+
     buckets_after = 0;
     for (int b = 0; b < TB_BUCKET_COUNT; b++) buckets_after += int'(!bucket_free[b]);
 
@@ -1155,6 +1392,8 @@ module tb_purge;
       fail("merge above the low-water mark or with nothing to merge");
     $display("%s: %0d records, %0d deltas, %0d grants, buckets %0d -> %0d, %0d merges", test_name,
              got_records.size(), got_deltas.size(), grants, buckets_before, buckets_after, merges);
+    $display("%s: %0d buckets and %0d orders lost, %0d deletes faulted", test_name,
+             seen_lost_buckets, seen_lost_orders, deletes_faulted);
 
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s (%0d errors)", test_name, errors);

@@ -25,6 +25,7 @@ tb_purge_FILES := $(PURGE_RTL_FILES) dv/unit/purge/tb_purge.sv
 tb_purge_FLAGS := -Wno-lint -Wno-style
 
 PURGE_TESTS := basic scopes compact compact_only watermark reuse ecc compact_idle ecc_compact ecc_link ecc_epoch
+PURGE_TESTS += delete_fault link_cut link_cut_empty attr_bad empty_level
 
 TESTS += $(PURGE_TESTS:%=purge_%) purge_scopes_seed2 purge_compact_seed2
 $(foreach t,$(PURGE_TESTS),$(eval purge_$(t)_TB := tb_purge))
