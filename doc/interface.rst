@@ -911,8 +911,8 @@ map.
      - RW
      - 0
      - Bit 0 ``COMMIT``: write 1 to request an epoch commit, reads 1 while
-       it is pending. Bit 1 ``COUNTER_CLEAR``: write 1 to clear every counter,
-       reads 0
+       it is pending. Bit 1 ``COUNTER_CLEAR``: write 1 to clear every counter
+       from 0x0200 up, reads 0
    * - 0x0008
      - ``STATUS``
      - RO
@@ -1105,9 +1105,11 @@ map.
      - Active copy, same layout
 
 Table registers exist for i below ``INSTR_COUNT`` and p below ``PART_COUNT``,
-and higher indices are unmapped. Counters are 32 bits and wrap. Every counter
-counts at the report output or at ingress, so a record is counted when it is
-sent and a message when its last beat is taken.
+and higher indices are unmapped. Counters from 0x0200 up are 32 bits and
+wrap. Every one of them counts at the report output or at ingress, so a record
+is counted when it is sent and a message when its last beat is taken. The
+three loss counters at 0x0050 to 0x0058 saturate instead, and only a reset
+clears them.
 
 RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
 2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
