@@ -3,8 +3,10 @@
 // port so a stalled port holds the pipeline without losing a read response.
 // The bucket port carries the chain reads and the write-backs of the same
 // context. The level port tags its requests with the context number and
-// routes each response to the front end or drops it, by the order in which
-// they were sent.
+// routes each response to the front end, to the held chain frees or nowhere,
+// by the order in which they were sent. The chain of an emptied level waits
+// in a two-entry store until its delete is answered, and goes to the bucket
+// port only on LVL_OK.
 module ldw_walk_context
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
@@ -31,6 +33,8 @@ module ldw_walk_context
   localparam int LVL_DEPTH = 1;
   localparam int DLT_DEPTH = 1;
   localparam int EXPECT_DEPTH = 4;
+  localparam int HOLD_DEPTH = 2;
+  localparam int HOLD_INDEX_W = $clog2(HOLD_DEPTH);
   localparam int TOKEN_W = $bits(walk_token_t);
   localparam int LEVEL_ENTRY_W = $bits(walk_level_t);
 
@@ -103,12 +107,34 @@ module ldw_walk_context
   logic                                           emit_op_valid;
   logic                                           emit_op_ready;
   walk_bucket_op_t                                emit_op;
+  logic                                           emit_free_valid;
+  logic                                           emit_free_ready;
+  walk_chain_t                                    emit_free_chain;
   logic                                           emit_lvl_valid;
   logic                                           emit_lvl_ready;
   walk_level_write_t                              emit_lvl_req;
   logic                                           emit_dlt_valid;
   logic                                           emit_dlt_ready;
   walk_delta_t                                    emit_dlt_delta;
+
+  // Chain frees held for their level's delete answer. The pointers carry a
+  // wrap bit above the index.
+  walk_chain_t                                    hold_chain        [HOLD_DEPTH];
+  logic              [            HOLD_DEPTH-1:0] hold_ok;
+  logic              [            HOLD_INDEX_W:0] hold_write;
+  logic              [            HOLD_INDEX_W:0] hold_answer;
+  logic              [            HOLD_INDEX_W:0] hold_release;
+  logic                                           hold_empty;
+  logic                                           hold_full;
+  logic                                           release_valid;
+  logic                                           release_push;
+  logic                                           release_fire;
+  walk_bucket_op_t                                release_op;
+  logic                                           delete_answered;
+  logic                                           delete_fault;
+  logic                                           op_in_valid;
+  logic                                           op_in_ready;
+  walk_bucket_op_t                                op_in;
 
   // Port FIFOs
   logic              [   $clog2(REC_DEPTH+1)-1:0] rec_count;
@@ -140,6 +166,7 @@ module ldw_walk_context
   logic                                           expect_ready;
   logic                                           expect_valid;
   logic                                           expect_front;
+  logic                                           expect_delete;
   logic                                           lvl_fire;
 
   // Command and response
@@ -151,7 +178,7 @@ module ldw_walk_context
   assign sweep_over = stopped || front_done;
   assign drained = front_idle && token_count == '0 && !fill_busy && !emit_busy
       && queue_count == '0 && rec_count == '0 && del_count == '0 && op_count == '0
-      && lvl_count == '0 && dlt_count == '0 && expect_count == '0;
+      && lvl_count == '0 && dlt_count == '0 && expect_count == '0 && hold_empty;
   assign finish = busy && !rsp_valid && !start && sweep_over && drained;
 
   // Entries for levels the sweep never reached are dropped once it is over
@@ -186,7 +213,7 @@ module ldw_walk_context
       rsp.traded <= traded;
       rsp.aggressor_ended <= aggressor_ended && !command.dry;
       rsp.fillable <= command.dry && exhausted;
-      rsp.fault <= fill_fault || (!stopped && front_fault);
+      rsp.fault <= fill_fault || (!stopped && front_fault) || delete_fault;
     end
   end
 
@@ -343,6 +370,9 @@ module ldw_walk_context
       .op_valid   (emit_op_valid),
       .op_ready   (emit_op_ready),
       .op         (emit_op),
+      .free_valid (emit_free_valid),
+      .free_ready (emit_free_ready),
+      .free_chain (emit_free_chain),
       .lvl_valid  (emit_lvl_valid),
       .lvl_ready  (emit_lvl_ready),
       .lvl_req    (emit_lvl_req),
@@ -398,15 +428,74 @@ module ldw_walk_context
       .count  (dlt_count)
   );
 
+  // Held chain frees. An answer goes to the oldest entry still waiting for
+  // one, and entries leave in order once answered: to the bucket op FIFO on
+  // LVL_OK, dropped otherwise. A full store stalls the back end at the level
+  // step of the next emptied level.
+  assign hold_empty = hold_write == hold_release;
+  assign hold_full = hold_write == {~hold_release[HOLD_INDEX_W], hold_release[HOLD_INDEX_W-1:0]};
+  assign emit_free_ready = !hold_full;
+  assign delete_answered = lvl.rsp_valid && expect_valid && expect_delete;
+  assign release_valid = hold_answer != hold_release;
+  assign release_push = release_valid && hold_ok[hold_release[HOLD_INDEX_W-1:0]];
+  assign release_fire = release_valid && (!release_push || op_in_ready);
+
+  always_comb begin
+    walk_chain_t chain;
+    chain = hold_chain[hold_release[HOLD_INDEX_W-1:0]];
+    release_op = '0;
+    release_op.free = 1'b1;
+    release_op.bucket = chain.head;
+    release_op.tail = chain.tail;
+    release_op.count = chain.count;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_write <= '0;
+      hold_answer <= '0;
+      hold_release <= '0;
+      hold_ok <= '0;
+      delete_fault <= 1'b0;
+    end else begin
+      if (emit_free_valid) begin
+        hold_write <= hold_write + 1'b1;
+      end
+      if (delete_answered) begin
+        hold_ok[hold_answer[HOLD_INDEX_W-1:0]] <= lvl.rsp.status == LVL_OK;
+        hold_answer <= hold_answer + 1'b1;
+      end
+      if (release_fire) begin
+        hold_release <= hold_release + 1'b1;
+      end
+      if (start) begin
+        delete_fault <= 1'b0;
+      end else if (delete_answered && lvl.rsp.status != LVL_OK) begin
+        delete_fault <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_free_valid) begin
+      hold_chain[hold_write[HOLD_INDEX_W-1:0]] <= emit_free_chain;
+    end
+  end
+
+  // A released free goes ahead of the back end, so the store drains
+  assign op_in_valid = release_push || emit_op_valid;
+  assign op_in = release_push ? release_op : emit_op;
+  assign emit_op_ready = op_in_ready && !release_push;
+
   ldw_fifo #(
       .WIDTH($bits(walk_bucket_op_t)),
       .DEPTH(OP_DEPTH)
   ) u_op_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(emit_op_valid),
-      .s_ready(emit_op_ready),
-      .s_data (emit_op),
+      .s_valid(op_in_valid),
+      .s_ready(op_in_ready),
+      .s_data (op_in),
       .m_valid(op_head_valid),
       .m_ready(op_head_ready),
       .m_data (op_head),
@@ -577,19 +666,20 @@ module ldw_walk_context
     end
   end
 
-  // Who sent each level request still waiting for its response
+  // Who sent each level request still waiting for its response, and whether
+  // it was a delete
   ldw_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(EXPECT_DEPTH)
   ) u_expect (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(lvl_fire),
       .s_ready(expect_ready),
-      .s_data (!lvl_pick_back),
+      .s_data ({!lvl_pick_back, lvl_pick_back && lvl_head.remove}),
       .m_valid(expect_valid),
       .m_ready(lvl.rsp_valid),
-      .m_data (expect_front),
+      .m_data ({expect_front, expect_delete}),
       .count  (expect_count)
   );
 

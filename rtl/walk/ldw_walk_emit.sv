@@ -1,11 +1,13 @@
 // Back end of one walk context. For each filled bucket it sends the records
 // (two per beat) and one order-ID delete row, and it keeps the totals of the
-// level being swept. Fully consumed buckets at the head of the chain are freed
-// with one chain free when the sweep leaves the level. All-hole buckets behind
-// a surviving bucket are unlinked a run at a time: the survivor's write-back
-// is held until the bucket after it is known, so the new next pointer rides in
-// the same write and the run goes back in one chain free. The level's tail is
-// never unlinked, it only goes with its level.
+// level being swept. Fully consumed buckets at the head of the chain have
+// their ended slots cleared and are freed with one chain free when the sweep
+// leaves the level, or, when the level is emptied, handed to the context,
+// which frees the chain only after the level's delete is answered LVL_OK.
+// All-hole buckets behind a surviving bucket are unlinked a run at a time:
+// the survivor's write-back is held until the bucket after it is known, so the
+// new next pointer rides in the same write and the run goes back in one chain
+// free. The level's tail is never unlinked, it only goes with its level.
 module ldw_walk_emit
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
@@ -28,6 +30,9 @@ module ldw_walk_emit
     output logic              op_valid,
     input  logic              op_ready,
     output walk_bucket_op_t   op,
+    output logic              free_valid,
+    input  logic              free_ready,
+    output walk_chain_t       free_chain,
     output logic              lvl_valid,
     input  logic              lvl_ready,
     output walk_level_write_t lvl_req,
@@ -107,6 +112,7 @@ module ldw_walk_emit
   logic                                survive;
   logic                                flush_needed;
   walk_bucket_op_t                     flush_op;
+  walk_bucket_op_t                     clear_op;
   walk_bucket_op_t                     run_op;
   walk_bucket_op_t                     prefix_op;
 
@@ -121,6 +127,7 @@ module ldw_walk_emit
   logic                                rec_want;
   logic                                del_want;
   logic                                op_want;
+  logic                                free_want;
   logic                                lvl_want;
   logic                                dlt_want;
 
@@ -220,24 +227,31 @@ module ldw_walk_emit
     flush_op.link.has_next = run_has_next;
     flush_op.link.next = run_next;
 
+    // A consumed bucket is cleared even though its chain is freed later. If
+    // the level's delete fails, the chain stays with the level and must not
+    // show the orders the sweep removed.
+    clear_op = '0;
+    clear_op.bucket = result.bucket.bucket;
+    clear_op.status_enable = changed;
+    clear_op.status = status_after;
+
     run_op = '0;
     run_op.free = 1'b1;
     run_op.bucket = run_head;
     run_op.tail = run_last;
     run_op.count = run_count;
 
-    // An emptied level may end in all-hole buckets the sweep never reached,
-    // so its whole chain is freed from the record.
     prefix_op = '0;
     prefix_op.free = 1'b1;
     prefix_op.bucket = prefix_head;
     prefix_op.tail = prefix_last;
     prefix_op.count = prefix_count;
-    if (emptied) begin
-      prefix_op.bucket = current.head;
-      prefix_op.tail   = current.tail;
-      prefix_op.count  = current.bucket_count;
-    end
+
+    // An emptied level may end in all-hole buckets the sweep never reached,
+    // so its whole chain is taken from the record
+    free_chain.head = current.head;
+    free_chain.tail = current.tail;
+    free_chain.count = current.bucket_count;
   end
 
   // Level record when the sweep leaves it
@@ -280,6 +294,7 @@ module ldw_walk_emit
     rec_want = 1'b0;
     del_want = 1'b0;
     op_want = 1'b0;
+    free_want = 1'b0;
     lvl_want = 1'b0;
     dlt_want = 1'b0;
     rec_beat = '0;
@@ -293,7 +308,10 @@ module ldw_walk_emit
         rec_beat.records[0] = packed_records[0];
         rec_beat.records[1] = packed_records[1];
         del_want = active && ended != '0;
-        op_want = survive && flush_needed;
+        op_want = (survive && flush_needed) || (absorb && changed != '0);
+        if (absorb) begin
+          op = clear_op;
+        end
       end
       STEP_REST: begin
         rec_want = record_count > 3'd2;
@@ -313,7 +331,8 @@ module ldw_walk_emit
       default: begin
         lvl_want = record_changed || emptied;
         dlt_want = totals_changed || emptied;
-        op_want = prefix_count != '0 || emptied;
+        op_want = prefix_count != '0 && !emptied;
+        free_want = emptied;
         op = prefix_op;
       end
     endcase
@@ -321,10 +340,12 @@ module ldw_walk_emit
 
   // A step goes when every port it uses can take its part in the same cycle
   assign step_fire = held && (!rec_want || rec_ready) && (!del_want || del_ready)
-      && (!op_want || op_ready) && (!lvl_want || lvl_ready) && (!dlt_want || dlt_ready);
+      && (!op_want || op_ready) && (!free_want || free_ready) && (!lvl_want || lvl_ready)
+      && (!dlt_want || dlt_ready);
   assign rec_valid = rec_want && step_fire;
   assign del_valid = del_want && step_fire;
   assign op_valid = op_want && step_fire;
+  assign free_valid = free_want && step_fire;
   assign lvl_valid = lvl_want && step_fire;
   assign dlt_valid = dlt_want && step_fire;
 

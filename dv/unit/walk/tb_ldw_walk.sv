@@ -51,6 +51,8 @@ module tb_ldw_walk;
   int level_stall;
   int sink_stall;
   int level_latency;
+  int delete_latency;
+  bit del_hold;
   bit bucket_stall_now;
   bit level_stall_now;
   bit rec_stall_now;
@@ -63,6 +65,75 @@ module tb_ldw_walk;
     rec_stall_now <= $urandom_range(0, 99) < sink_stall;
     dlt_stall_now <= $urandom_range(0, 99) < sink_stall;
     del_stall_now <= $urandom_range(0, 99) < sink_stall;
+  end
+
+  // Chains of the levels the walk deletes, by head bucket. A chain may be
+  // freed only after its delete was answered LVL_OK, and the walk must not
+  // answer while one of its frees is still to come.
+  typedef struct {
+    int context_index;
+    int level;
+    int tail;
+    int count;
+  } tb_chain_t;
+
+  tb_chain_t delete_waiting [int];
+  tb_chain_t free_allowed   [int];
+  int        frees_after_ok;
+  int        free_requests  [2];
+  int        frees_held     [2];
+  int        frees_held_peak[2];
+
+  function automatic int held_by(int context_index);
+    int count;
+    count = 0;
+    foreach (delete_waiting[head]) count += delete_waiting[head].context_index == context_index;
+    foreach (free_allowed[head]) count += free_allowed[head].context_index == context_index;
+    return count;
+  endfunction
+
+  function automatic void check_chain_free(int context_index, bucket_walk_req_t req);
+    int head;
+    head = int'(req.bucket);
+    if (delete_waiting.exists(head)) begin
+      $display("ERROR ctx%0d freed the chain of level %0d before its delete was answered",
+               context_index, delete_waiting[head].level);
+      errors++;
+    end
+    if (free_allowed.exists(head)) begin
+      if (free_allowed[head].context_index != context_index
+          || free_allowed[head].tail != int'(req.tail) || free_allowed[head].count != int'(req.count))
+      begin
+        $display("ERROR ctx%0d freed level %0d as %0d buckets to %0d, expected %0d to %0d",
+                 context_index, free_allowed[head].level, req.count, req.tail,
+                 free_allowed[head].count, free_allowed[head].tail);
+        errors++;
+      end
+      free_allowed.delete(head);
+      frees_after_ok++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      frees_held[p] = held_by(p);
+      if (frees_held[p] > frees_held_peak[p]) frees_held_peak[p] = frees_held[p];
+      if (frees_held[p] > 2) begin
+        $display("ERROR ctx%0d holds %0d chain frees, at most two are kept", p, frees_held[p]);
+        errors++;
+      end
+    end
+  end
+
+  // Cycles in which a back end waits at an emptied level for room in its
+  // context's held frees
+  int hold_full_waits;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_context0.u_emit.free_want && !dut.u_context0.emit_free_ready) hold_full_waits++;
+      if (dut.u_context1.u_emit.free_want && !dut.u_context1.emit_free_ready) hold_full_waits++;
+    end
   end
 
   // Bucket server: one access per cycle, walk writes first, then reads round
@@ -122,7 +193,11 @@ module tb_ldw_walk;
               store.bucket_write(bkt_req[p]);
               write_count[p]++;
             end
-            BW_FREE_CHAIN: store.bucket_free_chain(bkt_req[p]);
+            BW_FREE_CHAIN: begin
+              check_chain_free(p, bkt_req[p]);
+              free_requests[p]++;
+              store.bucket_free_chain(bkt_req[p]);
+            end
             default: begin
               $display("ERROR bad bucket op");
               errors++;
@@ -137,6 +212,9 @@ module tb_ldw_walk;
   typedef struct {
     level_rsp_t rsp;
     longint     due;
+    bit         delete;
+    int         head;
+    tb_chain_t  chain;
   } level_pending_t;
 
   level_pending_t level_queue      [$];
@@ -151,14 +229,31 @@ module tb_ldw_walk;
       level_queue_size  <= 0;
       lvl_bus.rsp_valid <= 1'b0;
       level_last_due = 0;
+      delete_waiting.delete();
+      free_allowed.delete();
     end else begin
       if (lvl_bus.rsp_valid && lvl_bus.rsp_ready) begin
-        void'(level_queue.pop_front());
+        level_pending_t answered;
+        answered = level_queue.pop_front();
+        if (answered.delete) begin
+          delete_waiting.delete(answered.head);
+          if (answered.rsp.status == LVL_OK) free_allowed[answered.head] = answered.chain;
+        end
       end
       if (lvl_bus.req_valid && lvl_bus.req_ready) begin
         level_pending_t entry;
+        entry.delete = lvl_bus.req.op == LVL_DELETE;
+        entry.head = int'(store.records[lvl_bus.req.level].head);
+        entry.chain = '{
+            context_index: int'(lvl_bus.req.tag),
+            level: int'(lvl_bus.req.level),
+            tail: int'(store.records[lvl_bus.req.level].tail),
+            count: int'(store.records[lvl_bus.req.level].bucket_count)
+        };
+        if (entry.delete) delete_waiting[entry.head] = entry.chain;
         entry.rsp = store.level_op(lvl_bus.req);
         entry.due = cycle + level_latency + $urandom_range(0, level_stall > 0 ? 3 : 0);
+        if (entry.delete && delete_latency != 0) entry.due = cycle + delete_latency;
         if (entry.due < level_last_due) entry.due = level_last_due;
         level_last_due = entry.due;
         level_queue.push_back(entry);
@@ -177,7 +272,7 @@ module tb_ldw_walk;
 
   assign rec_bus.ready = rst_n && !rec_stall_now;
   assign dlt_bus.ready = rst_n && !dlt_stall_now;
-  assign del_bus.ready = rst_n && !del_stall_now;
+  assign del_bus.ready = rst_n && !del_stall_now && !del_hold;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -246,6 +341,10 @@ module tb_ldw_walk;
         end
         rsp_ready[p] <= $urandom_range(0, 99) >= sink_stall;
         if (cmd_bus[p].rsp_valid && rsp_ready[p]) begin
+          if (held_by(p) != 0) begin
+            $display("ERROR ctx%0d answered with %0d chain frees still to come", p, held_by(p));
+            errors++;
+          end
           got_rsp[p]   = cmd_bus[p].rsp;
           rsp_seen[p]  = 1;
           end_cycle[p] = cycle;
@@ -925,20 +1024,28 @@ module tb_ldw_walk;
   // backpressure. a_response_time in the checker is armed for every sweep
   // that stays inside the environment, and at least some must.
   int response_checked;
+  int response_longest;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_context0.u_walk_checker.pending && dut.u_context0.u_walk_checker.in_envelope
-          && dut.u_context0.u_walk_checker.rsp_valid)
+          && dut.u_context0.u_walk_checker.rsp_valid) begin
         response_checked++;
+        if (dut.u_context0.u_walk_checker.response_age > response_longest)
+          response_longest = dut.u_context0.u_walk_checker.response_age;
+      end
       if (dut.u_context1.u_walk_checker.pending && dut.u_context1.u_walk_checker.in_envelope
-          && dut.u_context1.u_walk_checker.rsp_valid)
+          && dut.u_context1.u_walk_checker.rsp_valid) begin
         response_checked++;
+        if (dut.u_context1.u_walk_checker.response_age > response_longest)
+          response_longest = dut.u_context1.u_walk_checker.response_age;
+      end
     end
   end
 
   task automatic test_response_time(int rounds);
     response_checked = 0;
+    response_longest = 0;
     for (int round = 0; round < rounds; round++) begin
       walk_cmd_t cmds[2];
       bucket_stall = 20;
@@ -983,7 +1090,8 @@ module tb_ldw_walk;
         break;
       end
     end
-    $display("%0d of %0d sweeps checked against the response bound", response_checked, 2 * rounds);
+    $display("%0d of %0d sweeps checked against the response bound, longest answer %0d cycles",
+             response_checked, 2 * rounds, response_longest);
     if (response_checked == 0) begin
       $display("ERROR no sweep stayed inside the response bound's environment");
       errors++;
@@ -1233,6 +1341,198 @@ module tb_ldw_walk;
     end
   endtask
 
+  // A side of levels of up to `most` non-own orders, each in one bucket
+  // except the best level, which has `head_buckets` buckets of one order.
+  // The aggressor takes the first `emptied` levels whole and part of the next.
+  function automatic walk_cmd_t emptying_book(int context_index, instr_t instrument, int levels,
+                                              int emptied, ref tb_order_t orders[$][$],
+                                              input int most = 4, input int head_buckets = 1);
+    int layout[$][$];
+    int total;
+    walk_cmd_t cmd;
+    empty_levels(levels, orders);
+    layout.delete();
+    total = 0;
+    for (int l = 0; l < levels; l++) begin
+      int count;
+      int shape [$];
+      count = $urandom_range(1, most);
+      shape = '{count};
+      if (l == 0 && head_buckets > 1) begin
+        count = head_buckets;
+        shape.delete();
+        repeat (count) shape.push_back(1);
+      end
+      repeat (count) orders[l].push_back(new_order(context_index, 0, draw_quantity(5, 30)));
+      if (l < emptied) foreach (orders[l][k]) total += int'(orders[l][k].quantity);
+      layout.push_back(shape);
+    end
+    cmd = new_cmd(context_index, instrument, SIDE_BUY, qty_t'(total + 2), POL_SKIP,
+                  SCOPE_PARTICIPANT);
+    return aim(cmd, build_side(instrument, SIDE_SELL, 1000, orders, layout));
+  endfunction
+
+  // Level deletes answered other than LVL_OK: that level keeps its chain, the
+  // orders the sweep removed read empty, the chains of the levels deleted
+  // with LVL_OK are freed once, and the sweep ends with fault
+  task automatic test_delete_fault();
+    level_status_e answers[3][$];
+    answers[0] = '{LVL_FAULT};
+    answers[1] = '{LVL_OK, LVL_FAULT};
+    answers[2] = '{LVL_NOT_FOUND, LVL_OK};
+    for (int variant = 0; variant < 3; variant++) begin
+      tb_order_t orders[$][$];
+      walk_cmd_t cmds[2];
+      int levels[$];
+      int oks;
+      int context_index;
+      context_index = variant % 2;
+      store.reset();
+      level_latency = 8;
+      cmds[context_index] = emptying_book(context_index, instr_t'(14), answers[variant].size() + 1,
+                                          answers[variant].size(), orders);
+      levels.delete();
+      levels.push_back(int'(cmds[context_index].level));
+      for (int l = 1; l <= answers[variant].size(); l++) begin
+        levels.push_back(store.next_level(14, SIDE_SELL, store.records[levels[l-1]].price));
+      end
+      oks = 0;
+      foreach (answers[variant][l]) begin
+        store.delete_answer[levels[l]] = answers[variant][l];
+        if (answers[variant][l] == LVL_OK) oks++;
+      end
+      prepare(context_index == 0 ? 2'b01 : 2'b10, cmds);
+      model[context_index].rsp.fault = 1'b1;
+      foreach (answers[variant][l]) begin
+        if (!model[context_index].gone.exists(levels[l])) begin
+          $display("ERROR tb: level %0d is not emptied by the sweep", levels[l]);
+          errors++;
+        end
+        if (answers[variant][l] != LVL_OK) model[context_index].gone.delete(levels[l]);
+      end
+      frees_after_ok = 0;
+      @(posedge clk);
+      cmd_data[context_index] <= cmds[context_index];
+      cmds_issued[context_index]++;
+      finish(context_index == 0 ? 2'b01 : 2'b10, cmds, 1);
+      foreach (answers[variant][l]) begin
+        if (answers[variant][l] != LVL_OK && !store.level_live[levels[l]]) begin
+          $display("ERROR level %0d is gone after its delete was answered %s", levels[l],
+                   answers[variant][l].name());
+          errors++;
+        end
+      end
+      if (frees_after_ok != oks) begin
+        $display("ERROR variant %0d: %0d chains freed after LVL_OK, expected %0d", variant,
+                 frees_after_ok, oks);
+        errors++;
+      end
+    end
+  endtask
+
+  // Sweeps that empty two and three levels, with every delete answered at
+  // the end of the level server's window. In the second run of each, the
+  // order-ID delete port is held while the best level's three buckets pass,
+  // so the front end runs two levels ahead and the back end reaches a third
+  // emptied level while two deletes are still out.
+  task automatic test_delete_delayed();
+    hold_full_waits = 0;
+    for (int emptied = 2; emptied <= 3; emptied++) begin
+      for (int hold = 0; hold < 2; hold++) begin
+        walk_cmd_t cmds[2];
+        int expected_frees;
+        store.reset();
+        level_latency  = 8;
+        delete_latency = 12;
+        expected_frees = 0;
+        for (int p = 0; p < 2; p++) begin
+          tb_order_t orders[$][$];
+          cmds[p] = emptying_book(p, instr_t'(10 + p), emptied + 1, emptied, orders, hold ? 1 : 4,
+                                  hold ? 3 : 1);
+          expected_frees += emptied;
+        end
+        frees_after_ok  = 0;
+        frees_held_peak = '{0, 0};
+        prepare(2'b11, cmds);
+        @(posedge clk);
+        for (int p = 0; p < 2; p++) begin
+          cmd_data[p] <= cmds[p];
+          cmds_issued[p]++;
+        end
+        if (hold) begin
+          #1 del_hold = 1'b1;
+          repeat (80) @(posedge clk);
+          #1 del_hold = 1'b0;
+        end
+        finish(2'b11, cmds, 1);
+        if (frees_after_ok != expected_frees) begin
+          $display("ERROR %0d chains freed after LVL_OK, expected %0d", frees_after_ok,
+                   expected_frees);
+          errors++;
+        end
+        if (delete_waiting.size() != 0 || free_allowed.size() != 0) begin
+          $display("ERROR %0d deletes unanswered and %0d frees not sent at the end",
+                   delete_waiting.size(), free_allowed.size());
+          errors++;
+        end
+        $display(
+            "%0d emptied levels, delete port held %0d: peak frees held %0d and %0d, %0d cycles waiting for room",
+            emptied, hold, frees_held_peak[0], frees_held_peak[1], hold_full_waits);
+      end
+    end
+    delete_latency = 0;
+    if (hold_full_waits == 0) begin
+      $display("ERROR no emptied level waited for a held free to leave");
+      errors++;
+    end
+  endtask
+
+  // Reset while a chain free waits for its delete's answer, or has just got
+  // it. Nothing is freed after the reset, and the next sweep frees its own
+  // chains once.
+  task automatic test_reset_pending();
+    for (int round = 0; round < 8; round++) begin
+      tb_order_t orders[$][$];
+      walk_cmd_t cmds[2];
+      int frees_before;
+      store.reset();
+      level_latency = 8;
+      delete_latency = 12;
+      cmds[0] = emptying_book(0, instr_t'(45), 3, 2, orders);
+      @(posedge clk);
+      cmd_data[0] <= cmds[0];
+      cmds_issued[0]++;
+      while (delete_waiting.size() == 0) @(posedge clk);
+      repeat (round * 2) @(posedge clk);
+
+      #1 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      frees_before = free_requests[0];
+      repeat (40) @(posedge clk);
+      if (free_requests[0] != frees_before) begin
+        $display("ERROR round %0d: %0d chain frees after reset", round,
+                 free_requests[0] - frees_before);
+        errors++;
+      end
+      if (dut.u_context0.busy) begin
+        $display("ERROR round %0d: context busy after reset", round);
+        errors++;
+      end
+
+      store.reset();
+      cmds[0] = emptying_book(0, instr_t'(45), 3, 2, orders);
+      frees_after_ok = 0;
+      run_and_check(2'b01, cmds);
+      if (frees_after_ok != 2) begin
+        $display("ERROR round %0d: %0d chains freed after LVL_OK, expected 2", round,
+                 frees_after_ok);
+        errors++;
+      end
+    end
+    delete_latency = 0;
+  endtask
+
   initial begin
     int seed;
     string scenario;
@@ -1247,6 +1547,10 @@ module tb_ldw_walk;
     level_stall = 0;
     sink_stall = 0;
     level_latency = 3;
+    delete_latency = 0;
+    del_hold = 1'b0;
+    free_requests = '{0, 0};
+    frees_held_peak = '{0, 0};
     rec_beats = 0;
     read_count = '{0, 0};
     write_count = '{0, 0};
@@ -1272,6 +1576,9 @@ module tb_ldw_walk;
       "reset": test_reset();
       "skip_rate": test_skip_rate();
       "sweep_1000": test_sweep_1000();
+      "delete_fault": test_delete_fault();
+      "delete_delayed": test_delete_delayed();
+      "reset_pending": test_reset_pending();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;

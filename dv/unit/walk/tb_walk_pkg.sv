@@ -31,16 +31,21 @@ package tb_walk_pkg;
 
   // Buckets, level records and the price index, as the servers hold them
   class walk_store;
-    bucket_word_t words        [TB_BUCKETS];
-    bit           free_bucket  [TB_BUCKETS];
-    bit           bad_read     [TB_BUCKETS];
-    int           bucket_reads [TB_BUCKETS];
-    int           bucket_writes[TB_BUCKETS];
-    int           free_list    [         $];
-    level_rec_t   records      [ TB_LEVELS];
-    bit           level_live   [ TB_LEVELS];
-    int           free_levels  [         $];
-    int           errors;
+    bucket_word_t  words              [TB_BUCKETS];
+    bit            free_bucket        [TB_BUCKETS];
+    bit            bad_read           [TB_BUCKETS];
+    int            bucket_reads       [TB_BUCKETS];
+    int            bucket_writes      [TB_BUCKETS];
+    int            free_list          [         $];
+    level_rec_t    records            [ TB_LEVELS];
+    bit            level_live         [ TB_LEVELS];
+    int            free_levels        [         $];
+    int            errors;
+
+    // Level deletes answered other than LVL_OK keep their level and chain
+    level_status_e delete_answer[int];
+    bit            kept_level         [ TB_LEVELS];
+    bit            kept_bucket        [TB_BUCKETS];
 
     function new();
       reset();
@@ -55,15 +60,18 @@ package tb_walk_pkg;
         bad_read[b] = 1'b0;
         bucket_reads[b] = 0;
         bucket_writes[b] = 0;
+        kept_bucket[b] = 1'b0;
         free_list.push_back(b);
       end
       free_list.shuffle();
       for (int l = 0; l < TB_LEVELS; l++) begin
         records[l] = '0;
         level_live[l] = 1'b0;
+        kept_level[l] = 1'b0;
         free_levels.push_back(l);
       end
       free_levels.shuffle();
+      delete_answer.delete();
       errors = 0;
     endfunction
 
@@ -296,6 +304,45 @@ package tb_walk_pkg;
       return failures;
     endfunction
 
+    // A level whose delete failed keeps its record and its whole chain, and
+    // the orders the sweep removed must not read as live
+    function int check_kept(int level, ref bit reached[TB_BUCKETS]);
+      int b;
+      int failures;
+      level_rec_t record;
+      record = records[level];
+      b = record.head;
+      failures = 0;
+      for (int i = 0; i < int'(record.bucket_count); i++) begin
+        if (free_bucket[b]) begin
+          $display("ERROR kept level %0d: bucket %0d is free", level, b);
+          failures++;
+        end
+        if (reached[b]) begin
+          $display("ERROR kept level %0d: bucket %0d linked twice", level, b);
+          failures++;
+        end
+        reached[b] = 1'b1;
+        for (int s = 0; s < SLOT_COUNT; s++) begin
+          if (words[b].status[s].valid) begin
+            $display("ERROR kept level %0d: bucket %0d slot %0d still holds order %0d", level, b,
+                     s, words[b].attr[s].order_id);
+            failures++;
+          end
+        end
+        if (i + 1 == int'(record.bucket_count)) begin
+          if (bucket_t'(b) != record.tail) begin
+            $display("ERROR kept level %0d: chain ends at %0d, not at the tail %0d", level, b,
+                     record.tail);
+            failures++;
+          end
+        end else begin
+          b = words[b].link.next;
+        end
+      end
+      return failures;
+    endfunction
+
     // Every bucket is either free or in exactly one live chain
     function int check_all();
       bit reached  [TB_BUCKETS];
@@ -303,7 +350,8 @@ package tb_walk_pkg;
       failures = errors;
       foreach (reached[b]) reached[b] = 1'b0;
       for (int l = 0; l < TB_LEVELS; l++) begin
-        if (level_live[l]) failures += check_level(l, reached);
+        if (level_live[l] && kept_level[l]) failures += check_kept(l, reached);
+        else if (level_live[l]) failures += check_level(l, reached);
       end
       for (int b = 0; b < TB_BUCKETS; b++) begin
         if (!reached[b] && !free_bucket[b]) begin
@@ -338,6 +386,10 @@ package tb_walk_pkg;
       for (int i = 0; i < req.count; i++) begin
         if (free_bucket[b]) begin
           $display("ERROR walk freed bucket %0d twice", b);
+          errors++;
+        end
+        if (kept_bucket[b]) begin
+          $display("ERROR walk freed bucket %0d of a level whose delete failed", b);
           errors++;
         end
         free_bucket[b] = 1'b1;
@@ -395,6 +447,19 @@ package tb_walk_pkg;
           if (!level_live[req.level] || req.record.price != records[req.level].price) begin
             $display("ERROR walk deleted level %0d wrongly", req.level);
             errors++;
+          end
+          // A failed delete is not carried out
+          if (delete_answer.exists(
+                  int'(req.level)
+              ) && delete_answer[int'(req.level)] != LVL_OK) begin
+            rsp.status = delete_answer[int'(req.level)];
+            kept_level[req.level] = 1'b1;
+            l = records[req.level].head;
+            for (int i = 0; i < int'(records[req.level].bucket_count); i++) begin
+              kept_bucket[l] = 1'b1;
+              l = words[l].link.next;
+            end
+            return rsp;
           end
           level_live[req.level] = 1'b0;
           records[req.level] = '0;

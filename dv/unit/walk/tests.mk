@@ -37,7 +37,8 @@ tb_walk_FILES := $(WALK_RTL_FILES) \
 tb_walk_FLAGS := -Wno-lint -Wno-style
 
 WALK_TESTS := policies skip_bucket decrement_equal cancel_oldest_chain fok_own fok_policies filters \
-  key_zero unlink ecc_fault random reset skip_rate sweep_1000 response_time
+  key_zero unlink ecc_fault random reset skip_rate sweep_1000 response_time \
+  delete_fault delete_delayed reset_pending
 
 TESTS += $(WALK_TESTS:%=walk_%) walk_random_seed2 walk_random_seed3
 $(foreach t,$(WALK_TESTS),$(eval walk_$(t)_TB := tb_walk))
