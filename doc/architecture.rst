@@ -603,6 +603,10 @@ port as 256.
    * - Deltas
      - 1
      - Price, total quantity and order count
+   * - Held chain frees
+     - 2
+     - Head, tail and bucket count of an emptied level's chain, and whether
+       its delete was answered ``LVL_OK``
 
 Two record entries hold both beats of a bucket, so the back end can take the
 next bucket while the shared record port, which serves the two contexts in
@@ -611,6 +615,29 @@ level, except the bucket operations, which can come five in a row when the
 sweep leaves a level (the held write-back and run free of the last bucket,
 then the survivor's write-back, its run free and the chain free of the
 consumed head buckets).
+
+A fully consumed bucket at the head of a level is written back with its ended
+slots cleared, in the port cycle after its read, even though the whole chain
+is freed soon after. We need the clear for the case where the level's delete
+fails. When the sweep empties a level, the back end sends ``LVL_DELETE`` and
+hands the chain to the held frees instead of the bucket FIFO. The level
+answers come back in order, and the expected-answer FIFO marks which of them
+belong to deletes. On ``LVL_OK`` the chain free goes to the bucket FIFO ahead
+of the back end's own operations. Any other answer drops it, so the chain
+stays with the level, which still names it, and the walk's response carries
+``fault``. That chain then holds no order the sweep removed, and the recovery
+mass cancel deletes the level. The sweep itself does not stop on such an
+answer, because the answer comes several cycles after the level was left.
+
+At most two emptied levels wait for their answers. A third emptied level holds
+the back end at its level step until the oldest answer is in. The context
+answers update only when no free is held, so the message's tag is released
+with each chain either on the free list or kept by its level. For example, a
+sweep that empties one level and ends in the next waits for the delete's
+answer, then moves the free to the bucket FIFO and sends it, which takes two
+cycles more than before on an idle bucket port. The FOK dry run deletes
+nothing and is unchanged, and a reset drops the held frees with the rest of
+the context.
 
 Mass-cancel purge
 -----------------

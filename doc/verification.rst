@@ -74,7 +74,9 @@ cheap directed and random tests.
        one visit, decrement and cancel with equal quantities, a cancel-oldest
        chain over several buckets and two levels, FOK under every policy,
        covered slots, random books, the 1,000-order sweep figure, the
-       response bound on short sweeps
+       response bound on short sweeps, level deletes answered late or with a
+       fault (a chain is freed once and only after ``LVL_OK``), a reset with a
+       free held
    * - ``ldw_update``
      - ``update_*``
      - Random messages against behavioural servers and a reference book,
