@@ -243,14 +243,16 @@ module tb_ldw_walk;
       if (lvl_bus.req_valid && lvl_bus.req_ready) begin
         level_pending_t entry;
         entry.delete = lvl_bus.req.op == LVL_DELETE;
-        entry.head = int'(store.records[lvl_bus.req.level].head);
-        entry.chain = '{
-            context_index: int'(lvl_bus.req.tag),
-            level: int'(lvl_bus.req.level),
-            tail: int'(store.records[lvl_bus.req.level].tail),
-            count: int'(store.records[lvl_bus.req.level].bucket_count)
-        };
-        if (entry.delete) delete_waiting[entry.head] = entry.chain;
+        if (entry.delete) begin
+          entry.head = int'(store.records[lvl_bus.req.level].head);
+          entry.chain = '{
+              context_index: int'(lvl_bus.req.tag),
+              level: int'(lvl_bus.req.level),
+              tail: int'(store.records[lvl_bus.req.level].tail),
+              count: int'(store.records[lvl_bus.req.level].bucket_count)
+          };
+          delete_waiting[entry.head] = entry.chain;
+        end
         entry.rsp = store.level_op(lvl_bus.req);
         entry.due = cycle + level_latency + $urandom_range(0, level_stall > 0 ? 3 : 0);
         if (entry.delete && delete_latency != 0) entry.due = cycle + delete_latency;
