@@ -124,7 +124,7 @@ more port bits than cells, and the clock pin gets 2 µm of edge to itself.
 | `update_context` | `u_update.g_context[0].u_context` | 8,658 | +167.6 ps | stopped in detailed routing (memory) after 75 minutes with 27 violations left, under the SDC before the bucket shares |
 | `update_engine` | `u_update.u_engine` | 28,289 | +454.7 ps | stopped in global routing (memory); +0.2 ps at the slow corner after the repair at clock tree synthesis |
 | `update_start` | `u_update.u_start` | 2,186 | +1,208.1 ps | PASS: setup +908.0 / +1,190.3 ps, hold +19.1 / +29.5 ps, 8,879 instances, 538 µm² |
-| `walk_context` | `u_walk.u_context0` | 44,736 | +279.5 ps | stopped in detailed routing (memory), under the SDC before the bucket shares; +2.2 ps of setup and no hold violation left after the repair at global routing |
+| `walk_context` | `u_walk.u_context0` | 45,179 | +300.1 ps | stopped in detailed routing (memory), under the SDC before the bucket shares, with the RTL before the held chain frees (44,736 cells); +2.2 ps of setup and no hold violation left after the repair at global routing |
 
 The cell counts and slacks come from `make pnr-synth PART=<name>` on the
 unit's final RTL under the final SDC (`dispatch`, `oid` and `update_start`
@@ -168,7 +168,7 @@ it has about 27,800 port bits.
 | Formal proofs | all pass | 7 of 7 | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 567,344 cells | `make gls` (synthesis step) |
-| `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 140,600 (before the executor's faulted-allocation fix, which added 165 cells to the engine), 19,917 and 44,736 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
+| `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 140,600 (before the executor's faulted-allocation fix, which added 165 cells to the engine), 19,917 and 45,179 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
 | Full-size synthesis, slow corner, before placement | positive setup slack | 725,452 cells, 524 macros, setup slack +532.3 ps at the slow and +973.5 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +979 ps or better | `make synth` |
 | Gate-level simulation of the `make pnr` sizes from X | one top-level test passes and control outputs are known after reset | PASS | `make gls` |
 | Partitions laid out | every partition | 5 of 12 (`ingress`, `dispatch`, `cfg`, `report` and `update_start`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC) | `make pnr PART=<name>`, `make pnr-table` |
