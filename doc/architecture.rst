@@ -617,8 +617,8 @@ then the survivor's write-back, its run free and the chain free of the
 consumed head buckets).
 
 A fully consumed bucket at the head of a level is written back with its ended
-slots cleared, in the port cycle after its read, even though the whole chain
-is freed soon after. We need the clear for the case where the level's delete
+slots cleared, in a bucket port cycle between two reads, even though the
+whole chain is freed soon after. We need the clear for the case where the level's delete
 fails. When the sweep empties a level, the back end sends ``LVL_DELETE`` and
 hands the chain to the held frees instead of the bucket FIFO. The level
 answers come back in order, and the expected-answer FIFO marks which of them
