@@ -813,23 +813,25 @@ row decoded and is 0 otherwise, and then software must re-anchor that side
 before the instrument is opened again. The levels still on an empty side are
 found by the mass-cancel scan of the level pool and can be deleted one at a
 time. Lookups, next-level and best-price reads and re-anchors leave a damaged
-word as it is. A faulted level delete has changed nothing but the word it wrote
-back. The level keeps its record, its chain and whatever of its hash entry and
-bitmap bit survived, and none of its buckets is freed, because a chain goes back
-to the free list only after its level's delete has succeeded. The orders the
-message removed are already gone from the chain, and the message has already
-sent the level's delta with the totals it left. A later delete of the level
-succeeds whenever the words it reads decode, even when the hash set no longer
-holds the level. When the key has meanwhile been created again for a new level,
-that delete frees only the old record and leaves the new level's bitmap bit
-alone. The recovery pass that deletes the level sends one more delta for it with
-total and count 0. A delete whose own words decode but whose search for the next
-best price meets a damaged bitmap word is carried out, and the side is written
-back empty. Its message gets no ``FAULT`` record, because its operation
-succeeded, but the error is logged and halts the instrument as usual. A message
-whose operation faults after its order already ended (filled in full by its
-sweep, or removed as a requeued modify or a cancel) sends its ``FAULT`` record
-without ``TERMINAL``, because the order has had its terminal report.
+word as it is. A faulted level delete changes nothing but the word it wrote back
+and the level's record, which it writes from the delete request with order count
+and total 0, so that the recovery pass counts none of the removed orders as
+lost. The level keeps its chain and whatever of its hash entry and bitmap bit
+survived, and none of its buckets is freed, because a chain goes back to the
+free list only after its level's delete has succeeded. The orders the message
+removed are already gone from the chain, and the message has already sent the
+level's delta with the totals it left. A later delete of the level succeeds
+whenever the words it reads decode, even when the hash set no longer holds the
+level. When the key has meanwhile been created again for a new level, that
+delete frees only the old record and leaves the new level's bitmap bit alone.
+The recovery pass that deletes the level sends one more delta for it with total
+and count 0. A delete whose own words decode but whose search for the next best
+price meets a damaged bitmap word is carried out, and the side is written back
+empty. Its message gets no ``FAULT`` record, because its operation succeeded,
+but the error is logged and halts the instrument as usual. A message whose
+operation faults after its order already ended (filled in full by its sweep, or
+removed as a requeued modify or a cancel) sends its ``FAULT`` record without
+``TERMINAL``, because the order has had its terminal report.
 
 A slot whose status word does not decode, or whose attribute word does not
 decode while its status word says valid, is counted as empty by the mass-cancel

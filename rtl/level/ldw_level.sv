@@ -499,9 +499,15 @@ module ldw_level
   level_t push_level4;
   level_rec_t created_record3;
 
+  level_rec_t faulted_record3;
+
   always_comb begin
     created_record3 = record_stages[3];
     created_record3.valid = 1'b1;
+    faulted_record3 = record_stages[3];
+    faulted_record3.valid = 1'b1;
+    faulted_record3.order_count = '0;
+    faulted_record3.total_quantity = '0;
   end
 
   always_ff @(posedge clk) begin
@@ -521,7 +527,7 @@ module ldw_level
           (create_ok3 || delete_index3 || (op3.op == LVL_DELETE && word_fault3));
       side_write4 <= s3.valid && (create_ok3 || anchor_ok3);
       pool_en4 <= s3.valid && (track3.pool_read || s3.alloc_valid || delete_ok3 ||
-          (op3.op == LVL_WRITE && (POOL_COUNT_W + 1)'(op3.level) <
+          (op3.op inside {LVL_WRITE, LVL_DELETE} && (POOL_COUNT_W + 1)'(op3.level) <
           (POOL_COUNT_W + 1)'(LEVEL_COUNT)));
       push4 <= s3.valid && (delete_ok3 || (s3.alloc_valid && !create_ok3));
     end
@@ -540,6 +546,10 @@ module ldw_level
       pool_record4 <= created_record3;
     end else if (op3.op == LVL_WRITE) begin
       pool_record4 <= record_stages[3];
+    end else if (op3.op == LVL_DELETE && fault3) begin
+      // A faulted delete keeps the level, now without orders, so that the
+      // recovery pass counts none of the removed orders as lost
+      pool_record4 <= faulted_record3;
     end
     push_level4 <= track3.level;
   end

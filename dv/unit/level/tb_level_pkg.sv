@@ -276,6 +276,15 @@ package tb_level_pkg;
       if (fault_next) begin
         fault_next = 1'b0;
         expect_status(what, rsp.status, LVL_FAULT);
+        // A faulted delete keeps the level with its request's record, emptied
+        if (req.op == LVL_DELETE && pool.exists(int'(req.level))) begin
+          level_rec_t kept;
+          kept = req.record;
+          kept.valid = 1'b1;
+          kept.order_count = '0;
+          kept.total_quantity = '0;
+          pool[int'(req.level)] = kept;
+        end
         return;
       end
       domain   = domain_of(req.instrument, req.side);
