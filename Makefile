@@ -15,15 +15,25 @@
 #
 # A test passes when its binary exits cleanly and prints exactly one line
 # "PASS <test>". The value of +seed= (default 1) also seeds Verilator.
+# Every testbench is built with coverage counters, so one run of a test gives
+# both its result and its coverage data (dv/coverage/coverage.mk).
 
 SHELL := /bin/bash
 
 BUILD ?= build
 RESULTS := $(BUILD)/results
-JOBS ?= $(shell nproc)
-VERILATOR_JOBS ?= 4
+NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
+VERILATOR_JOBS ?= $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
 TEST_TIMEOUT ?= 1200
 EXTRA_FLAGS ?=
+
+# Compiler cache for the generated C++, shared with the mutant copies of the
+# tree, which then compile only the files a mutant changes
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
 # File lists hold one path per line, with // or # comments
 read_list = $(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(1) 2>/dev/null)
@@ -49,6 +59,7 @@ SLANG_FLAGS := -Werror --quiet
 TBS :=
 TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk dv/top/tests.mk))
+include dv/coverage/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants clean FORCE
 .DEFAULT_GOAL := all
@@ -76,21 +87,29 @@ lint-format:
 
 # Simulation
 define TB_RULES
-$(BUILD)/$(1)/$(1): $$($(1)_FILES) $(WAIVERS)
+$(BUILD)/$(1)/$(1): $$($(1)_FILES) $(call cov_includes,$(1)) $(WAIVERS) $(COV_POINTS)
 	@mkdir -p $(BUILD)/$(1)
 	@echo "BUILD $(1)"
-	@verilator $(VERILATOR_FLAGS) $(SIM_FLAGS) $$($(1)_FLAGS) $(EXTRA_FLAGS) \
-	  --top-module $$($(1)_TOP) --Mdir $(BUILD)/$(1) -o $(1) $$($(1)_FILES) \
+	@verilator $(VERILATOR_FLAGS) $(SIM_FLAGS) $(COV_FLAGS) $$($(1)_FLAGS) $(EXTRA_FLAGS) \
+	  $(call cov_defines,$(1)) --top-module $$($(1)_TOP) --Mdir $(BUILD)/$(1) -o $(1) \
+	  $$($(1)_FILES) $(call cov_points,$(1)) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || { cat $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
-# A test always leaves a status file, so the summary sees every outcome
+# A test always leaves a status file, so the summary sees every outcome.
+# Verilator writes the coverage data only when the run ends through $finish.
+# make test-<name> always runs the test again, make coverage only when its
+# result is missing or older than the testbench.
+RERUN := $(if $(filter test-%,$(MAKECMDGOALS)),FORCE)
+
 define TEST_RULES
-$(RESULTS)/$(1).status: $(BUILD)/$$($(1)_TB)/$$($(1)_TB) FORCE
-	@mkdir -p $(RESULTS)
+$(RESULTS)/$(1).status: $(BUILD)/$$($(1)_TB)/$$($(1)_TB) $(RERUN)
+	@mkdir -p $(RESULTS) $(COV_DATA)
+	@rm -f $(COV_DATA)/$(1).dat
 	@seed=$$(or $$(patsubst +seed=%,%,$$(filter +seed=%,$$($(1)_ARGS))),1); \
 	timeout $(TEST_TIMEOUT) $(BUILD)/$$($(1)_TB)/$$($(1)_TB) +verilator+rand+reset+2 \
-	  +verilator+seed+$$$$seed +test_name=$(1) $$($(1)_ARGS) > $(RESULTS)/$(1).log 2>&1; \
+	  +verilator+seed+$$$$seed +verilator+coverage+file+$(COV_DATA)/$(1).dat \
+	  +test_name=$(1) $$($(1)_ARGS) > $(RESULTS)/$(1).log 2>&1; \
 	code=$$$$?; \
 	passes=$$$$(grep -cx 'PASS $(1)' $(RESULTS)/$(1).log); \
 	if [ $$$$code -eq 0 ] && [ $$$$passes -eq 1 ]; then status=PASS; else status=FAIL; fi; \
@@ -111,7 +130,7 @@ $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 STATUS_FILES := $(TESTS:%=$(RESULTS)/%.status)
 
 test:
-	@rm -f $(STATUS_FILES)
+	@rm -rf $(STATUS_FILES) $(COV_DATA)
 	@$(if $(STATUS_FILES),$(MAKE) --no-print-directory -k -j $(JOBS) $(STATUS_FILES) || true)
 	@passed=0; failed=0; known=0; \
 	for t in $(TESTS); do \
@@ -144,13 +163,16 @@ elab:
 formal:
 	formal/run.sh
 
-# Deliberate one-line faults, each applied to a copy of the tree
+# Deliberate one-line faults, each applied to a copy of the tree. The copies
+# build their testbench after the unmutated one has filled the compiler cache.
 MUTANT_UNITS ?= ingress dispatch oid level bucket walk stp update purge report cfg
-mutants:
+MUTANT_TESTS := $(shell awk -F '\t' '$$1 ~ /^M/ && $$8 == "" { print $$7 }' dv/mutants/mutants.tsv)
+MUTANT_TBS := $(sort $(foreach t,$(MUTANT_TESTS),$($(t)_TB)))
+
+mutants: $(foreach tb,$(MUTANT_TBS),$(BUILD)/$(tb)/$(tb))
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
-# Coverage, synthesis, layout and gate-level simulation
-include $(wildcard dv/coverage/coverage.mk)
+# Synthesis, layout and gate-level simulation
 include syn/syn.mk
 
 clean:

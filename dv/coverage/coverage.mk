@@ -1,7 +1,7 @@
-# Line, branch and cover-point coverage of rtl/ over every test of make test.
-# Include after the test rules, as it reads TBS and TESTS.
-
+# Coverage flags of every testbench build, and the report over the data that
+# make test leaves: line, branch and cover-point coverage of rtl/
 COV_DIR := $(BUILD)/coverage
+COV_DATA := $(COV_DIR)/data
 # Coverage counters split blocks that Verilator otherwise orders as one, so
 # UNOPTFLAT can appear here and not in the plain build. It costs speed only.
 COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
@@ -34,46 +34,13 @@ cov_points = $(if $(call cov_defines,$(1)),$(COV_POINTS))
 
 .PHONY: coverage
 
-define COV_TB_RULES
-$(COV_DIR)/$(1)/$(1): $$($(1)_FILES) $(call cov_includes,$(1)) $(WAIVERS) $(COV_POINTS)
-	@mkdir -p $(COV_DIR)/$(1)
-	@echo "BUILD $(1) (coverage)"
-	@verilator $(VERILATOR_FLAGS) $(SIM_FLAGS) $(COV_FLAGS) $$($(1)_FLAGS) $(EXTRA_FLAGS) \
-	  $(call cov_defines,$(1)) --top-module $$($(1)_TOP) --Mdir $(COV_DIR)/$(1) -o $(1) \
-	  $$($(1)_FILES) $(call cov_points,$(1)) \
-	  > $(COV_DIR)/$(1)/build.log 2>&1 || { cat $(COV_DIR)/$(1)/build.log; exit 1; }
-endef
-
-# Same pass rule as make test. Verilator writes the data file only when the
-# run ends through $$finish, so a crashed run leaves none.
-define COV_TEST_RULES
-$(COV_DIR)/results/$(1).status: $(COV_DIR)/$$($(1)_TB)/$$($(1)_TB) FORCE
-	@mkdir -p $(COV_DIR)/results $(COV_DIR)/data
-	@rm -f $(COV_DIR)/data/$(1).dat
-	@seed=$$(or $$(patsubst +seed=%,%,$$(filter +seed=%,$$($(1)_ARGS))),1); \
-	timeout $(TEST_TIMEOUT) $(COV_DIR)/$$($(1)_TB)/$$($(1)_TB) +verilator+rand+reset+2 \
-	  +verilator+seed+$$$$seed +verilator+coverage+file+$(COV_DIR)/data/$(1).dat \
-	  +test_name=$(1) $$($(1)_ARGS) > $(COV_DIR)/results/$(1).log 2>&1; \
-	code=$$$$?; \
-	passes=$$$$(grep -cx 'PASS $(1)' $(COV_DIR)/results/$(1).log); \
-	if [ $$$$code -eq 0 ] && [ $$$$passes -eq 1 ]; then status=PASS; else status=FAIL; fi; \
-	if [ -n "$(filter $(1),$(KNOWN_FAILURES))" ]; then \
-	  if [ $$$$status = PASS ]; then status=FIXED; else status=KNOWN-FAIL; fi; \
-	fi; \
-	echo $$$$status > $$@; \
-	echo "$$$$status $(1) (coverage)"
-endef
-
-$(foreach tb,$(TBS),$(eval $(call COV_TB_RULES,$(tb))))
-$(foreach t,$(TESTS),$(eval $(call COV_TEST_RULES,$(t))))
-
-COV_STATUS_FILES := $(TESTS:%=$(COV_DIR)/results/%.status)
-
-# The top-level testbenches come first in TBS, so their long builds start first
+# Runs only the tests without a current result, so after make test it only
+# reports. The top-level testbenches come first in TBS, so their long builds
+# start first.
 coverage:
-	@rm -rf $(COV_DIR)/results $(COV_DIR)/data $(COV_DIR)/annotated
-	@$(if $(COV_STATUS_FILES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(JOBS) \
-	  $(COV_STATUS_FILES) || true)
-	@python3 $(COV_SCRIPT) --dir $(COV_DIR) --exclusions $(COV_EXCLUSIONS) --points $(COV_POINTS) \
-	  --stimulus $(COV_STIMULUS) \
+	@rm -rf $(COV_DIR)/annotated
+	@$(if $(STATUS_FILES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(JOBS) \
+	  $(STATUS_FILES) || true)
+	@python3 $(COV_SCRIPT) --dir $(COV_DIR) --results $(RESULTS) --exclusions $(COV_EXCLUSIONS) \
+	  --points $(COV_POINTS) --stimulus $(COV_STIMULUS) \
 	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) $(TESTS)

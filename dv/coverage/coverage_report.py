@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage runs, judge rtl/ line and branch coverage and the cover points."""
+"""Merge the coverage data of the test runs, judge rtl/ line and branch coverage and the cover points."""
 
 import argparse
 import fnmatch
@@ -108,7 +108,8 @@ def uncovered_areas(points):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dir", required=True, help="coverage build directory")
+    parser.add_argument("--dir", required=True, help="coverage directory, holding data/")
+    parser.add_argument("--results", required=True, help="test status and log directory")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True, help="cover-point source file")
     parser.add_argument("--stimulus", required=True, help="stimulus covergroup source file")
@@ -117,13 +118,14 @@ def main():
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
     build = Path(args.dir)
+    results = Path(args.results)
     problems = []
 
     # Test outcomes, as make test counts them
     data_files = []
     outcomes = {}
     for test in args.tests:
-        status_file = build / "results" / f"{test}.status"
+        status_file = results / f"{test}.status"
         status = status_file.read_text().strip() if status_file.exists() else "NOT-RUN"
         outcomes[status] = outcomes.get(status, 0) + 1
         data = build / "data" / f"{test}.dat"
@@ -131,7 +133,7 @@ def main():
             data_files.append(str(data))
         note = "" if data.exists() else ", no coverage data"
         if status not in ("PASS", "FIXED"):
-            print(f"{status} {test} (log {build}/results/{test}.log{note})")
+            print(f"{status} {test} (log {results}/{test}.log{note})")
     failed = outcomes.get("FAIL", 0) + outcomes.get("NOT-RUN", 0)
     if failed:
         problems.append(f"{failed} tests failed or did not run")
