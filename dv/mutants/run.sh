@@ -45,6 +45,10 @@ run_one() {
   fi
 }
 
+# One copy per core, at most four, as each build runs several compilers
+jobs=${MUTANT_JOBS:-$(nproc)}
+[ "$jobs" -le 4 ] || jobs=4
+
 results=$work/results.txt
 : > "$results"
 pids=()
@@ -59,7 +63,7 @@ while IFS=$'\t' read -r id file line class old new test waiver; do
   fi
   run_one "$id" "$file" "$line" "$old" "$new" "$test" >> "$results" &
   pids+=($!)
-  if [ ${#pids[@]} -ge "${MUTANT_JOBS:-4}" ]; then
+  if [ ${#pids[@]} -ge "$jobs" ]; then
     wait "${pids[0]}"
     pids=("${pids[@]:1}")
   fi
