@@ -25,8 +25,10 @@ UPDATE_RTL_FILES := \
 TBS += tb_ldw_update
 tb_ldw_update_TOP := tb_ldw_update
 tb_ldw_update_FILES := $(UPDATE_RTL_FILES) dv/unit/update/tb_ldw_update.sv
-# Lint style is held on the RTL by make lint, not on the testbench
-tb_ldw_update_FLAGS := -Wno-lint -Wno-style
+# Lint style is held on the RTL by make lint, not on the testbench. The tests'
+# initial block becomes one coroutine of about 16 MB of C++, which gcc takes
+# over ten CPU-minutes to compile at -Os and half a minute at -O0.
+tb_ldw_update_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0
 
 TESTS += update_smoke
 update_smoke_TB := tb_ldw_update
