@@ -68,8 +68,8 @@ Every testbench is built once, with coverage counters, so each test runs once
 and `make test` leaves both its result and its coverage data. `make coverage`
 then only merges and reports that data, running first any test whose result is
 missing or older than its testbench. The builds go through ccache, with the
-cache in `build/ccache`, and the mutant copies of the tree find there every
-generated C++ file that their one-line change leaves alone. Under
+cache in `build/ccache`, so a mutant copy of the tree recompiles only the
+generated C++ files that its one-line change alters. Under
 `taskset -c 0,1` `.ci/run` takes N minutes.
 
 The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
