@@ -39,7 +39,7 @@ cov_points = $(if $(call cov_defines,$(1)),$(COV_POINTS))
 # start first.
 coverage:
 	@rm -rf $(COV_DIR)/annotated
-	@$(if $(STATUS_FILES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(JOBS) \
+	@$(if $(STATUS_FILES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -s --no-print-directory -k -j $(JOBS) \
 	  $(STATUS_FILES) || true)
 	@python3 $(COV_SCRIPT) --dir $(COV_DIR) --results $(RESULTS) --exclusions $(COV_EXCLUSIONS) \
 	  --points $(COV_POINTS) --stimulus $(COV_STIMULUS) \
