@@ -348,10 +348,11 @@ walk).
 Coverage
 --------
 
-``make coverage`` rebuilds every testbench of ``make test`` with Verilator line
-and user coverage (``--coverage-line --coverage-user``, no toggle coverage),
-runs every test with its usual arguments and merges the runs with
-``verilator_coverage``. Only files under ``rtl/`` count, so an RTL line that
+Every testbench is built once, with Verilator line and user coverage
+(``--coverage-line --coverage-user``, no toggle coverage), so each test of
+``make test`` runs once and leaves its coverage data beside its result.
+``make coverage`` runs any test whose result is missing or older than its
+testbench and merges the runs with ``verilator_coverage``. Only files under ``rtl/`` count, so an RTL line that
 runs in a unit test or in a top-level test counts once. The target fails if
 line or branch coverage is below 90%, if a cover point of
 ``dv/coverage/ldw_cover_points.sv`` or a stimulus bin is missed, or if a test
