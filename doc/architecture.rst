@@ -672,12 +672,21 @@ is compacted at most twice and then left alone.
 
 The worker counts the orders it keeps, and the level's order count and total
 quantity are taken from that count at the end of the walk. A slot whose status
-word does not decode counts as empty and is written back empty. When its
+word does not decode, or whose attribute word does not decode under a valid
+status, counts as empty whatever the filter and is written back empty. When its
 attribute word decodes, an order-ID delete with the slot's handle is queued,
-which the server ignores if no entry holds that handle. A bucket with a bad
-link word, or with a bad attribute word under a valid status, is left as it
-is. A bad link also ends the walk, and then the level keeps its recorded
-totals less the removed orders and is never deleted.
+which the server ignores if no entry holds that handle. A bucket whose link word
+does not decode becomes the tail. Its link is rewritten with no next bucket and
+a slot order by slot index, because the true order is lost, and the buckets
+behind it are reported to cfg as lost (``LOST_BUCKETS``). At the end of the pass
+the worker reports the orders that left without a record (``LOST_ORDERS``): the
+recorded count, less the orders removed with a record, less the orders kept.
+
+A level left with no order is deleted, and its chain is freed only once the
+delete is answered OK. On any other answer the worker writes the record with the
+head, tail and bucket count it left and no orders, because it may already have
+freed empty head buckets, and then releases the instrument. A level with no
+bucket is deleted without reading one.
 
 A pass that loses orders only to damaged status words sends no record, but
 its delta must still carry an epoch. A mass-cancel pass uses the epoch of the
