@@ -411,6 +411,16 @@ for example) answers with level 0. The hash port serves either the key read of s
 the search lookup of stage 6 in any cycle, so the rows of stage 3 and stage 8
 never meet and one tag compare serves both.
 
+A delete is carried out whenever the words it reads decode, even when its hash
+set no longer holds the level. When the key names another level, which happens
+after a lost set when an add created the price again, only the pool record is
+freed and the other level keeps the bitmap bit and takes over the best price. A
+delete that meets a damaged word answers a fault and writes back what it can
+without the damaged word: the hash set empty, the side row empty with no best
+price, the start bitmap word zero. It also writes the level's record from the
+request with no orders, so the level stays for the recovery pass, and all these
+writes use stage slots that a delete already reserves.
+
 An answer fills at most one of record, price and low/high, so the queue keeps
 them in one shared field with a two-bit kind and rebuilds the full response
 on the way out. The anchor is kept only for the update port, because walk and
