@@ -8,6 +8,8 @@ module ldw_level_checker
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     parameter  int RSP_COUNT_W  = 4,
+    parameter  int SHORT_LIMIT  = 24,
+    parameter  int LONG_LIMIT   = 27,
     localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
 ) (
     input logic                                           clk,
@@ -44,6 +46,8 @@ module ldw_level_checker
     input logic                                           next_level_hit,
     input logic                                           ecc_hold,
     input logic                                           issue_valid,
+    input logic       [  PORT_COUNT-1:0]                  head_valid,
+    input logic       [  PORT_COUNT-1:0]                  grant,
     input logic       [             7:0]                  events_dropped
 );
 
@@ -148,6 +152,75 @@ module ldw_level_checker
   a_no_event_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) events_dropped == '0);
 
+  // Answer time. A request is answered SHORT_LIMIT cycles after it was
+  // taken, LONG_LIMIT for a next or delete. The worst case is a request
+  // behind one of its own port on the same side, which in turn waits for a
+  // delete of that port issued in the cycle the request was taken: 8 + 9
+  // cycles to issue, then 7 or 10 through the pipeline. Cycles of ECC hold,
+  // cycles in which the port refuses an answer and cycles in which the head
+  // of the port waits while another port has an operation issued or in the
+  // pipeline do not count.
+  logic [PORT_COUNT-1:0] others_busy;
+
+  always_comb begin
+    for (int p = 0; p < PORT_COUNT; p++) begin
+      others_busy[p] = grant != '0 && !grant[p];
+      for (int k = 1; k < LAST_STAGE; k++) begin
+        if (stages[k].valid && stages[k].op.port != PORT_W'(p)) begin
+          others_busy[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PORT_COUNT; p++) begin : g_answer
+    typedef struct {
+      int unsigned stamp;
+      int unsigned limit;
+    } request_t;
+
+    request_t    requests    [$];
+    int unsigned counted;
+    logic        counts;
+    logic        front_valid;
+    int unsigned front_age;
+    int unsigned front_limit;
+
+    assign counts = !ecc_hold && !(rsp_valid[p] && !rsp_ready[p])
+        && !(head_valid[p] && !grant[p] && others_busy[p]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        counted <= 0;
+        requests.delete();
+      end else begin
+        counted <= counted + (counts ? 1 : 0);
+        if (rsp_valid[p] && rsp_ready[p] && requests.size() != 0) begin
+          void'(requests.pop_front());
+        end
+        if (req_valid[p] && req_ready[p]) begin
+          requests.push_back('{stamp: counted + (counts ? 1 : 0) - 1,
+                             limit: is_long(req[p].op) ? LONG_LIMIT : SHORT_LIMIT});
+        end
+      end
+    end
+
+    always_comb begin
+      front_valid = requests.size() != 0;
+      front_age   = 0;
+      front_limit = 0;
+      if (front_valid) begin
+        front_age   = counted - requests[0].stamp;
+        front_limit = requests[0].limit;
+      end
+    end
+
+    a_answer_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        front_valid |-> front_age < front_limit || rsp_valid[p] && front_age == front_limit)
+    else $error("port %0d answer after %0d cycles, limit %0d", p, front_age, front_limit);
+  end
+
 endmodule
 
 bind ldw_level ldw_level_checker #(
@@ -188,5 +261,7 @@ bind ldw_level ldw_level_checker #(
     .next_level_hit(track[9].lookup_hit),
     .ecc_hold      (ecc_hold),
     .issue_valid   (u_issue.issue.valid),
+    .head_valid    (u_issue.head_valid),
+    .grant         (u_issue.grant),
     .events_dropped(events_dropped)
 );
