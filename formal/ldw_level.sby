@@ -1,0 +1,49 @@
+# limit 900 s
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 37
+vcd_sim on
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top ldw_level_formal -DSYNTHESIS ldw_pkg.sv ldw_level_if.sv ldw_ecc_if.sv ldw_ram_free.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_level_pkg.sv ldw_level_hash.sv ldw_level_search.sv ldw_level_set.sv ldw_level_side.sv ldw_level_pool.sv ldw_level_ecc.sv ldw_level_issue.sv ldw_level_ports.sv ldw_level_respond.sv ldw_level_events.sv ldw_level_result.sv ldw_level.sv ldw_level_formal.sv
+prep -top ldw_level_formal
+cutpoint ldw_level_formal/w:u_level.*.rdata ldw_level_formal/w:u_level.*.corrected
+cutpoint ldw_level_formal/w:u_level.*.uncorrectable
+flatten
+memory_map
+delete -output
+select -set cone t:$check %ci*
+delete ldw_level_formal/* @cone %d
+opt -full
+techmap
+opt -fast
+opt_clean
+
+[files]
+../rtl/common/ldw_pkg.sv
+../rtl/common/ldw_level_if.sv
+../rtl/common/ldw_ecc_if.sv
+../rtl/common/ldw_fifo_flop.sv
+../rtl/common/ldw_fifo_banked.sv
+../rtl/common/ldw_fifo.sv
+../rtl/level/ldw_level_pkg.sv
+../rtl/level/ldw_level_hash.sv
+../rtl/level/ldw_level_search.sv
+../rtl/level/ldw_level_set.sv
+../rtl/level/ldw_level_side.sv
+../rtl/level/ldw_level_pool.sv
+../rtl/level/ldw_level_ecc.sv
+../rtl/level/ldw_level_issue.sv
+../rtl/level/ldw_level_ports.sv
+../rtl/level/ldw_level_respond.sv
+../rtl/level/ldw_level_events.sv
+../rtl/level/ldw_level_result.sv
+../rtl/level/ldw_level.sv
+ldw_ram_free.sv
+ldw_level_formal.sv
