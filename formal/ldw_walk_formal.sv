@@ -3,13 +3,15 @@ module ldw_walk_formal
   import ldw_pkg::*;
 #(
     parameter int CHAIN_LIMIT = 2,
-    parameter int LEVEL_MIN = 6,
-    parameter int LEVEL_MAX = 12,
+    parameter int SHORT_MIN = 8,
+    parameter int SHORT_MAX = 24,
+    parameter int LONG_MIN = 11,
+    parameter int LONG_MAX = 27,
     parameter int PORT_STALL = 5,
     parameter int RECORD_STALL = 7,
     parameter int WRITE_STALL = 1,
     parameter int READ_STALL = 7,
-    parameter int RESPONSE_LIMIT = 72
+    parameter int RESPONSE_LIMIT = 110
 ) (
     input logic                                clk,
     input walk_cmd_t                           cmd,
@@ -25,7 +27,7 @@ module ldw_walk_formal
 );
 
   localparam int LEVEL_QUEUE = 4;
-  localparam int LEVEL_AGE_W = $clog2(LEVEL_MAX + 1);
+  localparam int LEVEL_AGE_W = $clog2(LONG_MAX + 1);
   localparam int STALL_W = 3;
 
   ldw_walk_if cmd_if ();
@@ -152,9 +154,9 @@ module ldw_walk_formal
     end
   end
 
-  // Level server: answers in order, each request between LEVEL_MIN and
-  // LEVEL_MAX cycles after it was taken, and a sweep finds no second
-  // crossing level
+  // Level server: answers in order, a read or write 8 to SHORT_MAX cycles
+  // after it was taken and a next or delete 11 to LONG_MAX, and a sweep finds
+  // no second crossing level
   level_op_e [          LEVEL_QUEUE-1:0]                  level_op;
   logic      [          LEVEL_QUEUE-1:0][LEVEL_AGE_W-1:0] level_age;
   logic      [$clog2(LEVEL_QUEUE+1)-1:0]                  level_count;
@@ -162,8 +164,12 @@ module ldw_walk_formal
   logic                                                   level_accept;
 
   assign level_accept = lvl_if.req_valid && lvl_ready;
-  assign level_answer = level_count != '0 && int'(level_age[0]) >= LEVEL_MIN
-      && (lvl_early || int'(level_age[0]) >= LEVEL_MAX);
+  logic level_long;
+
+  assign level_long = level_op[0] inside {LVL_NEXT, LVL_DELETE};
+  assign level_answer = level_count != '0
+      && int'(level_age[0]) >= (level_long ? LONG_MIN : SHORT_MIN)
+      && (lvl_early || int'(level_age[0]) >= (level_long ? LONG_MAX : SHORT_MAX));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

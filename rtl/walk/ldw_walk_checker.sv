@@ -5,13 +5,15 @@ module ldw_walk_checker
     parameter int CONTEXT = 0,
     parameter int PROGRESS_BOUND = 64,
     parameter int CHAIN_LIMIT = 2,
-    parameter int LEVEL_MIN = 6,
-    parameter int LEVEL_MAX = 12,
+    parameter int SHORT_MAX = 24,
+    parameter int LONG_MAX = 27,
     parameter int PORT_STALL = 5,
     parameter int RECORD_STALL = 7,
     parameter int WRITE_STALL = 1,
     parameter int READ_STALL = 7,
-    parameter int RESPONSE_LIMIT = 72
+    parameter int RESPONSE_LIMIT = 110,
+    parameter int BUCKET_TIME = 32,
+    parameter int LEVEL_TIME = 80
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -26,12 +28,11 @@ module ldw_walk_checker
     input logic             bkt_ready,
     input bucket_walk_req_t bkt_req,
     input logic             bkt_rsp_valid,
-    input logic             bkt_rsp_has_next,
+    input logic             level_enter,
     input logic             lvl_valid,
     input logic             lvl_ready,
     input level_req_t       lvl_req,
     input logic             lvl_rsp_valid,
-    input level_status_e    lvl_rsp_status,
     input logic             expect_valid,
     input logic             del_valid,
     input logic             del_ready,
@@ -132,20 +133,29 @@ module ldw_walk_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) quiet_cycles < PROGRESS_BOUND);
 
-  // Response time. A command whose sweep stays inside the environment of
-  // the walk proof (one level of at most CHAIN_LIMIT buckets, level answers
-  // LEVEL_MIN to LEVEL_MAX cycles after the request was taken, no port wait
-  // longer than its stall limit) is answered within RESPONSE_LIMIT cycles.
+  // Response time. The walk proof gives RESPONSE_LIMIT for a sweep of at
+  // most one level of CHAIN_LIMIT buckets, with level answers inside the
+  // server's window and every port wait inside its stall limit. Each further
+  // bucket read adds BUCKET_TIME and each further level LEVEL_TIME. Cycles in
+  // which a port wait runs past its limit, or a level answer is later than
+  // the window allows, are not counted.
   int unsigned       cycle;
-  int unsigned       level_taken   [$];
-  level_op_e         level_ops     [$];
-  int unsigned       port_wait     [5];
+  int unsigned       level_taken    [$];
+  level_op_e         level_ops      [$];
+  int unsigned       port_wait      [5];
   logic        [4:0] waiting_now;
-  int unsigned       wait_limit    [5];
-  int unsigned       chain_answers;
+  int unsigned       wait_limit     [5];
+  logic              stall_over;
+  logic              answer_late;
+  int unsigned       bucket_reads;
+  int unsigned       levels_entered;
   int unsigned       response_age;
+  int unsigned       response_bound;
   logic              pending;
-  logic              in_envelope;
+  // Read by the unit testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              checked;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign waiting_now = {
     bkt_valid && !bkt_ready,
@@ -163,15 +173,37 @@ module ldw_walk_checker
     wait_limit[0] = PORT_STALL;
   end
 
+  always_comb begin
+    stall_over = 1'b0;
+    for (int p = 0; p < 5; p++) begin
+      if (waiting_now[p] && port_wait[p] >= wait_limit[p]) begin
+        stall_over = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    answer_late = 1'b0;
+    if (level_taken.size() != 0) begin
+      answer_late = !lvl_rsp_valid && cycle - level_taken[0]
+          >= ((level_ops[0] inside {LVL_NEXT, LVL_DELETE}) ? LONG_MAX : SHORT_MAX);
+    end
+  end
+
+  always_comb begin
+    response_bound = RESPONSE_LIMIT + LEVEL_TIME * ((levels_entered > 1) ? levels_entered - 1 : 0)
+        + BUCKET_TIME * ((bucket_reads > CHAIN_LIMIT) ? bucket_reads - CHAIN_LIMIT : 0);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
       level_taken.delete();
       level_ops.delete();
-      chain_answers <= 0;
+      bucket_reads <= 0;
+      levels_entered <= 0;
       response_age <= 0;
       pending <= 1'b0;
-      in_envelope <= 1'b0;
       for (int p = 0; p < 5; p++) begin
         port_wait[p] <= 0;
       end
@@ -179,9 +211,6 @@ module ldw_walk_checker
       cycle <= cycle + 1;
       for (int p = 0; p < 5; p++) begin
         port_wait[p] <= waiting_now[p] ? port_wait[p] + 1 : 0;
-        if (waiting_now[p] && port_wait[p] >= wait_limit[p]) begin
-          in_envelope <= 1'b0;
-        end
       end
 
       // Level answers in order
@@ -190,32 +219,25 @@ module ldw_walk_checker
         level_ops.push_back(lvl_req.op);
       end
       if (lvl_rsp_valid && level_taken.size() != 0) begin
-        int unsigned latency;
-        level_op_e   op;
-        latency = cycle - level_taken.pop_front();
-        op = level_ops.pop_front();
-        if (latency < LEVEL_MIN || latency > LEVEL_MAX
-            || (op == LVL_NEXT && lvl_rsp_status == LVL_OK)) begin
-          in_envelope <= 1'b0;
-        end
-      end else if (level_taken.size() != 0 && cycle - level_taken[0] >= LEVEL_MAX) begin
-        in_envelope <= 1'b0;
-      end
-
-      if (bkt_rsp_valid) begin
-        chain_answers <= chain_answers + 1;
-        if (chain_answers + 1 >= CHAIN_LIMIT && bkt_rsp_has_next) begin
-          in_envelope <= 1'b0;
-        end
+        void'(level_taken.pop_front());
+        void'(level_ops.pop_front());
       end
 
       if (cmd_valid && cmd_ready) begin
         pending <= 1'b1;
-        in_envelope <= 1'b1;
-        chain_answers <= 0;
+        bucket_reads <= 0;
+        levels_entered <= 0;
         response_age <= 0;
       end else if (pending) begin
-        response_age <= response_age + 1;
+        if (bkt_read_fire) begin
+          bucket_reads <= bucket_reads + 1;
+        end
+        if (level_enter) begin
+          levels_entered <= levels_entered + 1;
+        end
+        if (!stall_over && !answer_late) begin
+          response_age <= response_age + 1;
+        end
       end
       if (rsp_valid) begin
         pending <= 1'b0;
@@ -223,45 +245,47 @@ module ldw_walk_checker
     end
   end
 
+  // Pulses once for every command answered, so a test can count them
+  assign checked = pending && rsp_valid;
+
   a_response_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pending && in_envelope |-> response_age < RESPONSE_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> response_age < response_bound)
+  else $error("command pending for %0d counted cycles, bound %0d", response_age, response_bound);
 
 endmodule
 
 bind ldw_walk_context ldw_walk_checker #(
     .CONTEXT(CONTEXT)
 ) u_walk_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .cmd_valid       (cmd.cmd_valid),
-    .cmd_ready       (cmd.cmd_ready),
-    .rsp_valid       (cmd.rsp_valid),
-    .rsp_ready       (cmd.rsp_ready),
-    .rsp             (cmd.rsp),
-    .busy            (busy),
-    .dry             (command.dry),
-    .bkt_valid       (bkt.req_valid),
-    .bkt_ready       (bkt.req_ready),
-    .bkt_req         (bkt.req),
-    .bkt_rsp_valid   (bkt.rsp_valid),
-    .bkt_rsp_has_next(bkt.rsp.word.link.has_next),
-    .lvl_valid       (lvl.req_valid),
-    .lvl_ready       (lvl.req_ready),
-    .lvl_req         (lvl.req),
-    .lvl_rsp_valid   (lvl.rsp_valid),
-    .lvl_rsp_status  (lvl.rsp.status),
-    .expect_valid    (expect_valid),
-    .del_valid       (del.valid),
-    .del_ready       (del.ready),
-    .del_row         (del.row),
-    .rec_valid       (rec.valid),
-    .rec_ready       (rec.ready),
-    .rec_beat        (rec.beat),
-    .dlt_valid       (dlt.valid),
-    .dlt_ready       (dlt.ready),
-    .dlt_delta       (dlt.delta),
-    .token_valid     (token_valid),
-    .token_count     (token_count),
-    .drained         (drained)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cmd_valid    (cmd.cmd_valid),
+    .cmd_ready    (cmd.cmd_ready),
+    .rsp_valid    (cmd.rsp_valid),
+    .rsp_ready    (cmd.rsp_ready),
+    .rsp          (cmd.rsp),
+    .busy         (busy),
+    .dry          (command.dry),
+    .bkt_valid    (bkt.req_valid),
+    .bkt_ready    (bkt.req_ready),
+    .bkt_req      (bkt.req),
+    .bkt_rsp_valid(bkt.rsp_valid),
+    .level_enter  (u_front.enter),
+    .lvl_valid    (lvl.req_valid),
+    .lvl_ready    (lvl.req_ready),
+    .lvl_req      (lvl.req),
+    .lvl_rsp_valid(lvl.rsp_valid),
+    .expect_valid (expect_valid),
+    .del_valid    (del.valid),
+    .del_ready    (del.ready),
+    .del_row      (del.row),
+    .rec_valid    (rec.valid),
+    .rec_ready    (rec.ready),
+    .rec_beat     (rec.beat),
+    .dlt_valid    (dlt.valid),
+    .dlt_ready    (dlt.ready),
+    .dlt_delta    (dlt.delta),
+    .token_valid  (token_valid),
+    .token_count  (token_count),
+    .drained      (drained)
 );

@@ -920,20 +920,14 @@ module tb_ldw_walk;
     end
   endtask
 
-  // Short sweeps under the walk proof's environment: one level of at most two
-  // buckets, level answers 7 to 10 cycles after the request and light
-  // backpressure. a_response_time in the checker is armed for every sweep
-  // that stays inside the environment, and at least some must.
+  // Short sweeps with light backpressure. a_response_time in the checker
+  // checks every command, and every command must reach it.
   int response_checked;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_context0.u_walk_checker.pending && dut.u_context0.u_walk_checker.in_envelope
-          && dut.u_context0.u_walk_checker.rsp_valid)
-        response_checked++;
-      if (dut.u_context1.u_walk_checker.pending && dut.u_context1.u_walk_checker.in_envelope
-          && dut.u_context1.u_walk_checker.rsp_valid)
-        response_checked++;
+      if (dut.u_context0.u_walk_checker.checked) response_checked++;
+      if (dut.u_context1.u_walk_checker.checked) response_checked++;
     end
   end
 
@@ -984,8 +978,8 @@ module tb_ldw_walk;
       end
     end
     $display("%0d of %0d sweeps checked against the response bound", response_checked, 2 * rounds);
-    if (response_checked == 0) begin
-      $display("ERROR no sweep stayed inside the response bound's environment");
+    if (response_checked != 2 * rounds) begin
+      $display("ERROR %0d sweeps never reached the response bound", 2 * rounds - response_checked);
       errors++;
     end
   endtask
