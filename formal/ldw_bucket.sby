@@ -1,3 +1,4 @@
+# limit 2400 s
 [tasks]
 bmc
 cover

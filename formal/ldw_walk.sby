@@ -1,9 +1,10 @@
+# limit 3600 s
 [tasks]
 bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 75
+bmc: depth 113
 vcd_sim on
 
 [engines]

@@ -4,7 +4,6 @@ set -u
 
 cd "$(dirname "$0")"
 export out=../build/formal
-export limit=${FORMAL_TIMEOUT:-400}
 jobs=${FORMAL_JOBS:-2}
 mkdir -p "$out"
 
@@ -15,13 +14,21 @@ for tool in sby yosys yosys-abc bitwuzla timeout; do
   fi
 done
 
-# Only a clean exit with a PASS verdict counts, never UNKNOWN or a time-out
+# Only a clean exit with a PASS verdict counts, never UNKNOWN or a time-out.
+# Each .sby file gives its own time limit in a "# limit <seconds> s" line,
+# which FORMAL_TIMEOUT overrides.
 prove() {
   local sby_file=$1
   local task=$2
   local run=${sby_file%.sby}${task:+_$task}
   local start=$SECONDS
+  local limit
   local code
+  limit=${FORMAL_TIMEOUT:-$(sed -n 's/^# limit \([0-9]*\) s$/\1/p' "$sby_file")}
+  if [ -z "$limit" ]; then
+    echo "FAIL $run (no time limit in $sby_file)"
+    return
+  fi
   timeout "$limit" sby -f -d "$out/$run" "$sby_file" $task > "$out/$run.log" 2>&1
   code=$?
   if [ "$code" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$out/$run.log"; then
