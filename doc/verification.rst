@@ -254,10 +254,16 @@ Each unit is checked at small sizes by a harness in ``formal/``.
        bucket twice or loses one, and ``free_count`` matches (four buckets,
        clients write only buckets they own and free only real chains)
      - Bounded, depth 16
+   * - ``ldw_level``
+     - A request is answered within 24 cycles of being taken, 27 for
+       a next or delete, not counting the cycles named under Level answer
+       time (two instruments, four levels, two sets per bank)
+     - Bounded, depth 37
    * - ``ldw_walk``
-     - A walk context answers a command within 72 cycles, for a sweep of one
-       level of at most two buckets, in the environment described below
-     - Bounded, depth 75, which decides the first command after reset
+     - A walk context answers a command within 110 cycles, for a sweep of
+       one level of at most two buckets, in the environment described below
+     - Bounded, depth 113, which decides the first command after
+       reset
    * - ``ldw_fifo``
      - Both FIFO implementations keep every entry exactly once and in order
      - Unbounded (flop FIFO), bounded depth 16 (banked FIFO)
@@ -266,20 +272,112 @@ Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation: ``a_one_tag_per_instrument`` and
 ``a_purge_apart_from_tags`` in ``ldw_dispatch_checker``, the shadow free map
 and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets),
-``a_response_time`` in ``ldw_walk_checker`` and the FIFO checkers.
+``a_answer_time`` in ``ldw_level_checker``, ``a_response_time`` in
+``ldw_walk_checker`` and the FIFO checkers.
+
+Each ``.sby`` file gives its time limit in a ``# limit`` line, and
+``formal/run.sh`` stops the proof there (``FORMAL_TIMEOUT`` overrides every
+limit). A proof must finish with at least twice its run time to spare, so
+each limit is at least three times the time measured with ``taskset -c 0,1
+env FORMAL_JOBS=2 formal/run.sh``. Other builds kept the machine's load
+average between 7 and 20 during that run, so a proof had a fifth of a core
+to a whole one. The walk proof has more room than the others because it once
+took 2,624 s while it shared the machine with other proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Run time
+     - Limit
+   * - ``ldw_dispatch`` (prove, cover)
+     - 31 s, 29 s
+     - 120 s
+   * - ``ldw_bucket`` (bmc, cover)
+     - 704 s, 322 s
+     - 2,400 s
+   * - ``ldw_level``
+     - 252 s
+     - 900 s
+   * - ``ldw_walk``
+     - 591 s
+     - 3,600 s
+   * - ``ldw_fifo`` (flop, banked)
+     - 3 s, 37 s
+     - 120 s
+
+Level answer time
+~~~~~~~~~~~~~~~~~
+
+The level server takes each port's requests into a two-entry FIFO and issues
+at most one operation per cycle, round robin among the heads that may go. A
+short operation answers 7 cycles after it issues and a next or delete 10, so
+on an idle server a read is answered 8 cycles after it was taken and a next
+or delete 11.
+
+A head waits while an older operation will still write a row it reads. After
+a create or set-anchor, the same instrument and side wait until it has passed
+stage 3, and after a delete until it has passed stage 8. A lookup, create or
+delete also waits while a create or delete of the same hash set is in stages 1
+to 3. The worst case within one port is a request taken just after a delete
+of its port issued, behind a request of the same side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles after the request was taken
+   * - The delete ahead issues
+     - -1
+   * - The request ahead issues, once the delete has passed stage 8
+     - 8
+   * - The request issues, once the one ahead has passed stage 8
+     - 17
+   * - Its answer is valid (7 or 10 cycles after issue)
+     - 24, or 27 for a next or delete
+
+So with the answer port ready, a request is answered within 24 cycles,
+27 for a next or delete. The checker and the proof leave three kinds of
+cycle out of this count:
+
+* Cycles in which the port refuses an answer. Each one delays the answers
+  behind it by one cycle, through the port's answer FIFO and its credits.
+* Cycles of ECC hold. Nothing issues while an ECC event queue holds two or
+  more events, and how long that lasts depends on how many errors the RAMs
+  return.
+* Cycles in which the port's head waits while another port's operation
+  issues or is in stages 1 to 8. Other ports can hold a head without limit.
+  For example, a next uses the hash port 6 cycles and the bitmap port 1 and 3
+  cycles after issue, so a create cannot issue 2 or 5 cycles after a next.
+  Two nexts of the walk every five cycles, with a purge read in the fifth,
+  keep an update create waiting for as long as they last.
+
+In the system only one tag or the purge holds an instrument at a time, so
+another port seldom holds the side of a request, while hash sets and RAM
+slots are shared by all instruments.
+
+The proof runs the server with two instruments, four levels and two sets per
+bank. The RAMs return free read data and ECC flags, so every status, search
+result and ECC event is possible. The update port may send any operation,
+the walk port reads, writes, nexts and deletes, and the purge port reads. The
+proof follows one request per port, picked freely, and checks the count above
+every cycle until its answer is valid. The clear ends four cycles after
+reset, so depth 37 decides every next or delete taken in the first five
+cycles after it and every other request taken in the first eight. That
+covers the worst case in the table, whose first delete is taken in the first
+cycle after the clear.
 
 Walk response time
 ~~~~~~~~~~~~~~~~~~
 
 The walk proof runs one context, ``ldw_walk_context``, with the other
 context and the servers' other clients replaced by the stalls they can cause
-at its ports. The level server answers in order, every request 6 to 12
-cycles after it was taken. On an idle server a read or write takes 8 cycles
-and a next or delete 11, and the extra cycle lets a next or delete wait
-behind one other operation. A level that is entered has at most two buckets
-and no second level crosses. The classifier's actions and the stage B
-difference are left free, so the proof covers every mix of trades, skips
-and stops. The response port is always ready.
+at its ports. The level server answers in order, anywhere in the window that
+Level answer time gives: a read or write 8 to 24 cycles after it was
+taken and a next or delete 11 to 27. A level that is entered has at most
+two buckets and no second level crosses. The classifier's actions and the
+stage B difference are left free, so the proof covers every mix of trades,
+skips and stops. The response port is always ready.
 
 .. list-table::
    :header-rows: 1
@@ -307,23 +405,51 @@ and stops. The response port is always ready.
      - The record merge serves four producers in turn, so the walk's port
        waits at most three cycles, and a context 3 + 1 + 3
 
-Egress backpressure, the level server's holds after a create or delete and
-the bucket store's holds for ECC event room are outside this environment.
 The proof starts from reset and gives the context one command in the first
-cycle after it, so depth 75 decides that command completely. A context takes
-a command only once it has drained, and a drained context differs from one
-out of reset in data registers only, so the first command stands for every
-later one.
+cycle after it, so depth 113 decides that command completely. A
+context takes a command only once it has drained, and a drained context
+differs from one out of reset in data registers only, so the first command
+stands for every later one. The proven bound is 110 cycles. The context
+answers only once every level answer is back, so the bound already includes
+the answer of the last level delete. Once the chain of a deleted level is
+freed only after that answer, the free follows it on the bucket port, and
+the proof must be run again to show that the free still fits in 110 cycles.
 
-``a_response_time`` checks the same bound in simulation for every command
-whose sweep stays inside this environment: at most two bucket reads, every
-level answer 6 to 12 cycles after its request and no next answered with a
-level, and no port wait longer than its limit. Commands outside it are not
-checked, and in the top-level tests this excludes most sweeps, because the
-level server is busy with other ports and the egress streams see random
-backpressure. The unit test ``walk_response_time`` runs short sweeps with
-level answers and backpressure inside the environment, and fails if the
-assertion never arms.
+``a_response_time`` checks every command in every simulation. The check
+counts the cycles from the command to its answer and leaves out two kinds
+of cycle, which lie outside the proof's environment:
+
+* Cycles in which a port refuses the walk for longer than its longest wait
+  in the table above.
+* Cycles in which the oldest level request is older than the window allows
+  and is still not answered. This covers a level server held by ECC events,
+  by another port or by a slow answer port.
+
+The count must stay below a bound that grows with the sweep's work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - A sweep of at most one level of at most two buckets (the proof)
+     - 110
+   * - Every further bucket read
+     - 32
+   * - Every further level entered
+     - 80
+
+A further bucket costs at most 32 cycles if none of its steps overlapped:
+its read (8), two record beats (8 each), an order-ID delete row (6) and its
+write-back (2). A further level costs at most 73 cycles, which we round up to
+80: its next and read answers (27 and 24), the level port's wait for each (5
+each) and the previous level's write or delete and its delta (6 each). These
+two terms are checked in simulation only.
+
+For example, a sweep that enters three levels and reads seven buckets must
+be answered within 430 counted cycles. The unit test
+``walk_response_time`` runs 200 short sweeps with backpressure and fails
+unless every one of them reaches the check.
 
 Mutants
 -------

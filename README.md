@@ -165,7 +165,7 @@ it has about 27,800 port bits.
 | Line coverage of `rtl/` | 90% | 98.9% (920 of 930 points) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.6% (1,209 of 1,226 points) | `make coverage` |
 | Test plan cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 stimulus bins | `make coverage` |
-| Formal proofs | all pass | 7 of 7 | `make formal` |
+| Formal proofs | all pass | 8 of 8 | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 567,344 cells | `make gls` (synthesis step) |
 | `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 140,600 (before the executor's faulted-allocation fix, which added 165 cells to the engine), 19,917 and 44,736 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
@@ -190,7 +190,8 @@ RTL.
 | The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port |
 | The pre-placement run overstates the `dispatch` table index margin | The index share holds about 225 ps of clock insertion, which an ideal clock does not have, so `make pnr-synth PART=dispatch` shows the index ports with about +326 ps against +59.1 ps in the routed layout (design review row 33) |
 | The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues, first-phase decode and context-table muxes have about 27,800 port bits. The engine, the load step and one context entry are partitions of their own |
-| The walk response bound is proven for level answers within 12 cycles | Under load the level server answers in 8 to 17 cycles for reads and writes and 11 to 19 for next and delete, so most top-level sweeps fall outside the proven environment, and the simulation check `a_response_time` skips those commands (`make formal`, `make test-walk_response_time`) |
+| The level server has no answer time of its own against the other ports | A head can wait as long as other ports keep issuing operations that share its side, its hash set or its RAM slots, because the round robin only chooses among heads that may issue. For example two walk nexts every five cycles, with a purge read in the fifth, keep an update create waiting. The proven 24 and 27 cycles therefore leave out the cycles in which another port's operation is in the pipeline, and `a_answer_time` leaves them out as well (`make formal`, `make test-level_random`) |
+| The walk response bound grows with the sweep by terms that are not proven | The proof covers one level of at most two buckets. The 32 cycles for every further bucket and 80 for every further level are summed from the port waits and the level window and checked by `a_response_time` in simulation only (`make test-top_sweep_target`) |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | Every skip produces a record and the report port takes two records per cycle for both contexts together. With two own orders per bucket the rate of one bucket every two cycles per context is met (`make test-walk_skip_rate`) |
 | The purge leaves a bucket with a bad link word, or a bad attribute word under a valid status, as it is | A bad link also ends the walk of the level, which then keeps its recorded totals less the removed orders and is never deleted. The specification does not cover these cases |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark, and an instrument with a busy sweep stays marked |
@@ -206,5 +207,5 @@ RTL.
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (dv/top/README.rst) |
 | `top_random_all_long` passed on the stimulus before the last weight change only | With seed 4 it took 40,009 messages in 893,563 cycles without an error. The run on the final stimulus was stopped after 39 minutes without an error |
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
-| The bucket proof can run past the time limit of formal/run.sh on a loaded machine | Its bounded check took 521 s once under load, against 400 s |
+| The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. For the bucket proof, abc `bmc3`, Yices and Boolector were tried at the same depth and were slower than Bitwuzla |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
