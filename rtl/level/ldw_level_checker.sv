@@ -155,7 +155,7 @@ module ldw_level_checker
   // Answer time. A request is answered SHORT_LIMIT cycles after it was
   // taken, LONG_LIMIT for a next or delete. The worst case is a request
   // behind one of its own port on the same side, which in turn waits for a
-  // delete of that port issued in the cycle the request was taken: 8 + 9
+  // delete of that port issued the cycle before the request was taken: 8 + 9
   // cycles to issue, then 7 or 10 through the pipeline. Cycles of ECC hold,
   // cycles in which the port refuses an answer and cycles in which the head
   // of the port waits while another port has an operation issued or in the
@@ -198,6 +198,7 @@ module ldw_level_checker
         if (rsp_valid[p] && rsp_ready[p] && requests.size() != 0) begin
           void'(requests.pop_front());
         end
+        // A request is one cycle old in the cycle after it was taken
         if (req_valid[p] && req_ready[p]) begin
           requests.push_back('{stamp: counted + (counts ? 1 : 0) - 1,
                              limit: is_long(req[p].op) ? LONG_LIMIT : SHORT_LIMIT});
