@@ -278,32 +278,39 @@ and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets),
 Each ``.sby`` file gives its time limit in a ``# limit`` line, and
 ``formal/run.sh`` stops the proof there (``FORMAL_TIMEOUT`` overrides every
 limit). A proof must finish with at least twice its run time to spare, so
-each limit is at least three times the time measured with ``taskset -c 0,1
-env FORMAL_JOBS=2 formal/run.sh``. Other builds kept the machine's load
-average between 7 and 20 during that run, so a proof had a fifth of a core
-to a whole one. The walk proof has more room than the others because it once
-took 2,624 s while it shared the machine with other proofs.
+each limit is at least three times the longest time measured with ``taskset
+-c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The table gives two such runs.
+Other builds kept the machine's load average between 7 and 20 during the
+first and near 10 during the second, so a proof had a fifth of a core to a
+whole one. The walk proof has more room than the others because it once took
+2,624 s while it shared the machine with other proofs.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
-     - Run time
+     - First run
+     - Second run
      - Limit
    * - ``ldw_dispatch`` (prove, cover)
      - 31 s, 29 s
+     - 17 s, 13 s
      - 120 s
    * - ``ldw_bucket`` (bmc, cover)
      - 704 s, 322 s
+     - 258 s, 124 s
      - 2,400 s
    * - ``ldw_level``
      - 252 s
+     - 81 s
      - 900 s
    * - ``ldw_walk``
      - 591 s
+     - 539 s
      - 3,600 s
    * - ``ldw_fifo`` (flop, banked)
      - 3 s, 37 s
+     - 1 s, 11 s
      - 120 s
 
 Level answer time
