@@ -278,8 +278,9 @@ and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets),
 Each ``.sby`` file gives its time limit in a ``# limit`` line, and
 ``formal/run.sh`` stops the proof there (``FORMAL_TIMEOUT`` overrides every
 limit). A proof must finish with at least twice its run time to spare, so
-each limit is at least three times the longest time measured with ``taskset
--c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The table gives two such runs.
+each limit is at least three times the longest time measured with
+``taskset -c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The table gives two such
+runs.
 Other builds kept the machine's load average between 7 and 20 during the
 first and near 10 during the second, so a proof had a fifth of a core to a
 whole one. The walk proof has more room than the others because it once took
