@@ -44,6 +44,7 @@ module ldw_level_checker
     input logic                                           next_done,
     input logic                                           next_found,
     input logic                                           next_level_hit,
+    input logic                                           set_repair,
     input logic                                           ecc_hold,
     input logic                                           issue_valid,
     input logic       [  PORT_COUNT-1:0]                  head_valid,
@@ -141,9 +142,21 @@ module ldw_level_checker
   a_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
 
-  // Every bit in a bitmap has a hash entry
+  // Every bit in a bitmap has a hash entry, until a damaged hash set is
+  // written back empty and takes the entries of its levels with it
+  logic sets_lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sets_lost <= 1'b0;
+    end else if (set_repair) begin
+      sets_lost <= 1'b1;
+    end
+  end
+
   a_next_finds_level :
-  assert property (@(posedge clk) disable iff (!rst_n) next_done && next_found |-> next_level_hit);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_done && next_found && !sets_lost |-> next_level_hit);
 
   // ECC events
   a_no_issue_on_ecc_hold :
@@ -260,6 +273,7 @@ bind ldw_level ldw_level_checker #(
     .next_done     (stages[9].valid && stages[9].op.op == LVL_NEXT && !track[9].fault),
     .next_found    (track[9].found),
     .next_level_hit(track[9].lookup_hit),
+    .set_repair    (hash_repair4 != '0),
     .ecc_hold      (ecc_hold),
     .issue_valid   (u_issue.issue.valid),
     .head_valid    (u_issue.head_valid),
