@@ -19,4 +19,12 @@ interface ldw_tb_ctrl_if (
   logic   flip_done;
   int     flip_words;
   int     flip_failures;
+
+  // Storage audit, served by the harness
+  longint audit_quiet_cycles;
+  logic   audit_request;
+  logic   audit_done;
+  int     audit_lost_buckets;
+  logic   audit_oid_lost;
+  int     audit_violations;
 endinterface

@@ -11,8 +11,10 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_item.svh"
   `include "dv/top/ldw_tb_stim_cover.svh"
   `include "dv/top/ldw_tb_env.svh"
+  `include "dv/top/ldw_tb_audit.svh"
   `include "dv/top/ldw_tb_tests.svh"
   `include "dv/top/ldw_tb_tests_storage.svh"
   `include "dv/top/ldw_tb_tests_random.svh"
   `include "dv/top/ldw_tb_tests_scoreboard.svh"
+  `include "dv/top/ldw_tb_tests_containment.svh"
 endpackage

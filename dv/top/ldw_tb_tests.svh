@@ -23,6 +23,7 @@ virtual class ldw_test;
     env.bring_up();
     body();
     env.drain();
+    audit_storage(env);
     void'(env.finish(name));
   endtask
 endclass

@@ -194,6 +194,8 @@ module tb_top #(
     end
   end
 
+  `include "dv/top/tb_top_audit.svh"
+
   // Watchdog
   longint max_cycles;
   initial begin
@@ -214,6 +216,7 @@ module tb_top #(
     ctrl.rst_n            = 1'b0;
     ctrl.flip_request     = 1'b0;
     ctrl.flip_failures    = 0;
+    ctrl.audit_request    = 1'b0;
     ctrl.reset_violations = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "main_path";
@@ -237,6 +240,7 @@ module tb_top #(
     test = make_test(test_name, env);
     if (test == null) test = make_random_test(test_name, env);
     if (test == null) test = make_scoreboard_test(test_name, env);
+    if (test == null) test = make_containment_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

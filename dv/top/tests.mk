@@ -104,3 +104,9 @@ endif
 TESTS += top_delta_readings
 top_delta_readings_TB := tb_ldw_top
 top_delta_readings_ARGS := +seed=1 +test=delta_readings
+
+# Level deletes that fault, recovered by a mass cancel of the instrument
+CONTAINMENT_TESTS := delete_fault_cancel delete_fault_sweep
+TESTS += $(CONTAINMENT_TESTS:%=top_%)
+$(foreach t,$(CONTAINMENT_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(CONTAINMENT_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))

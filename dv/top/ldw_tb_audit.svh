@@ -1,0 +1,34 @@
+// Storage audit at the end of a top-level test
+
+localparam int AuditQuietCycles = 600;
+localparam int AuditQuietTimeout = 200_000;
+
+// The harness reads the storage once nothing has been written and no stream
+// has moved for AuditQuietCycles. Background compaction stops writing on a
+// quiet book, so a block that never goes quiet is an error too.
+task automatic audit_storage(ldw_env env);
+  bit [31:0] status;
+  int        waited = 0;
+  if (env.loopback) begin
+    $display("storage audit: not run in loopback, there is no storage");
+    return;
+  end
+  while (env.ctrl.audit_quiet_cycles < AuditQuietCycles && waited < AuditQuietTimeout) begin
+    @(posedge env.ctrl.clk);
+    waited++;
+  end
+  if (waited >= AuditQuietTimeout)
+    env.error($sformatf("storage audit: the block was still busy after %0d cycles", waited));
+
+  // No lost-bucket counter in the register map yet, so no leak is allowed
+  env.read_reg(REG_STATUS, status);
+  env.ctrl.audit_lost_buckets = 0;
+  env.ctrl.audit_oid_lost     = status[2];
+
+  @(posedge env.ctrl.clk);
+  env.ctrl.audit_request = 1'b1;
+  do @(posedge env.ctrl.clk); while (!env.ctrl.audit_done);
+  env.ctrl.audit_request = 1'b0;
+  if (env.ctrl.audit_violations != 0)
+    env.error($sformatf("storage audit: %0d violations", env.ctrl.audit_violations));
+endtask
