@@ -26,5 +26,6 @@ interface ldw_tb_ctrl_if (
   logic   audit_done;
   int     audit_lost_buckets;
   logic   audit_oid_lost;
+  int     audit_relaxed_instrument;
   int     audit_violations;
 endinterface

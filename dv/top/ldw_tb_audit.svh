@@ -6,7 +6,7 @@ localparam int AuditQuietTimeout = 200_000;
 // The harness reads the storage once nothing has been written and no stream
 // has moved for AuditQuietCycles. Background compaction stops writing on a
 // quiet book, so a block that never goes quiet is an error too.
-task automatic audit_storage(ldw_env env);
+task automatic audit_storage(ldw_env env, int relaxed = -1);
   bit [31:0] status;
   int        waited = 0;
   if (env.loopback) begin
@@ -22,8 +22,9 @@ task automatic audit_storage(ldw_env env);
 
   // No lost-bucket counter in the register map yet, so no leak is allowed
   env.read_reg(REG_STATUS, status);
-  env.ctrl.audit_lost_buckets = 0;
-  env.ctrl.audit_oid_lost     = status[2];
+  env.ctrl.audit_lost_buckets       = 0;
+  env.ctrl.audit_oid_lost           = status[2];
+  env.ctrl.audit_relaxed_instrument = relaxed;
 
   @(posedge env.ctrl.clk);
   env.ctrl.audit_request = 1'b1;

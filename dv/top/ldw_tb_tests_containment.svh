@@ -192,6 +192,9 @@ class ldw_test_delete_fault extends ldw_test;
     end
     env.settle();
 
+    // No bucket of the faulted level may have been handed out again
+    audit_storage(env, faulted);
+
     // Again at the faulted price, without crossing, then the recovery
     env.send(builder.add(faulted, 41, side, price, 6, 2));
     env.settle();

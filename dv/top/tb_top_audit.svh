@@ -146,7 +146,7 @@ always @(negedge clk) begin
   if (!ctrl.audit_request) begin
     ctrl.audit_done <= 1'b0;
   end else if (!ctrl.audit_done) begin
-    audit_storage(ctrl.audit_lost_buckets, ctrl.audit_oid_lost);
+    audit_storage(ctrl.audit_lost_buckets, ctrl.audit_oid_lost, ctrl.audit_relaxed_instrument);
     ctrl.audit_violations <= audit_violations;
     ctrl.audit_done <= 1'b1;
   end
@@ -188,7 +188,9 @@ function automatic void audit_name_activity();
   $display("storage audit: not quiet, last written or moved:%s", text);
 endfunction
 
-function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
+// A relaxed instrument has just had a storage fault, so its totals, hash
+// entries and bitmaps are not checked, while its chains and buckets are
+function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost, int relaxed);
   int                               level_at_key  [bit [40:0]];
   int                               level_at_band [bit [19:0]];
   bit                               hash_keys     [bit [19:0]];
@@ -247,6 +249,10 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
   depth = $size(dut.u_bucket.u_freelist.u_prefetch_queue.g_flop.u_fifo.entries);
   for (int i = 0; i < count; i++) begin
     bucket = int'(dut.u_bucket.u_freelist.u_prefetch_queue.g_flop.u_fifo.entries[(pointer+i)%depth]);
+    if (bucket >= BUCKET_COUNT) begin
+      audit_violation($sformatf("prefetch queue holds bucket %0d beyond the store", bucket));
+      continue;
+    end
     if (audit_owner[bucket] == AuditFree)
       audit_violation($sformatf("bucket %0d is in the prefetch queue and free elsewhere", bucket));
     audit_owner[bucket] = AuditFree;
@@ -256,6 +262,10 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
   if (dut.u_bucket.u_freelist.list_valid) begin
     bucket = int'(dut.u_bucket.u_freelist.list_head);
     forever begin
+      if (bucket >= BUCKET_COUNT) begin
+        audit_violation($sformatf("free list reaches bucket %0d beyond the store", bucket));
+        break;
+      end
       if (audit_owner[bucket] == AuditFree) begin
         audit_violation($sformatf("bucket %0d is on the free list and free elsewhere", bucket));
         break;
@@ -295,6 +305,10 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
   depth   = $size(dut.u_level.u_pool.u_queue.g_flop.u_fifo.entries);
   for (int i = 0; i < count; i++) begin
     int l = int'(dut.u_level.u_pool.u_queue.g_flop.u_fifo.entries[(pointer+i)%depth]);
+    if (l >= LEVEL_COUNT) begin
+      audit_violation($sformatf("level free queue holds level %0d beyond the pool", l));
+      continue;
+    end
     if (audit_level_free[l]) audit_violation($sformatf("level %0d is free twice (queue)", l));
     audit_level_free[l] = 1'b1;
   end
@@ -344,16 +358,19 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
         audit_violation($sformatf("level %0d: chain reaches bucket %0d beyond the store", l, bucket
                         ));
         cut = 1'b1;
+        unknown = 1'b1;
         break;
       end
       if (audit_owner[bucket] == AuditFree) begin
         audit_violation($sformatf("level %0d: bucket %0d of its chain is also free", l, bucket));
         cut = 1'b1;
+        unknown = 1'b1;
         break;
       end
       if (audit_owner[bucket] == l) begin
         audit_violation($sformatf("level %0d: chain loops back to bucket %0d", l, bucket));
         cut = 1'b1;
+        unknown = 1'b1;
         break;
       end
       if (audit_owner[bucket] != AuditUnseen) begin
@@ -361,6 +378,7 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
             $sformatf(
             "bucket %0d is on the chains of levels %0d and %0d", bucket, audit_owner[bucket], l));
         cut = 1'b1;
+        unknown = 1'b1;
         break;
       end
       audit_owner[bucket] = l;
@@ -413,7 +431,8 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
                       r.bucket_count,
                       r.tail
                       ));
-    if (!unknown && (orders != int'(r.order_count) || total != r.total_quantity))
+    if (!unknown && int'(r.instrument) != relaxed &&
+        (orders != int'(r.order_count) || total != r.total_quantity))
       audit_violation($sformatf(
                       "level %0d: slots hold %0d orders of %0d in all, record says %0d of %0d",
                       l,
@@ -485,7 +504,8 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
     end
   end
   for (int l = 0; l < LEVEL_COUNT; l++)
-  if (audit_level_live[l] && audit_hash_entries[l] != 1)
+  if (audit_level_live[l] && int'(audit_records[l].instrument) != relaxed &&
+      audit_hash_entries[l] != 1)
     audit_violation($sformatf("level %0d has %0d hash entries", l, audit_hash_entries[l]));
 
   // Bitmaps and summaries, by band bit
@@ -508,7 +528,7 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost);
       bit row_known;
       row_known = audit_read(RAM_LEVEL_SIDE, 0, row, $bits(ldw_level_pkg::side_row_t));
       side_row  = ldw_level_pkg::side_row_t'(audit_data[$bits(ldw_level_pkg::side_row_t)-1:0]);
-      if (!row_known) continue;
+      if (!row_known || instrument == relaxed) continue;
 
       // Only words under a set summary bit are read, because the words
       // themselves are not cleared after reset
