@@ -8,6 +8,7 @@ localparam int AuditQuietTimeout = 200_000;
 // quiet book, so a block that never goes quiet is an error too.
 task automatic audit_storage(ldw_env env, int relaxed = -1);
   bit [31:0] status;
+  bit [31:0] lost_buckets;
   int        waited = 0;
   if (env.loopback) begin
     $display("storage audit: not run in loopback, there is no storage");
@@ -20,9 +21,10 @@ task automatic audit_storage(ldw_env env, int relaxed = -1);
   if (waited >= AuditQuietTimeout)
     env.error($sformatf("storage audit: the block was still busy after %0d cycles", waited));
 
-  // No lost-bucket counter in the register map yet, so no leak is allowed
+  // Buckets cut off a chain are the only leak the specification counts
   env.read_reg(REG_STATUS, status);
-  env.ctrl.audit_lost_buckets       = 0;
+  env.read_reg(REG_LOST_BUCKETS, lost_buckets);
+  env.ctrl.audit_lost_buckets       = int'(lost_buckets);
   env.ctrl.audit_oid_lost           = status[2];
   env.ctrl.audit_relaxed_instrument = relaxed;
 
