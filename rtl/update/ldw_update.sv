@@ -8,7 +8,8 @@ module ldw_update
   import ldw_pkg::*;
   import ldw_update_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 2
+    parameter int QUEUE_DEPTH = 2,
+    parameter int FREE_DEPTH  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,6 +59,10 @@ module ldw_update
   logic             [TAG_COUNT-1:0] ctx_bkt_accept;
   logic             [TAG_COUNT-1:0] ctx_bkt_rsp_valid;
 
+  logic             [TAG_COUNT-1:0] ctx_free_valid;
+  chain_t           [TAG_COUNT-1:0] ctx_free_chain;
+  logic             [TAG_COUNT-1:0] ctx_free_accept;
+
   logic             [TAG_COUNT-1:0] ctx_walk_request;
   logic             [TAG_COUNT-1:0] ctx_walk_grant;
   logic             [TAG_COUNT-1:0] ctx_walk_rsp_valid;
@@ -87,6 +92,11 @@ module ldw_update
 
   assign token.ready = queues_open && !start_rec_valid;
   assign token_load  = token.valid && token.ready;
+
+  // A free in flight at the bucket store. Its answer comes back on the tag it
+  // was sent with, which may belong to a new message by then.
+  logic         free_busy;
+  tag_t         free_tag;
 
   // Bucket responses keep the slot their step reads
   bucket_kept_t bkt_kept;
@@ -129,6 +139,8 @@ module ldw_update
         && ((ctx_pending[t].lvl_wait == 2'd0)
             || ((ctx_pending[t].lvl_wait == 2'd1) && ctx_lvl_rsp_valid[t]))
         && (!ctx_pending[t].bkt_wait || ctx_bkt_rsp_valid[t])
+        && !ctx_pending[t].free_wait
+        && (!ctx_pending[t].free_valid || ctx_free_accept[t])
         && (!ctx_pending[t].walk_wait || ctx_walk_rsp_valid[t])
         && (!ctx_pending[t].rec_valid || ctx_rec_accept[t])
         && (!ctx_pending[t].dlt_valid || ctx_dlt_accept[t])
@@ -239,7 +251,8 @@ module ldw_update
     assign ctx_release_request[t] = ctx_state[t] == ST_RELEASE;
     assign ctx_oid_rsp_valid[t] = oid.rsp_valid && (oid.rsp.tag == TAG_W'(t));
     assign ctx_lvl_rsp_valid[t] = level.rsp_valid && (level.rsp.tag == TAG_W'(t));
-    assign ctx_bkt_rsp_valid[t] = bucket.rsp_valid && (bucket.rsp.tag == TAG_W'(t));
+    assign ctx_bkt_rsp_valid[t] = bucket.rsp_valid && (bucket.rsp.tag == TAG_W'(t))
+        && !(free_busy && (free_tag == TAG_W'(t)));
 
     ldw_update_context u_context (
         .clk            (clk),
@@ -275,6 +288,9 @@ module ldw_update
         .bkt_rsp_valid  (ctx_bkt_rsp_valid[t]),
         .bkt_rsp        (bkt_kept),
         .bkt_fault      (bkt_fault),
+        .free_valid     (ctx_free_valid[t]),
+        .free_chain     (ctx_free_chain[t]),
+        .free_accept    (ctx_free_accept[t]),
         .walk_request   (ctx_walk_request[t]),
         .walk_grant     (ctx_walk_grant[t]),
         .walk_rsp_valid (ctx_walk_rsp_valid[t]),
@@ -331,17 +347,79 @@ module ldw_update
   assign level.rsp_ready = 1'b1;
   assign ctx_lvl_accept = level.req_ready ? lvl_onehot : '0;
 
+  // Pending frees. A chain whose delete was answered OK waits here for the
+  // bucket port, so its context can move on at once.
+  typedef struct packed {
+    tag_t   tag;
+    instr_t instrument;
+    chain_t chain;
+  } free_entry_t;
+
+  logic                                   free_push_valid;
+  tag_t                                   free_push_tag;
+  logic        [           TAG_COUNT-1:0] free_push_onehot;
+  logic                                   free_room;
+  logic                                   free_head_valid;
+  free_entry_t                            free_head;
+  logic                                   free_issue;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(FREE_DEPTH+1)-1:0] free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldw_rr_arbiter #(
+      .COUNT(TAG_COUNT)
+  ) u_free_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (ctx_free_valid),
+      .accept      (free_push_valid && free_room),
+      .grant_valid (free_push_valid),
+      .grant_index (free_push_tag),
+      .grant_onehot(free_push_onehot)
+  );
+
+  assign ctx_free_accept = free_room ? free_push_onehot : '0;
+
+  ldw_fifo_flop #(
+      .WIDTH($bits(free_entry_t)),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(free_push_valid),
+      .s_ready(free_room),
+      .s_data({
+        free_push_tag, ctx_tok[free_push_tag].msg.instrument, ctx_free_chain[free_push_tag]
+      }),
+      .m_valid(free_head_valid),
+      .m_ready(free_issue),
+      .m_data(free_head),
+      .count(free_count)
+  );
+
   // Bucket port. The winner goes through a register slice, so the server's
-  // access mux and pending table start from a flop.
+  // access mux and pending table start from a flop. A pending free goes
+  // first, but only while no request of its tag is at the store, and one at
+  // a time, so its answer is the only one on that tag and can be dropped.
   logic                        bkt_grant_valid;
   tag_t                        bkt_grant;
   logic        [TAG_COUNT-1:0] bkt_onehot;
+  logic                        bkt_context_go;
   logic                        bkt_slice_open;
   logic                        bkt_slice_valid;
   tag_t                        bkt_slice_tag;
   bucket_cmd_t                 bkt_slice_cmd;
+  bucket_cmd_t                 free_cmd;
+  logic                        free_answer;
 
   assign bkt_slice_open = !bkt_slice_valid || bucket.req_ready;
+  assign free_issue = bkt_slice_open && free_head_valid && !free_busy
+      && !ctx_pending[free_head.tag].bkt_wait;
+
+  // A request on the tag of the free in flight waits for the free's answer
+  assign bkt_context_go = bkt_slice_open && !free_issue
+      && !(free_busy && bkt_grant_valid && (bkt_grant == free_tag));
 
   ldw_rr_arbiter #(
       .COUNT(TAG_COUNT)
@@ -349,27 +427,52 @@ module ldw_update
       .clk         (clk),
       .rst_n       (rst_n),
       .request     (ctx_bkt_valid),
-      .accept      (bkt_grant_valid && bkt_slice_open),
+      .accept      (bkt_grant_valid && bkt_context_go),
       .grant_valid (bkt_grant_valid),
       .grant_index (bkt_grant),
       .grant_onehot(bkt_onehot)
   );
 
-  assign ctx_bkt_accept = bkt_slice_open ? bkt_onehot : '0;
+  assign ctx_bkt_accept = bkt_context_go ? bkt_onehot : '0;
+
+  always_comb begin
+    free_cmd = bucket_request(BKT_FREE_CHAIN, free_head.instrument, free_head.chain.head);
+    free_cmd.tail = free_head.chain.tail;
+    free_cmd.count = free_head.chain.count;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bkt_slice_valid <= 1'b0;
     end else if (bkt_slice_open) begin
-      bkt_slice_valid <= bkt_grant_valid;
+      bkt_slice_valid <= (bkt_grant_valid && bkt_context_go) || free_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bkt_slice_open && bkt_grant_valid) begin
+    if (free_issue) begin
+      bkt_slice_tag <= free_head.tag;
+      bkt_slice_cmd <= free_cmd;
+    end else if (bkt_grant_valid && bkt_context_go) begin
       bkt_slice_tag <= bkt_grant;
       bkt_slice_cmd <= ctx_bkt_cmd[bkt_grant];
     end
+  end
+
+  assign free_answer = bucket.rsp_valid && free_busy && (bucket.rsp.tag == free_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_busy <= 1'b0;
+    end else if (free_issue) begin
+      free_busy <= 1'b1;
+    end else if (free_answer) begin
+      free_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_issue) free_tag <= free_head.tag;
   end
 
   assign bucket.req_valid = bkt_slice_valid;

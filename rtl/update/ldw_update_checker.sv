@@ -6,20 +6,23 @@ module ldw_update_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                 token_valid,
-    input logic                 token_ready,
-    input tag_t                 token_tag,
-    input logic                 release_valid,
-    input tag_t                 release_tag,
-    input logic [TAG_COUNT-1:0] ctx_idle,
-    input logic [TAG_COUNT-1:0] ctx_load,
-    input logic [TAG_COUNT-1:0] ctx_step,
-    input logic [TAG_COUNT-1:0] ctx_settled,
-    input logic [TAG_COUNT-1:0] ctx_port_event,
-    input logic                 bkt_slice_valid,
-    input tag_t                 bkt_slice_tag,
-    input logic                 start_rec_valid,
-    input logic                 rec_room,
+    input logic                       token_valid,
+    input logic                       token_ready,
+    input tag_t                       token_tag,
+    input logic                       release_valid,
+    input tag_t                       release_tag,
+    input logic       [TAG_COUNT-1:0] ctx_idle,
+    input logic       [TAG_COUNT-1:0] ctx_load,
+    input logic       [TAG_COUNT-1:0] ctx_step,
+    input logic       [TAG_COUNT-1:0] ctx_settled,
+    input logic       [TAG_COUNT-1:0] ctx_port_event,
+    input logic                       bkt_slice_valid,
+    input tag_t                       bkt_slice_tag,
+    input bucket_op_e                 bkt_slice_op,
+    input logic                       free_busy,
+    input tag_t                       free_tag,
+    input logic                       start_rec_valid,
+    input logic                       rec_room,
 
     input logic                      engine_go,
     input tag_t                      engine_tag,
@@ -39,6 +42,11 @@ module ldw_update_checker
     input logic        lvl_valid,
     input logic        lvl_ready,
     input level_req_t  lvl_req,
+    input logic        lvl_rsp_valid,
+    // Only the tag and status are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input level_rsp_t  lvl_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        bkt_valid,
     input logic        bkt_ready,
     input bucket_req_t bkt_req,
@@ -120,9 +128,84 @@ module ldw_update_checker
   // A load's record goes to its queue in the next cycle, and there is room for it
   assert property (@(posedge clk) disable iff (!rst_n) start_rec_valid |-> rec_room);
 
-  // A tag goes back only once its bucket request has left the slice
+  // A tag goes back only once its own bucket request has left the slice. A
+  // pending free keeps the tag it was pushed with after the release.
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid |-> !(bkt_slice_valid && bkt_slice_tag == release_tag));
+      release_valid |-> !(bkt_slice_valid && bkt_slice_op != BKT_FREE_CHAIN
+      && bkt_slice_tag == release_tag));
+
+  // While a free is at the store, no other request on its tag is, so its
+  // answer is known by the tag alone
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_busy && bkt_slice_valid && bkt_slice_op != BKT_FREE_CHAIN |-> bkt_slice_tag != free_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_slice_valid && bkt_slice_op == BKT_FREE_CHAIN |-> free_busy && bkt_slice_tag == free_tag);
+
+  // Chain frees follow level deletes answered OK. Each delete answered OK
+  // allows one free of the chain it named, and nothing else does. At most
+  // every context and every queue entry hold one such free, plus the slice.
+  localparam int ALLOWED = TAG_COUNT + 8;
+
+  logic    [TAG_COUNT-1:0] delete_open;
+  bucket_t [TAG_COUNT-1:0] delete_head;
+  logic    [TAG_COUNT-1:0] delete_chain;
+  logic    [  ALLOWED-1:0] allowed_valid;
+  bucket_t [  ALLOWED-1:0] allowed_head;
+  logic                    free_sent;
+  logic                    free_known;
+  logic                    delete_freed;
+  logic                    allowed_room;
+
+  assign free_sent = bkt_valid && bkt_ready && bkt_req.op == BKT_FREE_CHAIN;
+  assign delete_freed = lvl_rsp_valid && delete_open[lvl_rsp.tag] && lvl_rsp.status == LVL_OK
+      && delete_chain[lvl_rsp.tag];
+
+  always_comb begin
+    free_known   = 1'b0;
+    allowed_room = 1'b0;
+    for (int a = 0; a < ALLOWED; a++) begin
+      if (allowed_valid[a] && allowed_head[a] == bkt_req.bucket) free_known = 1'b1;
+      if (!allowed_valid[a]) allowed_room = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delete_open   <= '0;
+      allowed_valid <= '0;
+    end else begin
+      logic placed;
+      logic taken;
+      placed = !delete_freed;
+      taken  = !free_sent;
+      for (int a = 0; a < ALLOWED; a++) begin
+        if (!taken && allowed_valid[a] && allowed_head[a] == bkt_req.bucket) begin
+          allowed_valid[a] <= 1'b0;
+          taken = 1'b1;
+        end else if (!placed && !allowed_valid[a]) begin
+          allowed_valid[a] <= 1'b1;
+          allowed_head[a]  <= delete_head[lvl_rsp.tag];
+          placed = 1'b1;
+        end
+      end
+      if (lvl_rsp_valid && delete_open[lvl_rsp.tag]) delete_open[lvl_rsp.tag] <= 1'b0;
+      if (lvl_valid && lvl_ready && lvl_req.op == LVL_DELETE) begin
+        delete_open[lvl_req.tag]  <= 1'b1;
+        delete_head[lvl_req.tag]  <= lvl_req.record.head;
+        delete_chain[lvl_req.tag] <= lvl_req.record.bucket_count != '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && bkt_req.op == BKT_FREE_CHAIN |-> free_known && bkt_req.count != '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) delete_freed |-> allowed_room);
+
+  // A delete is the first level request of its phase
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && lvl_req.op == LVL_DELETE |-> !delete_open[lvl_req.tag]);
 
   // Requests hold still until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,7 +251,8 @@ module ldw_update_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) lvl_valid |-> held[lvl_req.tag]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) bkt_valid |-> held[bkt_req.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bkt_valid && bkt_req.op != BKT_FREE_CHAIN |-> held[bkt_req.tag]);
 
   // Walk ports: one owner each, responses only to a busy port with its owner's tag
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,11 +284,14 @@ bind ldw_update ldw_update_checker u_update_checker (
     .ctx_load(ctx_load),
     .ctx_step(ctx_step),
     .ctx_settled(ctx_settled),
-    .ctx_port_event (ctx_oid_accept | ctx_lvl_accept | ctx_bkt_accept | ctx_rec_accept
+    .ctx_port_event (ctx_oid_accept | ctx_lvl_accept | ctx_bkt_accept | ctx_free_accept | ctx_rec_accept
         | ctx_dlt_accept | ctx_reanchor_accept | ctx_walk_grant | ctx_oid_rsp_valid
         | ctx_lvl_rsp_valid | ctx_bkt_rsp_valid | ctx_walk_rsp_valid),
     .bkt_slice_valid(bkt_slice_valid),
     .bkt_slice_tag(bkt_slice_tag),
+    .bkt_slice_op(bkt_slice_cmd.op),
+    .free_busy(free_busy),
+    .free_tag(free_tag),
     .start_rec_valid(start_rec_valid),
     .rec_room(rec_room),
     .engine_go(engine_go),
@@ -224,6 +311,8 @@ bind ldw_update ldw_update_checker u_update_checker (
     .lvl_valid(level.req_valid),
     .lvl_ready(level.req_ready),
     .lvl_req(level.req),
+    .lvl_rsp_valid(level.rsp_valid),
+    .lvl_rsp(level.rsp),
     .bkt_valid(bucket.req_valid),
     .bkt_ready(bucket.req_ready),
     .bkt_req(bucket.req),

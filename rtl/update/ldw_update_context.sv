@@ -53,6 +53,10 @@ module ldw_update_context
     input  bucket_kept_t bkt_rsp,
     input  logic         bkt_fault,
 
+    output logic   free_valid,
+    output chain_t free_chain,
+    input  logic   free_accept,
+
     output logic      walk_request,
     input  logic      walk_grant,
     input  logic      walk_rsp_valid,
@@ -74,6 +78,7 @@ module ldw_update_context
   logic       [1:0] lvl_wait;
   logic             lvl_index;
   logic             bkt_wait;
+  logic             free_wait;
   logic             walk_wait;
   logic             lvl_taken;
   logic             rec_valid;
@@ -83,8 +88,8 @@ module ldw_update_context
   assign lvl_taken = lvl_valid && lvl_accept;
 
   assign done = !oid_valid && !oid_wait && !lvl_valid && !lvl_next_valid && (lvl_wait == '0)
-      && !bkt_valid && !bkt_wait && !walk_request && !walk_wait && !rec_valid && !dlt_valid
-      && !reanchor_valid;
+      && !bkt_valid && !bkt_wait && !free_wait && !free_valid && !walk_request && !walk_wait
+      && !rec_valid && !dlt_valid && !reanchor_valid;
 
   assign settled = done && (state != ST_IDLE) && (state != ST_RELEASE);
 
@@ -93,6 +98,8 @@ module ldw_update_context
   assign pending.oid_wait = oid_wait;
   assign pending.lvl_wait = lvl_wait;
   assign pending.bkt_wait = bkt_wait;
+  assign pending.free_wait = free_wait;
+  assign pending.free_valid = free_valid;
   assign pending.walk_wait = walk_wait;
   assign pending.rec_valid = rec_valid;
   assign pending.dlt_valid = dlt_valid;
@@ -129,6 +136,8 @@ module ldw_update_context
       lvl_index <= 1'b0;
       bkt_valid <= 1'b0;
       bkt_wait <= 1'b0;
+      free_wait <= 1'b0;
+      free_valid <= 1'b0;
       walk_request <= 1'b0;
       walk_wait <= 1'b0;
       rec_valid <= 1'b0;
@@ -163,6 +172,14 @@ module ldw_update_context
       if (lvl_rsp_valid) lvl_index <= 1'b1;
       if (bkt_rsp_valid) bkt_wait <= 1'b0;
       if (walk_rsp_valid) walk_wait <= 1'b0;
+
+      // The delete is the first level request of its phase. Only an OK answer
+      // lets the chain go, any other answer leaves it with the level.
+      if (lvl_rsp_valid && !lvl_index && free_wait) begin
+        free_wait  <= 1'b0;
+        free_valid <= lvl_rsp.status == LVL_OK;
+      end
+      if (free_valid && free_accept) free_valid <= 1'b0;
       fault_seen <= fault_after(
           fault_seen,
           oid_rsp_valid,
@@ -182,6 +199,7 @@ module ldw_update_context
         lvl_next_valid <= step_phase.lvl_next_valid;
         lvl_index <= 1'b0;
         bkt_valid <= step_phase.bkt_valid;
+        free_wait <= step_phase.free_valid;
         walk_request <= step_phase.walk;
         rec_valid <= step_phase.rec_valid;
         dlt_valid <= step_phase.dlt_valid;
@@ -198,6 +216,7 @@ module ldw_update_context
       lvl_cmd <= step_phase.lvl;
       lvl_next <= step_phase.lvl_next;
       bkt_cmd <= step_phase.bkt;
+      free_chain <= step_phase.free;
       reanchor_result <= step_phase.reanchor_result;
     end else if (lvl_taken) begin
       lvl_cmd <= lvl_next;

@@ -108,6 +108,14 @@ module ldw_update_engine
       tok.msg.instrument, order.order_side, tok.msg.price
   ) : order.own_second ? kept.second.record : kept.first.record;
 
+  // An earlier record of the message already ended the order: every step that
+  // leads to ST_FINISH without resting it sends a terminal record, and so does
+  // a sweep that fills or stops the aggressor.
+  logic order_ended;
+
+  assign order_ended = (state == ST_FINISH)
+      || ((state == ST_WALK) && !order.dry && kept.walk.aggressor_ended);
+
   // Held level after a sweep: unchanged totals mean the sweep never touched it
   always_comb begin
     unique case (kept.first.status)
@@ -166,7 +174,7 @@ module ldw_update_engine
         phase.reanchor_valid  = 1'b1;
         phase.reanchor_result = REANCHOR_OUT_OF_BAND;
       end else begin
-        terminal = (is_add || order.moved_out) && !order.resting;
+        terminal = (is_add || order.moved_out) && !order.resting && !order_ended;
         record = fault_record(tok, terminal);
         phase.rec_valid = 1'b1;
         phase.rec = one_record(record);
@@ -248,6 +256,8 @@ module ldw_update_engine
               phase.lvl = removal.level_req;
               phase.bkt_valid = 1'b1;
               phase.bkt = removal.bucket_req;
+              phase.free_valid = removal.emptied;
+              phase.free = removal.chain;
               if (tok.msg.price == order.target_rec.price) begin
                 // The order may rest at this level again after the sweep. We hold the
                 // delta until then, so the level sends one delta with its final totals.
@@ -359,6 +369,8 @@ module ldw_update_engine
             phase.lvl = removal.level_req;
             phase.bkt_valid = 1'b1;
             phase.bkt = removal.bucket_req;
+            phase.free_valid = removal.emptied;
+            phase.free = removal.chain;
             phase.oid_valid = 1'b1;
             phase.oid = oid_request(OID_DELETE, tok.msg.instrument, order.target_attr.order_id,
                                     order.target_handle);
@@ -451,6 +463,8 @@ module ldw_update_engine
             phase.lvl = removal.level_req;
             phase.bkt_valid = 1'b1;
             phase.bkt = removal.bucket_req;
+            phase.free_valid = removal.emptied;
+            phase.free = removal.chain;
             phase.oid_valid = 1'b1;
             phase.oid =
                 oid_request(OID_DELETE, tok.msg.instrument, kept.bucket.attr.order_id, new_handle);

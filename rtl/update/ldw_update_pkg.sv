@@ -82,6 +82,13 @@ package ldw_update_pkg;
     logic [CHAIN_COUNT_W-1:0] count;
   } bucket_cmd_t;
 
+  // Bucket chain of a level being deleted, freed once the delete is answered OK
+  typedef struct packed {
+    bucket_t                  head;
+    bucket_t                  tail;
+    logic [CHAIN_COUNT_W-1:0] count;
+  } chain_t;
+
   // Everything one phase of a context asks for
   typedef struct packed {
     logic             oid_valid;
@@ -92,6 +99,8 @@ package ldw_update_pkg;
     level_cmd_t       lvl_next;
     logic             bkt_valid;
     bucket_cmd_t      bkt;
+    logic             free_valid;
+    chain_t           free;
     logic             walk;
     logic             rec_valid;
     rec_beat_t        rec;
@@ -199,6 +208,8 @@ package ldw_update_pkg;
     logic       oid_wait;
     logic [1:0] lvl_wait;
     logic       bkt_wait;
+    logic       free_wait;
+    logic       free_valid;
     logic       walk_wait;
     logic       rec_valid;
     logic       dlt_valid;
@@ -209,6 +220,7 @@ package ldw_update_pkg;
   typedef struct packed {
     level_cmd_t  level_req;
     bucket_cmd_t bucket_req;
+    chain_t      chain;
     level_rec_t  after;
     logic        emptied;
   } removal_t;
@@ -391,12 +403,14 @@ package ldw_update_pkg;
                                                 level_rec_t record, logic level_exists,
                                                 slot_attr_t attr, qty_t quantity);
     bucket_cmd_t req;
-    if (level_exists && (record.tail_free != '0)) begin
+    logic        has_chain;
+    has_chain = level_exists && (record.bucket_count != '0);
+    if (has_chain && (record.tail_free != '0)) begin
       req = bucket_request(BKT_INSERT, instrument, record.tail);
       req.slot = first_free(record.tail_free);
     end else begin
       req = bucket_request(BKT_ALLOC, instrument, '0);
-      req.prev_valid = level_exists;
+      req.prev_valid = has_chain;
       req.prev = record.tail;
     end
     req.level = level;
@@ -415,7 +429,7 @@ package ldw_update_pkg;
     if (found) begin
       rest.bkt_valid = 1'b1;
       rest.bkt = place_request(instrument, level, record, 1'b1, attr, quantity);
-      rest.alloc = record.tail_free == '0;
+      rest.alloc = (record.bucket_count == '0) || (record.tail_free == '0);
       rest.state = ST_REST_PLACE;
     end else begin
       rest.lvl_valid = 1'b1;
@@ -582,19 +596,20 @@ package ldw_update_pkg;
   function automatic removal_t remove_order(level_t level, level_rec_t record, handle_t handle,
                                             qty_t quantity);
     removal_t removal;
-    removal.after   = level_remove(record, handle, quantity);
+    removal.after = level_remove(record, handle, quantity);
     removal.emptied = removal.after.order_count == '0;
+    removal.chain = '{head: record.head, tail: record.tail, count: record.bucket_count};
+
+    // The slot is cleared even when the level goes, because a delete that
+    // faults keeps the chain, and the recovery pass must not find the order.
+    removal.bucket_req = status_write(record.instrument, handle, '0);
     if (removal.emptied) begin
       removal.level_req =
           level_request(LVL_DELETE, record.instrument, record.side, record.price, level, record);
-      removal.bucket_req = bucket_request(BKT_FREE_CHAIN, record.instrument, record.head);
-      removal.bucket_req.tail = record.tail;
-      removal.bucket_req.count = record.bucket_count;
       removal.after.total_quantity = '0;
     end else begin
       removal.level_req = level_request(LVL_WRITE, record.instrument, record.side, record.price,
                                         level, removal.after);
-      removal.bucket_req = status_write(record.instrument, handle, '0);
     end
     return removal;
   endfunction

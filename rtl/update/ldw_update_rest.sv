@@ -145,6 +145,8 @@ module ldw_update_rest
               );
               phase.bkt_valid = 1'b1;
               phase.bkt = old_removal.bucket_req;
+              phase.free_valid = old_removal.emptied;
+              phase.free = old_removal.chain;
               phase.dlt = level_delta(tok, old_removal.after, old_removal.emptied);
               phase.dlt_next_valid = 1'b1;
               phase.dlt_next = level_delta(tok, placed, 1'b0);

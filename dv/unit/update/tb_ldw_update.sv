@@ -13,6 +13,7 @@ module tb_ldw_update;
   localparam int RANDOM_MESSAGES = 3000;
   localparam int RANDOM_INSTRUMENTS = 12;
   localparam int RESET_ROUNDS = 6;
+  localparam int BUCKET_STALL = 20;
 
   logic clk;
   logic rst_n;
@@ -29,6 +30,9 @@ module tb_ldw_update;
   bit fault_rest_alloc;
   bit fault_old_levels;
   bit reset_midphase;
+  bit free_cases;
+  bit free_queue_full;
+  bit free_reset;
 
   initial void'($value$plusargs("test_name=%s", test_name));
   initial trace = $test$plusargs("trace");
@@ -40,6 +44,9 @@ module tb_ldw_update;
   // Leaves out the allocation that follows a level create
   initial fault_old_levels = $test$plusargs("fault_old_levels");
   initial reset_midphase = $test$plusargs("reset_midphase");
+  initial free_cases = $test$plusargs("free_cases");
+  initial free_queue_full = $test$plusargs("free_queue_full");
+  initial free_reset = $test$plusargs("free_reset");
 
   ldw_token_if token_bus ();
   ldw_oid_if oid_bus ();
@@ -106,8 +113,22 @@ module tb_ldw_update;
   price_t anchor[INSTR_COUNT][2];
   bucket_word_t store[TB_BUCKETS];
   int bucket_free[$];
+  // Free buckets, whether or not they return to the list
+  bit bucket_is_free[TB_BUCKETS];
   // Capacity tests stop freed records and buckets from coming back
   bit recycle = 1'b1;
+
+  // Levels whose delete was answered with a fault
+  int kept_levels[$];
+  // Port controls and counts of the chain-free tests
+  bit delete_hold;
+  level_rsp_t held_deletes[$];
+  bit bucket_hold;
+  bit stall_after_delete;
+  int bucket_stall_from = -1000;
+  int deletes_taken;
+  int frees_taken;
+  bit no_free_expected;
 
   function automatic level_key_t level_key(instr_t instrument, side_e side, price_t price);
     return {instrument, side, price};
@@ -141,11 +162,48 @@ module tb_ldw_update;
     return 1'b0;
   endfunction
 
+  // Buckets on the chains of the levels the hash still finds
+  function automatic void live_buckets(output bit owned[TB_BUCKETS]);
+    foreach (owned[b]) owned[b] = 1'b0;
+    foreach (level_of[key]) begin
+      bucket_t b;
+      if (pool[level_of[key]].bucket_count == '0) continue;
+      b = pool[level_of[key]].head;
+      for (int n = 0; n < TB_BUCKETS; n++) begin
+        owned[b] = 1'b1;
+        if (b == pool[level_of[key]].tail || !store[b].link.has_next) break;
+        b = store[b].link.next;
+      end
+    end
+  endfunction
+
+  // A free from the executor must name a chain that no level owns any more
+  function automatic void check_free(bucket_t head, bucket_t tail);
+    bit owned[TB_BUCKETS];
+    bucket_t b;
+    live_buckets(owned);
+    b = head;
+    for (int n = 0; n < TB_BUCKETS; n++) begin
+      if (owned[b]) begin
+        $display("ERROR %0d: free of chain %0d..%0d takes bucket %0d of a live level", cycle, head,
+                 tail, b);
+        errors++;
+      end
+      if (bucket_is_free[b]) begin
+        $display("ERROR %0d: free of chain %0d..%0d frees bucket %0d twice", cycle, head, tail, b);
+        errors++;
+      end
+      if (b == tail || !store[b].link.has_next) break;
+      b = store[b].link.next;
+    end
+  endfunction
+
   function automatic void free_chain(bucket_t head, bucket_t tail);
     bucket_t b;
     b = head;
     for (int n = 0; n < TB_BUCKETS; n++) begin
       if (recycle) bucket_free.push_back(int'(b));
+      bucket_is_free[b] = 1'b1;
       if (b == tail) break;
       if (!store[b].link.has_next || n == TB_BUCKETS - 1) begin
         $display("ERROR chain from %0d ends before tail %0d", head, tail);
@@ -185,6 +243,13 @@ module tb_ldw_update;
         if ((req.op == OID_INSERT || req.op == OID_LOOKUP) && inject_fault(
                 FAULT_OID, req.tag, 1'b0
             )) begin
+          rsp.status = OID_FAULT;
+          rsp.handle = handle_t'($urandom);
+          msg_fault_note[tag_instrument[req.tag]] = $sformatf("order-ID op %0d", req.op);
+        end else if ((req.op == OID_DELETE || req.op == OID_SET_HANDLE) && inject_fault(
+                FAULT_OID, req.tag, 1'b0, 1'b0, 1'b1
+            )) begin
+          // Another word of the row is damaged: the entry is left as it was
           rsp.status = OID_FAULT;
           rsp.handle = handle_t'($urandom);
           msg_fault_note[tag_instrument[req.tag]] = $sformatf("order-ID op %0d", req.op);
@@ -249,6 +314,7 @@ module tb_ldw_update;
       level_bus.req_ready <= 1'b0;
       level_bus.rsp_valid <= 1'b0;
       level_queue.delete();
+      held_deletes.delete();
     end else begin
       if (level_bus.rsp_valid) void'(level_queue.pop_front());
       if (level_bus.req_valid && level_bus.req_ready) begin
@@ -266,6 +332,14 @@ module tb_ldw_update;
           rsp.status = LVL_FAULT;
           rsp.level = level_t'($urandom);
           msg_fault_note[tag_instrument[req.tag]] = $sformatf("level op %0d", req.op);
+        end else if (req.op == LVL_DELETE && inject_fault(
+                FAULT_LEVEL, req.tag, 1'b0, 1'b0, 1'b1
+            )) begin
+          // A faulted delete keeps the level, its hash entry and its chain
+          rsp.status = LVL_FAULT;
+          rsp.level = level_t'($urandom);
+          msg_fault_note[tag_instrument[req.tag]] = $sformatf("level op %0d", req.op);
+          kept_levels.push_back(int'(req.level));
         end else begin
           unique case (req.op)
             LVL_LOOKUP: begin
@@ -360,7 +434,23 @@ module tb_ldw_update;
         if (req.op == LVL_WRITE || req.op == LVL_CREATE || req.op == LVL_DELETE) begin
           level_written(req);
         end
-        level_queue.push_back('{rsp: rsp, due: cycle + LEVEL_LATENCY});
+        if (req.op == LVL_DELETE) begin
+          deletes_taken++;
+          if (stall_after_delete) begin
+            stall_after_delete = 1'b0;
+            bucket_stall_from  = cycle + LEVEL_LATENCY;
+          end
+        end
+        if (req.op == LVL_DELETE && delete_hold) begin
+          held_deletes.push_back(rsp);
+        end else begin
+          level_queue.push_back('{rsp: rsp, due: cycle + LEVEL_LATENCY});
+        end
+      end
+
+      // Held delete answers go back to back once released
+      if (!delete_hold && held_deletes.size() != 0) begin
+        level_queue.push_back('{rsp: held_deletes.pop_front(), due: cycle});
       end
       level_bus.req_ready <= ready_draw();
       level_bus.rsp_valid <= 1'b0;
@@ -445,6 +535,7 @@ module tb_ldw_update;
               end else begin
                 int n;
                 n = bucket_free.pop_front();
+                bucket_is_free[n] = 1'b0;
                 store[n] = '0;
                 store[n].link.level = req.level;
                 for (int p = 0; p < SLOT_COUNT - 1; p++) store[n].link.order[p] = slot_t'(p + 1);
@@ -459,14 +550,23 @@ module tb_ldw_update;
                 rsp.slot   = '0;
               end
             end
-            BKT_FREE_CHAIN: free_chain(req.bucket, req.tail);
+            BKT_FREE_CHAIN: begin
+              check_free(req.bucket, req.tail);
+              free_chain(req.bucket, req.tail);
+              frees_taken++;
+              if (no_free_expected) begin
+                $display("ERROR %0d: chain free after the reset, before any new delete", cycle);
+                errors++;
+              end
+            end
             default: begin
               $display("ERROR unexpected bucket op %0d", req.op);
               errors++;
             end
           endcase
         end
-        check_request_tag("bucket", req.tag);
+        // A pending free may leave after its message has released the tag
+        if (req.op != BKT_FREE_CHAIN) check_request_tag("bucket", req.tag);
         if (trace) $display("%0d: bucket op %0d tag %0d", cycle, req.op, req.tag);
         if (req.op == BKT_READ && inject_fault(FAULT_BUCKET, req.tag, 1'b0)) begin
           rsp.status = BKT_FAULT;
@@ -477,7 +577,8 @@ module tb_ldw_update;
         end
         bucket_queue.push_back('{rsp: rsp, due: cycle + BUCKET_LATENCY});
       end
-      bucket_bus.req_ready <= ready_draw();
+      bucket_bus.req_ready <= ready_draw() && !bucket_hold
+          && !(cycle + 1 >= bucket_stall_from && cycle + 1 < bucket_stall_from + BUCKET_STALL);
       bucket_bus.rsp_valid <= 1'b0;
       if (bucket_queue.size() != 0 && bucket_queue[0].due <= cycle + 1) begin
         bucket_bus.rsp_valid <= 1'b1;
@@ -582,6 +683,7 @@ module tb_ldw_update;
   function automatic walk_rsp_t walk_answer(walk_cmd_t cmd);
     walk_rsp_t rsp;
     rsp = sweep(cmd);
+    if (!cmd.dry && rsp.aggressor_ended) msg_ended[cmd.instrument] = 1'b1;
     if (!rsp.aggressor_ended && inject_fault(FAULT_WALK, cmd.tag, 1'b0, 1'b1)) begin
       rsp.fault = 1'b1;
       msg_fault_note[cmd.instrument] = cmd.dry ? "dry walk" : "walk";
@@ -925,11 +1027,13 @@ module tb_ldw_update;
   typedef level_totals_t totals_t[$];
 
   // Plusargs: +fault_server=oid|level|bucket|walk|any, +fault_at=N, +fault_percent=P,
-  // +fault_ops=read|write|all. Writes are the level create, the bucket insert
-  // and allocation, and the walk's answer.
+  // +fault_ops=read|write|delete|all. Writes are the level create, the bucket
+  // insert and allocation, and the walk's answer. Deletes are the level
+  // delete, the order-ID delete and the order-ID handle write.
   fault_server_e fault_server = FAULT_LEVEL;
   bit fault_reads = 1'b1;
   bit fault_writes = 1'b0;
+  bit fault_deletes = 1'b0;
   int fault_at = 1;
   int fault_percent = 0;
   bit fault_armed;
@@ -937,6 +1041,9 @@ module tb_ldw_update;
   instr_t fault_instrument;
   bit fault_wait_removal;
   bit fault_background_only;
+  // After the next injection, arm one level-delete error on the same instrument
+  bit fault_then_delete;
+  bit recover_on_fault = 1'b1;
   int fault_count;
   int faults_injected;
   int fault_messages;
@@ -947,6 +1054,10 @@ module tb_ldw_update;
   bit msg_faulted[INSTR_COUNT];
   bit msg_fault_expected[INSTR_COUNT];
   bit msg_fault_seen[INSTR_COUNT];
+  // A delete-class error hit the message, and the book is recovered after it
+  bit msg_delete_fault[INSTR_COUNT];
+  // An earlier record of the message ended its order
+  bit msg_ended[INSTR_COUNT];
   string msg_fault_note[INSTR_COUNT];
   record_t msg_fault_record[INSTR_COUNT];
   bit [15:0] msg_types_seen[INSTR_COUNT];
@@ -976,8 +1087,9 @@ module tb_ldw_update;
       endcase
     end
     if ($value$plusargs("fault_ops=%s", ops)) begin
-      fault_reads  = ops != "write";
-      fault_writes = ops != "read";
+      fault_reads   = ops == "read" || ops == "all";
+      fault_writes  = ops == "write" || ops == "all";
+      fault_deletes = ops == "delete" || ops == "all";
     end
     void'($value$plusargs("fault_at=%d", fault_at));
     void'($value$plusargs("fault_percent=%d", fault_percent));
@@ -985,10 +1097,10 @@ module tb_ldw_update;
 
   // Decide at acceptance whether a response comes back uncorrectable
   function automatic logic inject_fault(fault_server_e server, tag_t tag, logic background,
-                                        logic write = 1'b0);
+                                        logic write = 1'b0, logic delete_op = 1'b0);
     instr_t i;
     if (!fault_armed || (fault_server != server && fault_server != FAULT_ANY)) return 1'b0;
-    if (write ? !fault_writes : !fault_reads) return 1'b0;
+    if (delete_op ? !fault_deletes : write ? !fault_writes : !fault_reads) return 1'b0;
     if (!tag_busy[tag]) return 1'b0;
     i = tag_instrument[tag];
     if (msg_token[i].kind != TOKEN_MESSAGE) return 1'b0;
@@ -1003,9 +1115,20 @@ module tb_ldw_update;
     end
     if (!msg_faulted[i]) fault_messages++;
     msg_faulted[i] = 1'b1;
+    if (delete_op) msg_delete_fault[i] = 1'b1;
     if (!background) msg_fault_expected[i] = 1'b1;
     faults_injected++;
     if (trace) $display("%0d: fault on server %0d, tag %0d, instrument %0d", cycle, server, tag, i);
+    if (fault_then_delete) begin
+      fault_then_delete = 1'b0;
+      fault_server = FAULT_LEVEL;
+      fault_reads = 1'b0;
+      fault_writes = 1'b0;
+      fault_deletes = 1'b1;
+      fault_at = 1;
+      fault_count = 0;
+      fault_armed = 1'b1;
+    end
     return 1'b1;
   endfunction
 
@@ -1117,6 +1240,8 @@ module tb_ldw_update;
     msg_faulted[i] = 1'b0;
     msg_fault_expected[i] = 1'b0;
     msg_fault_seen[i] = 1'b0;
+    msg_delete_fault[i] = 1'b0;
+    msg_ended[i] = 1'b0;
     msg_types_seen[i] = '0;
     msg_walked[i] = 1'b0;
     msg_deltas[i].delete();
@@ -1221,9 +1346,9 @@ module tb_ldw_update;
       end
     end
 
-    // A level left with no order must have been deleted
+    // A level left with no order must have been deleted, unless its delete faulted
     foreach (after[n]) begin
-      if (after[n].count == 0) begin
+      if (after[n].count == 0 && !level_kept(level_of[after[n].key])) begin
         $display("ERROR instrument %0d: level %0d left with no order after an error on %s", i,
                  after[n].key[PRICE_W-1:0], msg_fault_note[i]);
         errors++;
@@ -1235,7 +1360,8 @@ module tb_ldw_update;
     k = ref_find(i, tok.msg.order_id);
 
     // Drop a kept entry after reporting it, so later adds of the ID are judged on their own
-    if (tok.msg.msg_type == MSG_ADD && k < 0 && !msg_target_present[i] && oid_map.exists(
+    if (tok.msg.msg_type == MSG_ADD && k < 0 && !msg_target_present[i] && !msg_delete_fault[i]
+        && oid_map.exists(
             {i, tok.msg.order_id}
         )) begin
       $display(
@@ -1246,9 +1372,11 @@ module tb_ldw_update;
     end
     if (msg_fault_seen[i]) begin
       // TERMINAL means the named order has ended. That covers an add that
-      // does not rest and also a requeued modify whose order left the book.
+      // does not rest and also a requeued modify whose order left the book,
+      // unless an earlier record of the message already ended that order.
       if (tok.msg.msg_type == MSG_ADD) terminal = msg_target_present[i] || k < 0;
       else terminal = tok.msg.msg_type == MSG_MODIFY && msg_target_present[i] && k < 0;
+      if (msg_ended[i]) terminal = 1'b0;
       want = ref_record(REC_FAULT, tok, SIDE_BUY, terminal);
       want.code = RJ_ENGINE_FAULT;
       want.price = '0;
@@ -1297,6 +1425,52 @@ module tb_ldw_update;
       state_of[i]  = INST_HALTED;
       halt_left[i] = fault_percent > 0 ? 3 : 0;
     end
+    if (msg_delete_fault[i] && recover_on_fault) recover_instrument(i);
+  endfunction
+
+  function automatic logic level_kept(int level);
+    foreach (kept_levels[n]) if (kept_levels[n] == level) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // What the recovery mass cancel of a fault-halted instrument leaves: no
+  // level, no order and no order-ID entry. A level kept by a faulted delete
+  // must still own its chain here.
+  function automatic void recover_instrument(instr_t instrument);
+    level_key_t keys[$];
+    oid_key_t   ids [$];
+    foreach (level_of[key]) begin
+      if (key[INSTR_W+PRICE_W:PRICE_W+1] == instrument) keys.push_back(key);
+    end
+    foreach (keys[n]) begin
+      int l;
+      l = level_of[keys[n]];
+      if (pool[l].bucket_count != '0) begin
+        bucket_t b;
+        b = pool[l].head;
+        for (int m = 0; m < TB_BUCKETS; m++) begin
+          if (bucket_is_free[b]) begin
+            $display("ERROR instrument %0d: level %0d at %0d names bucket %0d, which is free",
+                     instrument, l, keys[n][PRICE_W-1:0], b);
+            errors++;
+          end
+          if (b == pool[l].tail || !store[b].link.has_next) break;
+          b = store[b].link.next;
+        end
+        free_chain(pool[l].head, pool[l].tail);
+      end
+      level_of.delete(keys[n]);
+      pool[l].valid = 1'b0;
+      if (recycle) level_free.push_back(l);
+      for (int m = kept_levels.size() - 1; m >= 0; m--) begin
+        if (kept_levels[m] == l) kept_levels.delete(m);
+      end
+    end
+    foreach (oid_map[key]) begin
+      if (key[INSTR_W+ORDER_ID_W-1:ORDER_ID_W] == instrument) ids.push_back(key);
+    end
+    foreach (ids[n]) oid_map.delete(ids[n]);
+    book[instrument].delete();
   endfunction
 
   function automatic void expect_covered(token_t tok, order_id_t id, side_e side, price_t price,
@@ -1361,6 +1535,9 @@ module tb_ldw_update;
     instr_t  i;
     i = got.instrument;
     msg_types_seen[i][got.rec_type[3:0]] = 1'b1;
+    if ((got.rec_type == REC_REJECT && got.flags[FLAG_TERMINAL]) || got.rec_type == REC_EXPIRE) begin
+      msg_ended[i] = 1'b1;
+    end
 
     if (got.other < reset_sequence && got.rec_type != REC_MASS_CANCEL) begin
       $display("ERROR record type %0d of sequence %0d from before the reset", got.rec_type,
@@ -1647,7 +1824,9 @@ module tb_ldw_update;
     for (int b = 0; b < TB_BUCKETS; b++) begin
       store[b] = '0;
       bucket_free.push_back(b);
+      bucket_is_free[b] = 1'b1;
     end
+    kept_levels.delete();
     for (int i = 0; i < INSTR_COUNT; i++) begin
       book[i].delete();
       expected_rec[i].delete();
@@ -1700,12 +1879,126 @@ module tb_ldw_update;
     drain();
   endtask
 
+
+  //--------------------------------------------------------------------------
+  // Chain frees after level deletes
+  //--------------------------------------------------------------------------
+  int queue_full_waits;
+  int free_count_peak;
+  int tag_reuse_waits;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.free_push_valid && !dut.free_room) queue_full_waits++;
+      if (dut.free_count > free_count_peak) free_count_peak = dut.free_count;
+      if (dut.free_busy && dut.bkt_grant_valid && dut.bkt_grant == dut.free_tag) tag_reuse_waits++;
+    end
+  end
+
+  // One planned error on the next delete-class operation of a server
+  function automatic void plan_delete_fault(instr_t instrument, fault_server_e server, int at = 1);
+    fault_server = server;
+    fault_reads = 1'b0;
+    fault_writes = 1'b0;
+    fault_deletes = 1'b1;
+    fault_percent = 0;
+    fault_any_instrument = 1'b0;
+    fault_instrument = instrument;
+    fault_at = at;
+    fault_count = 0;
+    fault_armed = 1'b1;
+  endfunction
+
+  function automatic int level_at(instr_t instrument, side_e side, price_t price);
+    level_key_t key;
+    key = level_key(instrument, side, price);
+    return level_of.exists(key) ? level_of[key] : -1;
+  endfunction
+
+  // The planned error was taken, the level is still there with its chain,
+  // the removed order's slot is empty and no free was sent
+  function automatic void check_kept(instr_t instrument, side_e side, price_t price, int injected,
+                                     int frees, handle_t removed);
+    int l;
+    l = level_at(instrument, side, price);
+    if (faults_injected != injected + 1 || !msg_fault_seen[instrument]) begin
+      $display("ERROR instrument %0d: the planned delete error gave no FAULT record", instrument);
+      errors++;
+    end
+    if (l < 0) begin
+      $display("ERROR instrument %0d: the level at %0d is gone after a faulted delete", instrument,
+               price);
+      errors++;
+    end else if (pool[l].bucket_count != '0 && bucket_is_free[pool[l].head]) begin
+      $display("ERROR instrument %0d: the chain of the level at %0d was freed", instrument, price);
+      errors++;
+    end
+    if (frees_taken != frees) begin
+      $display("ERROR instrument %0d: %0d chain frees after a faulted delete", instrument,
+               frees_taken - frees);
+      errors++;
+    end
+    if (removed.valid && store[removed.bucket].status[removed.slot].valid) begin
+      $display("ERROR instrument %0d: the removed order still holds slot %0d.%0d", instrument,
+               removed.bucket, removed.slot);
+      errors++;
+    end
+  endfunction
+
+  // Cancels on several instruments whose delete answers are held and then
+  // released together, so more frees wait than the queue holds
+  task automatic held_delete_burst(int count, bit hold_port);
+    int deletes;
+    for (int n = 0; n < count; n++) begin
+      add_wait(instr_t'(40 + n), 64'(4000 + n), SIDE_BUY, ORD_LIMIT, 32'd100, 32'(n + 1));
+    end
+    deletes = deletes_taken;
+    delete_hold = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      send(MSG_CANCEL, instr_t'(40 + n), 64'(4000 + n), SIDE_BUY, ORD_LIMIT, 0, 0);
+    end
+    for (int n = 0; n < 2000 && deletes_taken < deletes + count; n++) @(posedge clk);
+    if (deletes_taken != deletes + count) begin
+      $display("ERROR %0d of %0d held deletes were sent", deletes_taken - deletes, count);
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+    bucket_hold = hold_port;
+    delete_hold = 1'b0;
+  endtask
+
   //--------------------------------------------------------------------------
   // Final book check: storage content against the reference book
   //--------------------------------------------------------------------------
   task automatic check_storage();
     int live;
+    int owners[TB_BUCKETS];
     live = 0;
+
+    // Every bucket is free or on exactly one live chain, and no free is pending
+    foreach (owners[b]) owners[b] = 0;
+    foreach (level_of[key]) begin
+      bucket_t b;
+      if (pool[level_of[key]].bucket_count == '0) continue;
+      b = pool[level_of[key]].head;
+      for (int n = 0; n < TB_BUCKETS; n++) begin
+        owners[b]++;
+        if (b == pool[level_of[key]].tail || !store[b].link.has_next) break;
+        b = store[b].link.next;
+      end
+    end
+    foreach (owners[b]) begin
+      if (owners[b] > 1 || (owners[b] == 1) == bucket_is_free[b]) begin
+        $display("ERROR bucket %0d is on %0d chains and %sfree", b, owners[b],
+                 bucket_is_free[b] ? "" : "not ");
+        errors++;
+      end
+    end
+    if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
+      $display("ERROR frees still pending in the executor at the end");
+      errors++;
+    end
+
     for (int i = 0; i < INSTR_COUNT; i++) begin
       foreach (book[i][k]) begin
         ref_order_t o;
@@ -1793,6 +2086,16 @@ module tb_ldw_update;
     fault_any_instrument = 1'b0;
     fault_wait_removal = 1'b0;
     fault_background_only = 1'b0;
+    fault_then_delete = 1'b0;
+    delete_hold = 1'b0;
+    bucket_hold = 1'b0;
+    stall_after_delete = 1'b0;
+    deletes_taken = 0;
+    frees_taken = 0;
+    no_free_expected = 1'b0;
+    queue_full_waits = 0;
+    free_count_peak = 0;
+    tag_reuse_waits = 0;
     fault_count = 0;
     faults_injected = 0;
     fault_messages = 0;
@@ -1814,7 +2117,10 @@ module tb_ldw_update;
       ref_anchor[i][1] = '0;
     end
     for (int l = 0; l < TB_LEVELS; l++) level_free.push_back(l);
-    for (int b = 0; b < TB_BUCKETS; b++) bucket_free.push_back(b);
+    for (int b = 0; b < TB_BUCKETS; b++) begin
+      bucket_free.push_back(b);
+      bucket_is_free[b] = 1'b1;
+    end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -2250,6 +2556,248 @@ module tb_ldw_update;
       add_wait(8'd24, 64'd2402, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd2);
     end
 
+    // Level deletes answered with a fault keep their chain, and deletes
+    // answered OK free it once
+    if (free_cases) begin
+      int injected;
+      int frees;
+      int l;
+      handle_t removed;
+
+      recover_on_fault = 1'b0;
+
+      // Cancel of the only order at its level
+      add_wait(8'd30, 64'd3001, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd30, 64'd3002, SIDE_BUY, ORD_LIMIT, 32'd101, 32'd5);
+      removed = oid_map[{8'd30, 64'd3001}];
+      plan_delete_fault(8'd30, FAULT_LEVEL);
+      injected = faults_injected;
+      frees = frees_taken;
+      send(MSG_CANCEL, 8'd30, 64'd3001, SIDE_BUY, ORD_LIMIT, 0, 0);
+      drain();
+      check_kept(8'd30, SIDE_BUY, 32'd100, injected, frees, removed);
+      recover_instrument(8'd30);
+
+      // Crossing requeue that leaves its old level empty: the order has left
+      // the book, so FAULT carries TERMINAL
+      add_wait(8'd31, 64'd3101, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd31, 64'd3102, SIDE_SELL, ORD_LIMIT, 32'd103, 32'd2);
+      removed = oid_map[{8'd31, 64'd3101}];
+      plan_delete_fault(8'd31, FAULT_LEVEL);
+      injected = faults_injected;
+      frees = frees_taken;
+      send(MSG_MODIFY, 8'd31, 64'd3101, SIDE_BUY, ORD_LIMIT, 32'd103, 32'd5);
+      drain();
+      check_kept(8'd31, SIDE_BUY, 32'd100, injected, frees, removed);
+      if (!msg_fault_record[31].flags[FLAG_TERMINAL]) begin
+        $display(
+            "ERROR instrument 31: FAULT of a requeued order that left the book lacks TERMINAL");
+        errors++;
+      end
+      recover_instrument(8'd31);
+
+      // Requeue to a new level that leaves the old one empty: the order rests
+      add_wait(8'd32, 64'd3201, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      removed = oid_map[{8'd32, 64'd3201}];
+      plan_delete_fault(8'd32, FAULT_LEVEL);
+      injected = faults_injected;
+      frees = frees_taken;
+      send(MSG_MODIFY, 8'd32, 64'd3201, SIDE_BUY, ORD_LIMIT, 32'd98, 32'd5);
+      drain();
+      check_kept(8'd32, SIDE_BUY, 32'd100, injected, frees, removed);
+      if (ref_find(8'd32, 64'd3201) < 0 || msg_fault_record[32].flags[FLAG_TERMINAL]) begin
+        $display("ERROR instrument 32: the requeued order should rest and FAULT should not end it");
+        errors++;
+      end
+      recover_instrument(8'd32);
+
+      // Capacity end: the created level has no bucket and its delete faults.
+      // The reject already ended the add, so FAULT comes without TERMINAL.
+      begin
+        int saved_buckets[$];
+        saved_buckets = bucket_free;
+        bucket_free.delete();
+        plan_delete_fault(8'd33, FAULT_LEVEL);
+        injected = faults_injected;
+        frees = frees_taken;
+        tok = message(MSG_ADD, 8'd33, 64'd3301, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd1);
+        expect_reject(tok, RJ_BUCKET_FULL);
+        issue(tok, 1'b0);
+        drain();
+        bucket_free = saved_buckets;
+        check_kept(8'd33, SIDE_BUY, 32'd100, injected, frees, '0);
+        if (msg_fault_record[33].flags[FLAG_TERMINAL]) begin
+          $display("ERROR instrument 33: FAULT after a terminal reject carries TERMINAL");
+          errors++;
+        end
+      end
+
+      // The kept level has no bucket, so a new order there starts a chain of
+      // its own rather than link behind bucket 0. Its cancel then frees it.
+      l = level_at(8'd33, SIDE_BUY, 32'd100);
+      add_wait(8'd33, 64'd3302, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd2);
+      if (l < 0 || pool[l].bucket_count != 1) begin
+        $display("ERROR instrument 33: the order did not start a chain at the kept level");
+        errors++;
+      end
+      frees = frees_taken;
+      send(MSG_CANCEL, 8'd33, 64'd3302, SIDE_BUY, ORD_LIMIT, 0, 0);
+      drain();
+      if (frees_taken != frees + 1) begin
+        $display("ERROR instrument 33: %0d chain frees for one emptied level", frees_taken - frees);
+        errors++;
+      end
+
+      // Allocation error, then the delete of the created level faults as well
+      fault_server = FAULT_BUCKET;
+      fault_reads = 1'b0;
+      fault_writes = 1'b1;
+      fault_deletes = 1'b0;
+      fault_any_instrument = 1'b0;
+      fault_instrument = 8'd34;
+      fault_at = 1;
+      fault_count = 0;
+      fault_then_delete = 1'b1;
+      fault_armed = 1'b1;
+      injected = faults_injected;
+      add_wait(8'd34, 64'd3401, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      fault_armed = 1'b0;
+      if (faults_injected != injected + 2 || level_at(8'd34, SIDE_BUY, 32'd100) < 0) begin
+        $display("ERROR instrument 34: the allocation and delete errors were not both taken");
+        errors++;
+      end
+      add_wait(8'd34, 64'd3402, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd2);
+      recover_instrument(8'd34);
+
+      // A delete answered OK frees a two-bucket chain once
+      for (int k = 0; k < 6; k++) begin
+        add_wait(8'd35, 64'(3500 + k), SIDE_SELL, ORD_LIMIT, 32'd200, 32'(k + 1));
+      end
+      l = level_at(8'd35, SIDE_SELL, 32'd200);
+      if (pool[l].bucket_count != 2) begin
+        $display("ERROR instrument 35: the level holds %0d buckets, not 2", pool[l].bucket_count);
+        errors++;
+      end
+      frees = frees_taken;
+      for (int k = 0; k < 6; k++) begin
+        send(MSG_CANCEL, 8'd35, 64'(3500 + k), SIDE_BUY, ORD_LIMIT, 0, 0);
+        drain();
+      end
+      repeat (20) @(posedge clk);
+      if (frees_taken != frees + 1 || !bucket_is_free[pool[l].head]
+          || !bucket_is_free[pool[l].tail]) begin
+        $display("ERROR instrument 35: %0d chain frees for one emptied two-bucket level",
+                 frees_taken - frees);
+        errors++;
+      end
+
+      // An order-ID delete error in a cancel, and a handle write error in a
+      // non-crossing add, which rests
+      add_wait(8'd36, 64'd3601, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd36, 64'd3602, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd6);
+      plan_delete_fault(8'd36, FAULT_OID);
+      injected = faults_injected;
+      send(MSG_CANCEL, 8'd36, 64'd3601, SIDE_BUY, ORD_LIMIT, 0, 0);
+      drain();
+      if (faults_injected != injected + 1 || !msg_fault_seen[36]
+          || msg_fault_record[36].flags[FLAG_TERMINAL]) begin
+        $display("ERROR instrument 36: order-ID delete error without a plain FAULT record");
+        errors++;
+      end
+      recover_instrument(8'd36);
+      plan_delete_fault(8'd37, FAULT_OID);
+      injected = faults_injected;
+      add_wait(8'd37, 64'd3701, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      if (faults_injected != injected + 1 || !msg_fault_seen[37]
+          || msg_fault_record[37].flags[FLAG_TERMINAL] || ref_find(
+              8'd37, 64'd3701
+          ) < 0) begin
+        $display("ERROR instrument 37: handle write error should leave the order resting");
+        errors++;
+      end
+      recover_instrument(8'd37);
+
+      // The aggressor is filled by its sweep and the entry delete then faults:
+      // the sweep's record ended the order, so FAULT has no TERMINAL
+      add_wait(8'd38, 64'd3801, SIDE_SELL, ORD_LIMIT, 32'd100, 32'd5);
+      plan_delete_fault(8'd38, FAULT_OID);
+      injected = faults_injected;
+      add_wait(8'd38, 64'd3802, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      if (faults_injected != injected + 1 || !msg_fault_seen[38]
+          || msg_fault_record[38].flags[FLAG_TERMINAL]) begin
+        $display("ERROR instrument 38: FAULT after a filled sweep carries TERMINAL");
+        errors++;
+      end
+      recover_instrument(8'd38);
+      fault_armed = 1'b0;
+      for (int i = 30; i < 39; i++) state_of[i] = INST_OPEN;
+      recover_on_fault = 1'b1;
+
+      // A free waits in the queue while its tag is reused by a cancel whose
+      // bucket read must get its own answer
+      add_wait(8'd39, 64'd3901, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd29, 64'd2901, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd29, 64'd2902, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd6);
+      frees = frees_taken;
+      stall_after_delete = 1'b1;
+      send(MSG_CANCEL, 8'd39, 64'd3901, SIDE_BUY, ORD_LIMIT, 0, 0);
+      while (tag_busy != '0) @(posedge clk);
+      send(MSG_CANCEL, 8'd29, 64'd2901, SIDE_BUY, ORD_LIMIT, 0, 0);
+      drain();
+      repeat (20) @(posedge clk);
+      if (tag_reuse_waits == 0 || frees_taken != frees + 1) begin
+        $display("ERROR the reused tag never waited behind the free (%0d cycles, %0d frees)",
+                 tag_reuse_waits, frees_taken - frees);
+        errors++;
+      end
+    end
+
+    if (free_queue_full) begin
+      int frees;
+      frees = frees_taken;
+      held_delete_burst(7, 1'b0);
+      drain();
+      repeat (50) @(posedge clk);
+      $display("free queue: peak %0d entries, %0d cycles with a free waiting for room",
+               free_count_peak, queue_full_waits);
+      if (free_count_peak != 4 || queue_full_waits == 0 || frees_taken != frees + 7) begin
+        $display("ERROR the free queue did not fill, or %0d of 7 chains were freed",
+                 frees_taken - frees);
+        errors++;
+      end
+    end
+
+    if (free_reset) begin
+      held_delete_burst(7, 1'b1);
+      repeat (30) @(posedge clk);
+      if (dut.free_count != 4 || dut.ctx_free_valid == '0) begin
+        $display("ERROR %0d frees queued before the reset, want 4 and more waiting",
+                 dut.free_count);
+        errors++;
+      end
+      rst_n <= 1'b0;
+      issue_abort = 1'b1;
+      no_free_expected = 1'b1;
+      @(posedge clk);
+      for (int n = 0; n < 6; n++) begin
+        @(posedge clk);
+        #1;
+        check_reset_idle();
+      end
+      clear_book();
+      reset_sequence = seq_t'(next_sequence);
+      bucket_hold = 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      issue_abort = 1'b0;
+      repeat (40) @(posedge clk);
+      if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
+        $display("ERROR frees survived the reset");
+        errors++;
+      end
+      no_free_expected = 1'b0;
+    end
+
     // Capacity: no level record, no bucket, and a remainder that cannot rest
     add_wait(8'd9, 64'd903, SIDE_SELL, ORD_LIMIT, 32'd105, 32'd2);
     add_wait(8'd9, 64'd905, SIDE_SELL, ORD_LIMIT, 32'd107, 32'd9);
@@ -2312,7 +2860,7 @@ module tb_ldw_update;
         errors++;
       end
     end
-    if (fault_held_delta || fault_midphase || fault_rest_alloc) begin
+    if (fault_held_delta || fault_midphase || fault_rest_alloc || free_cases) begin
       $display("%0d storage errors injected in %0d messages, %0d FAULT records", faults_injected,
                fault_messages, type_count[REC_FAULT]);
       if (faults_injected == 0) begin

@@ -93,3 +93,32 @@ update_fault_rest_alloc_ARGS := +seed=1 +fault_rest_alloc
 TESTS += update_fault_bucket_place_old
 update_fault_bucket_place_old_TB := tb_ldw_update
 update_fault_bucket_place_old_ARGS := +seed=1 +fault_midphase +fault_server=bucket +fault_ops=write +fault_percent=30 +fault_old_levels
+
+# Level deletes answered with a fault keep their chain, answered OK free it once,
+# and a free waits behind no tag that a new message uses
+TESTS += update_free_after_delete
+update_free_after_delete_TB := tb_ldw_update
+update_free_after_delete_ARGS := +seed=1 +free_cases
+
+# Seven emptied levels answered at once, more than the pending-free queue holds
+TESTS += update_free_queue_full
+update_free_queue_full_TB := tb_ldw_update
+update_free_queue_full_ARGS := +seed=1 +free_queue_full
+
+# Reset with frees queued and more waiting, then normal traffic
+TESTS += update_free_reset
+update_free_reset_TB := tb_ldw_update
+update_free_reset_ARGS := +seed=1 +free_reset
+
+# Uncorrectable answers to level deletes, order-ID deletes and handle writes
+TESTS += update_fault_deletes
+update_fault_deletes_TB := tb_ldw_update
+update_fault_deletes_ARGS := +seed=1 +fault_midphase +fault_server=any +fault_ops=delete +fault_percent=3
+
+TESTS += update_fault_deletes_seed2
+update_fault_deletes_seed2_TB := tb_ldw_update
+update_fault_deletes_seed2_ARGS := +seed=2 +fault_midphase +fault_server=any +fault_ops=delete +fault_percent=3
+
+TESTS += update_fault_level_delete
+update_fault_level_delete_TB := tb_ldw_update
+update_fault_level_delete_ARGS := +seed=1 +fault_midphase +fault_server=level +fault_ops=delete +fault_percent=10
