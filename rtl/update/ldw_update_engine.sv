@@ -180,7 +180,8 @@ module ldw_update_engine
         phase.rec = one_record(record);
         // An insert answered OK in the faulted probe is not marked owned yet,
         // because the probe step never ran, so we give that entry back too.
-        if ((order.owns_entry || probe_inserted) && !order.resting) begin
+        // A step that led to ST_FINISH has given back the entry already.
+        if ((order.owns_entry || probe_inserted) && !order.resting && state != ST_FINISH) begin
           phase.oid_valid = 1'b1;
           phase.oid =
               oid_request(OID_DELETE, tok.msg.instrument, order_attr.order_id, order.entry_handle);
