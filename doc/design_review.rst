@@ -1,13 +1,13 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it, and the
-executor's restructure once more. They worked concrete cases through it and
-reported only faults they could show. Each row
-below gives the failing case, how bad it was, what changed in the design, and
-the test or run that covers it. Test names are ``make test-<name>`` targets,
-and formal runs are the proofs of ``make formal``. The status of every test
-is in the README.
+The plan was reviewed twice by engineers who had no part in it, the executor's
+restructure once more, and the fault containment once. They worked concrete
+cases through it and reported only faults they could show. Each row below
+gives the failing case, how bad it was, what changed in the design, and the
+test or run that covers it. Test names are ``make test-<name>`` targets, and
+formal runs are the proofs of ``make formal``. The status of every test is in
+the README.
 
 First review
 ------------
@@ -445,3 +445,127 @@ besides the requests.
        client's request is never taken, because every ready is low while the
        store's ``rst_n`` is low and in the first cycle after it rises.
      - ``make pnr PART=bucket`` (not run to the end, see the README)
+
+Fault containment review
+------------------------
+
+A level's chain now goes back to the free list only after the level's delete
+has succeeded, in the executor, the walk and the purge. The plan for this was
+reviewed before the RTL was written by an engineer who had no part in it, who
+worked faulted deletes, late answers, full queues and resets through the
+executor, the walk, the purge and the level server. The plan changed for each
+row below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - A faulted level delete writes nothing back. Two bids at 100 and 101
+       share a bitmap word with two flipped bits. A cancel empties 100 and its
+       delete faults, and so does every later delete of either level,
+       including the recovery mass cancel's. A damaged side row faults every
+       operation on that side for good.
+     - High
+     - The level server writes a damaged bitmap word back empty with its
+       summary bit cleared, and a damaged side row with an empty summary and
+       no best price. Software re-anchors the side after the recovery.
+     - ``level_delete_fault``, ``top_damage_bitmap``, ``top_damage_side_row``
+   * - 39
+     - A cancel that empties its level sends the chain free and never clears
+       the slot. With the free held back after a faulted delete, the slot
+       still holds the cancelled order, and the recovery pass sends a second
+       terminal record for it.
+     - High
+     - The removal that empties a level clears the slot in place of the free,
+       at the same bucket-port cost. The free follows the delete's success.
+     - ``update_free_after_delete``, ``top_delete_fault_cancel``
+   * - 40
+     - A sweep that empties a level writes back none of the buckets it
+       consumed, because the chain is freed whole. With the free held back,
+       the consumed orders stay valid and the recovery pass cancels orders
+       that already traded.
+     - High
+     - Every fully consumed bucket gets its status words written back empty
+       in the port cycles between chain reads.
+     - ``walk_delete_fault``, ``walk_delete_delayed``,
+       ``top_delete_fault_sweep``
+   * - 41
+     - The purge frees empty head buckets one by one before it deletes the
+       level, and writes the new head only with a level write. With the
+       delete faulted, the record still names a freed head bucket, and the
+       recovery pass walks into another instrument's level.
+     - High
+     - When the delete is not answered OK, the purge writes the level record
+       with the head, tail, bucket count and totals it left.
+     - ``purge_delete_fault``
+   * - 42
+     - The executor's bucket answers are routed by tag. A free from the
+       pending-free queue is answered on a tag that a new message may already
+       hold, and that message takes the free's answer for its own read.
+     - High
+     - One queued free is at the store at a time, and it leaves only when no
+       request of its tag is outstanding. A context request on that tag waits
+       for the free's answer, so an answer on it is always the free's and is
+       dropped.
+     - ``update_free_after_delete`` (a reused tag whose read waits behind a
+       queued free)
+   * - 43
+     - A buy fills in full against the last lots of a level and the level's
+       delete faults. The executor's fault step sends ``FAULT`` with
+       ``TERMINAL`` after the trade already carried it.
+     - Medium
+     - A ``FAULT`` after the order has ended goes without ``TERMINAL``, in the
+       specification and the executor.
+     - ``update_free_after_delete``, ``top_delete_fault_sweep``
+   * - 44
+     - A delete whose hash entry was lost and whose key was created again for
+       a new level would clear the new level's bitmap bit and hide it from
+       the search.
+     - High
+     - A delete whose key names another level releases only the old pool
+       record.
+     - ``level_delete_fault``
+   * - 45
+     - A level that a message created, whose first allocation and then whose
+       delete both fault, keeps a record with no bucket. A later add at that
+       price links a new bucket behind bucket 0 of another level.
+     - Medium
+     - A level with no bucket has no chain. Placement links behind the tail
+       only when the bucket count is not zero, and the purge deletes such a
+       level without reading a bucket.
+     - ``update_free_after_delete``, ``purge_empty_level``
+   * - 46
+     - The purge cannot delete a level after a bad attribute word under a
+       valid status, a bad link word, or a level record that does not
+       decode, so the instrument keeps a level after its recovery mass cancel.
+     - Medium
+     - Damaged slots count as empty whatever the filter, a bad link cuts the
+       chain and is counted in ``LOST_BUCKETS``, and lost orders are counted
+       in ``LOST_ORDERS``. A level record that does not decode is still passed
+       over by the scan, which is listed in the README known issues.
+     - ``purge_link_cut``, ``purge_link_cut_empty``, ``purge_attr_bad``,
+       ``top_damage_link_cut`` and ``top_damage_attr_valid`` (both known
+       failures, see the README)
+   * - 47
+     - A bucket left in a pending-free queue at the end of a test would pass an
+       audit that accepts pending frees. The free list also drops every
+       bucket behind a head link that does not decode, which nothing counts.
+     - Low
+     - The audit runs once the engine is idle and accepts no pending free.
+       A free-list cut is not counted yet and is listed in the README known
+       issues.
+     - The storage audit at the end of every top-level test. No test cuts the
+       free list
+   * - 48
+     - After a faulted delete the feed has seen the level emptied, and the
+       recovery pass sends another delta for it. The specification did not
+       say so.
+     - Note
+     - The specification gives both deltas, and the model expects them.
+     - ``top_damage_bitmap``, ``top_delete_fault_cancel``
