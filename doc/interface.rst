@@ -376,7 +376,8 @@ Fields not named for a type below are 0.
    * - 11
      - ``FAULT``
      - ``order_id``, ``other`` = sequence, ``code`` = ``ENGINE_FAULT``,
-       ``TERMINAL`` when it ends an add that is not resting
+       ``TERMINAL`` when it ends an order that no earlier record of the
+       message ended (see Storage errors)
 
 For example, a buy of 300 lots (order 77, participant 5) that meets a resting
 sell of 100 lots at price 1,010 (order 40, participant 9) in epoch 3 on
@@ -828,10 +829,12 @@ The recovery pass that deletes the level sends one more delta for it with total
 and count 0. A delete whose own words decode but whose search for the next best
 price meets a damaged bitmap word is carried out, and the side is written back
 empty. Its message gets no ``FAULT`` record, because its operation succeeded,
-but the error is logged and halts the instrument as usual. A message whose
-operation faults after its order already ended (filled in full by its sweep, or
-removed as a requeued modify or a cancel) sends its ``FAULT`` record without
-``TERMINAL``, because the order has had its terminal report.
+but the error is logged and halts the instrument as usual. A ``FAULT`` record
+carries ``TERMINAL`` only when no earlier record of its message ended the order.
+For example, a cancel whose level delete faults has already sent ``CANCEL`` with
+``TERMINAL``, and a buy filled in full by its sweep has had its last ``TRADE``,
+so their ``FAULT`` records go without it, while a requeued modify that faults
+before it rests again ends with a ``FAULT`` that carries it.
 
 A slot whose status word does not decode, or whose attribute word does not
 decode while its status word says valid, is counted as empty by the mass-cancel
