@@ -272,12 +272,15 @@ module ldw_walk_emit
     record_changed = totals_changed || prefix_count != '0 || unlinked_count != '0
         || after.tail_free != current.tail_free;
 
+    // A delete carries the whole chain, which the level keeps if it faults
     lvl_req.remove = emptied;
     lvl_req.entry = after;
     if (emptied) begin
       lvl_req.entry.order_count = '0;
       lvl_req.entry.total_quantity = '0;
-      lvl_req.entry.bucket_count = '0;
+      lvl_req.entry.head = current.head;
+      lvl_req.entry.tail = current.tail;
+      lvl_req.entry.bucket_count = current.bucket_count;
     end
 
     dlt_delta = '0;
