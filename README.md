@@ -124,32 +124,35 @@ more port bits than cells, and the clock pin gets 2 µm of edge to itself.
 |---|---|---|---|---|
 | `ingress` | `u_ingress` | 11,306 | +167.5 ps | PASS: setup +104.3 / +167.2 ps, hold +37.6 / +28.0 ps, 30,555 instances, 1,755 µm² |
 | `dispatch` | `u_dispatch` | 19,917 | +203.6 ps | PASS on the second attempt: setup +37.1 / +140.3 ps, hold +56.7 / +0.6 ps, 54,563 instances, 3,495 µm² (the first failed, see below) |
-| `cfg` | `u_cfg` | 33,653 | +155.0 ps | PASS: setup +78.3 / +170.1 ps, hold +44.8 / +15.1 ps, 86,542 instances, 4,627 µm² |
+| `cfg` | `u_cfg` | 34,380 | +128.0 ps | Laid out before the loss counters were added: PASS then (setup +78.3 / +170.1 ps, hold +44.8 / +15.1 ps, 86,542 instances, 4,627 µm²). To be laid out again on the current RTL |
 | `report` | `u_report` | 10,315 | +197.9 ps | PASS: setup +94.2 / +162.0 ps, hold +21.7 / +22.5 ps, 34,162 instances, 2,049 µm² |
-| `oid` | `u_oid` | 51,873 | +547.8 ps | stopped in detailed routing (memory); -365.0 ps at the slow corner after the repair at global routing |
-| `level` | `u_level` | 56,714 | +419.6 ps | not run |
-| `bucket` | `u_bucket` | 44,798 | +176.4 ps | started, stopped in synthesis for lack of time |
-| `purge` | `u_purge` | 33,384 | +268.2 ps | not finished: -9.0 ps at the slow corner after the repair at global routing, then detailed routing stopped twice for memory and a third time for lack of time, with 1,522 violations left after three passes |
-| `update_context` | `u_update.g_context[0].u_context` | 8,658 | +167.6 ps | stopped in detailed routing (memory) after 75 minutes with 27 violations left, under the SDC before the bucket shares |
-| `update_engine` | `u_update.u_engine` | 28,289 | +454.7 ps | stopped in global routing (memory); +0.2 ps at the slow corner after the repair at clock tree synthesis |
+| `oid` | `u_oid` | 51,199 | +588.8 ps | To be laid out again. The last attempt, on the RTL before the ECC event output was registered, stopped in detailed routing (memory) with -365.0 ps at the slow corner on that output after the repair at global routing. The `ecc` port now has +1,302.0 ps before placement |
+| `level` | `u_level` | 59,076 | +316.4 ps | FAIL on the first attempt (7e05bef, before the delete changes): clock tree synthesis stopped at DPL-0036, because two clock buffers were put in a 4 µm channel between RAM macros at the right edge. Not repeated on the current RTL |
+| `bucket` | `u_bucket` | 44,798 | +176.4 ps | @BUCKET@ |
+| `purge` | `u_purge` | 32,079 | +144.6 ps | To be laid out again. The last attempt, on the RTL before the damage rules, reached -9.0 ps at the slow corner after the repair at global routing and did not finish detailed routing |
+| `update_context` | `u_update.g_context[0].u_context` | 8,928 | +167.6 ps | Not laid out. The last attempt, on older RTL and an older SDC, stopped in detailed routing (memory) |
+| `update_engine` | `u_update.u_engine` | 27,183 | +457.4 ps | Not laid out. The last attempt, on older RTL, stopped in global routing (memory) |
 | `update_start` | `u_update.u_start` | 2,186 | +1,208.1 ps | PASS: setup +908.0 / +1,190.3 ps, hold +19.1 / +29.5 ps, 8,879 instances, 538 µm² |
-| `walk_context` | `u_walk.u_context0` | 45,179 | +300.1 ps | stopped in detailed routing (memory), under the SDC before the bucket shares, with the RTL before the held chain frees (44,736 cells); +2.2 ps of setup and no hold violation left after the repair at global routing |
+| `walk_context` | `u_walk.u_context0` | 45,179 | +300.1 ps | Not laid out. The last attempt, on the RTL before the held chain frees and the SDC before the bucket shares, stopped in detailed routing (memory) |
 
 The cell counts and slacks come from `make pnr-synth PART=<name>` on the
-unit's final RTL under the final SDC (`dispatch`, `oid` and `update_start`
-under the SDC before the bucket shares, which have no port those shares
-name). The layout figures are the sign-off check of `make pnr`
-(`syn/pnr_check.tcl`, slow / fast corner), repeated on every routed result
-against the final SDC. `ingress`, `cfg` and `report` were built before the
-clock pin got its own stretch of edge and before hold repair aimed 10 ps past
-zero, and `cfg` and `report` with earlier versions of the SDC. Under its own
-earlier SDC, which timed the reset as a pass-through, `cfg` missed by 10.7 ps
-on `rst_n` to `s_axil_bvalid`, and `report` passed with +31.3 ps. The first
-`dispatch` layout failed under the old table shares: -165.9 ps at the slow
-corner on the index outputs, 2 router spacing violations between the clock
-pin and its neighbours, and -5.0 ps of hold at the fast corner. Five layouts
-were stopped when the machine ran out of memory, most of them while a CI run
-built its mutants beside them, so none of them counts as an attempt.
+current RTL under the final SDC, except `ingress`, `dispatch`, `report` and
+`update_start`, whose figures are from the same RTL as their layouts, and
+`level` and `walk_context`, whose figures are from the RTL one change before
+the current (the record that a faulted level delete leaves). The layout figures are the sign-off check of `make
+pnr` (`syn/pnr_check.tcl`, slow / fast corner), repeated on every routed
+result against the final SDC. The four layouts that still stand were built
+from RTL that has not changed since: `ingress` since 70e2303, `dispatch` since
+a2c7419, `report` since 368653d and `update_start` since d004689. `ingress`
+and `report` were built before the clock pin got its own stretch of edge and
+before hold repair aimed 10 ps past zero, and `report` with an earlier version
+of the SDC, under which it passed with +31.3 ps. The first `dispatch` layout
+failed under the old table shares: -165.9 ps at the slow corner on the index
+outputs, 2 router spacing violations between the clock pin and its neighbours,
+and -5.0 ps of hold at the fast corner. Five earlier layouts were stopped when
+the machine ran out of memory, most of them while a CI run built its mutants
+beside them, so none of them counts as an attempt. Layouts now run one at a
+time with nothing else heavy beside them.
 
 The whole `ldw_top` at these sizes is 567,344 cells after synthesis (the
 first step of `make gls`), against the 600,000 of the plan.
@@ -202,11 +205,12 @@ RTL.
 | The level server has no answer time of its own against the other ports | A head can wait as long as other ports keep issuing operations that share its side, its hash set or its RAM slots, because the round robin only chooses among heads that may issue. For example two walk nexts every five cycles, with a purge read in the fifth, keep an update create waiting. The proven 24 and 27 cycles therefore leave out the cycles in which another port's operation is in the pipeline, and `a_answer_time` leaves them out as well (`make formal`, `make test-level_random`) |
 | The walk response bound grows with the sweep by terms that are not proven | The proof covers one level of at most two buckets. The 32 cycles for every further bucket and 80 for every further level are summed from the port waits and the level window and checked by `a_response_time` in simulation only (`make test-top_sweep_target`) |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | Every skip produces a record and the report port takes two records per cycle for both contexts together. With two own orders per bucket the rate of one bucket every two cycles per context is met (`make test-walk_skip_rate`) |
-| The purge leaves a bucket with a bad link word, or a bad attribute word under a valid status, as it is | A bad link also ends the walk of the level, which then keeps its recorded totals less the removed orders and is never deleted. The specification does not cover these cases |
+| The order-ID entries of orders that leave the book without a record stay in the table | The purge cannot know the order IDs behind a link word that does not decode, or under a damaged attribute word, so their entries keep pointing at a bucket on no chain or at a slot written back empty. The storage audit rejects them, so `top_damage_link_cut` and `top_damage_attr_valid` are known failures. The specification does not yet say how such entries leave. By reasoning, not by a test, a cancel that names an order in a cut-off bucket could act on the level record that bucket names once that record is reused by the same instrument |
+| A level record that does not decode is passed over by the mass-cancel scan | The level keeps its hash entry, bitmap bit, buckets and orders, so the recovery mass cancel of its instrument does not remove it. Found in review (design review row 46), not built |
+| A free-list head link that does not decode drops every free bucket behind it | The loss is not counted in `LOST_BUCKETS`, and a lost entry of the level free list costs one level of capacity for good, also uncounted. No test cuts either list |
+| A damaged hash set can reach another instrument | A set holds eight ways of any instrument. It is written back empty, so another instrument's level in it is no longer found by lookups, and an add at that price creates a second level at the same price. That instrument is not halted, and nothing counts the lost set. Words that only a lookup, next, best, range or re-anchor reads stay damaged until a create or delete writes them back, so a damaged set keeps faulting lookups of every instrument that hashes to it until then |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark, and an instrument with a busy sweep stays marked |
-| The executor's fault tests do not inject errors into deletes or order-ID handle writes | Reads, level creates, bucket inserts and allocations, and the walk's answer are injected. Level deletes, order-ID deletes and handle writes are not, because the specification does not say whether a server that finds a damaged word in the row still carries out the operation on the words that decode. The servers' write-back of damaged words is not modelled, and after a fault the unit testbench rebuilds its book from the servers' storage rather than predicting it (`make test-update_fault_midphase`, `make test-update_fault_writes`) |
-| A level delete of the executor that is answered uncorrectable leaves the level in place | When a removal empties a level, the executor sends the level delete and the free of its bucket chain in the same phase. The level server carries out no delete whose hash row, side row or bitmap word does not decode, so the level keeps its head and tail while its buckets go back to the free list and can be handed to another level. A faulted delete of a level that a faulted placement left empty keeps that level with no bucket in the same way. Freeing the chain only after the delete is answered would add a phase to every removal that empties a level, and the fault tests inject no errors into deletes, so this is not changed |
-| The `FAULT` record's `TERMINAL` flag for a requeued modify is not named by the specification | The design sets it when the modified order has left the book, which matches the flag's definition, and the executor's testbench expects that |
+| A faulted order-ID delete or handle write leaves the entry as it was | The operation is not carried out, as the storage-error rules say. A stale entry then blocks a new add of that order ID until the instrument is recovered, and an order that rests after a faulted handle write cannot be cancelled or modified by its ID. The specification does not cover either outcome further (`make test-update_fault_deletes`, `make test-update_free_after_delete`) |
 | The book model cannot tell whether a mass cancel of participant, firm or STP-key scope passes over a level where it covers no order | A damaged slot counts as empty whatever the filter's scope, but whether such a pass visits a level with nothing to remove decides when a damaged order there leaves and whether the level gets a delta. The model fails a test that meets this, so the storage-error tests rest a covered order beside the damaged one. It also fails a test in which one mass cancel covers two orders with the same ID, because their records cannot be told apart |
 | The two-deltas defect of an add that reuses a covered order's ID cannot be seen at the ports | A first delta looks like a legal background removal at the boundary before the add, so `top_covered_reuse` passed before the fix too. `make test-update_covered_reuse` catches it |
 | The compaction hazard defect is not seen at the ports at these sizes | `top_compaction_idle` passed before the fix too. `make test-purge_compact_idle` catches it (370 hazard grants before, 2 after) |
