@@ -367,6 +367,20 @@ held delta goes out. Reset clears the state, every pending and wait flag, the
 arbiters, the walk bindings, the slice and the queues. A load writes every
 message field, so nothing from the previous message on the tag is read.
 
+A removal that empties a level sends the level delete and clears the order's
+slot, and the context keeps the chain (head, tail and bucket count) until the
+delete is answered. On ``LVL_OK`` the chain goes to a four-entry free queue in
+the glue, which sends its frees ahead of the contexts' bucket requests. Any
+other answer drops the chain, so the level keeps it, and the message ends with
+``FAULT``. The context waits only to push into the queue, and the tag can be
+released while the free is still queued, because no level names that chain and
+it is not yet on the free list. Bucket answers are routed by tag, so a queued
+free is sent only when no request of its tag is outstanding, and a context
+request on that tag waits until the free's answer has come back and been
+dropped. A level with no bucket, which a faulted first allocation can leave,
+has no chain, so a later add there allocates a new head rather than linking
+behind bucket 0.
+
 Storage servers
 ---------------
 

@@ -128,7 +128,7 @@ more port bits than cells, and the clock pin gets 2 µm of edge to itself.
 | `report` | `u_report` | 10,315 | +197.9 ps | PASS: setup +94.2 / +162.0 ps, hold +21.7 / +22.5 ps, 34,162 instances, 2,049 µm² |
 | `oid` | `u_oid` | 51,199 | +588.8 ps | To be laid out again. The last attempt, on the RTL before the ECC event output was registered, stopped in detailed routing (memory) with -365.0 ps at the slow corner on that output after the repair at global routing. The `ecc` port now has +1,302.0 ps before placement |
 | `level` | `u_level` | 59,076 | +316.4 ps | FAIL on the first attempt (7e05bef, before the delete changes): clock tree synthesis stopped at DPL-0036, because two clock buffers were put in a 4 µm channel between RAM macros at the right edge. Not repeated on the current RTL |
-| `bucket` | `u_bucket` | 44,798 | +176.4 ps | @BUCKET@ |
+| `bucket` | `u_bucket` | 44,798 | +176.4 ps | Stopped in global routing for lack of time (7e05bef, RTL unchanged since). After clock tree synthesis: setup -171.5 ps at the slow corner, hold -207.1 ps at the fast corner on `stage[41]`, which the hold repair could not fix |
 | `purge` | `u_purge` | 32,079 | +144.6 ps | To be laid out again. The last attempt, on the RTL before the damage rules, reached -9.0 ps at the slow corner after the repair at global routing and did not finish detailed routing |
 | `update_context` | `u_update.g_context[0].u_context` | 8,928 | +167.6 ps | Not laid out. The last attempt, on older RTL and an older SDC, stopped in detailed routing (memory) |
 | `update_engine` | `u_update.u_engine` | 27,183 | +457.4 ps | Not laid out. The last attempt, on older RTL, stopped in global routing (memory) |
@@ -170,7 +170,7 @@ it has about 27,800 port bits.
 |---|---|---|---|
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
 | 200,000 messages, one per 8 cycles, 256 instruments, full storage sizes | no ingress backpressure | 0 cycles of backpressure in 1,616,593 cycles | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
-| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles of backpressure in 161,230 cycles | `make test-top_sustained_rate` |
+| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles of backpressure in 161,257 cycles | `make test-top_sustained_rate` |
 | Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles | `make test-top_sweep_target` |
 | FOK version of the same sweep | no requirement | 1,076 cycles | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
@@ -183,22 +183,22 @@ it has about 27,800 port bits.
 | `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 140,600 (before the executor's faulted-allocation fix, which added 165 cells to the engine), 19,917 and 45,179 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
 | Full-size synthesis, slow corner, before placement | positive setup slack | 725,452 cells, 524 macros, setup slack +532.3 ps at the slow and +973.5 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +979 ps or better | `make synth` |
 | Gate-level simulation of the `make pnr` sizes from X | one top-level test passes and control outputs are known after reset | PASS | `make gls` |
-| Partitions laid out | every partition | 5 of 12 (`ingress`, `dispatch`, `cfg`, `report` and `update_start`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC) | `make pnr PART=<name>`, `make pnr-table` |
+| Partitions laid out | every partition | 4 of 12 on the current RTL (`ingress`, `dispatch`, `report` and `update_start`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC). `cfg` passed on its RTL before the loss counters | `make pnr PART=<name>`, `make pnr-table` |
 
 `make test`, `make formal`, `make coverage` and `make mutants` ran through
-`.ci/run` on the final RTL. Three RTL changes came after the other runs: the
-purge's active epoch on compaction deltas, the load step as a plain record
-register and the executor's delete of a level whose first allocation faults.
-`make gls` and `top_sustained_rate_full` ran on the RTL just before them, and
-`make synth` on an RTL older still (before the bucket's answer-credit change
-and the executor's faulted-probe fix). None of them was repeated on the final
-RTL.
+`.ci/run` on the final RTL, and so did the add latency, sweep, commit and
+20,000-message rate figures, which are the same as before the fault
+containment apart from the rate run's cycle count. `make gls`,
+`top_sustained_rate_full` and `make synth` were not repeated on this RTL.
+`make gls` and `top_sustained_rate_full` last ran before the purge's active
+epoch on compaction deltas, and `make synth` before the bucket's answer-credit
+change, so their rows, and the whole-`ldw_top` cell count, are from older RTL.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout is not complete | `ingress`, `dispatch` (second attempt), `cfg`, `report` and `update_start` are laid out and pass every check. `walk_context`, `purge`, `oid`, `update_engine` and `update_context` were started and stopped in routing, for memory or for lack of time (figures in the layout table): `oid` had -365.0 ps of setup at the slow corner on its ECC event output (`ecc.ecc[3]`) after the repair at global routing, `purge` -9.0 ps on its bucket request. `bucket` and `level` were not laid out. A layout takes about an hour per 30,000 cells here and two partitions above 40,000 cells in detailed routing at once fill the machine's 23 GB. `make pnr-table` therefore fails, and release 1.0 is not declared |
+| Layout is not complete | `ingress`, `dispatch`, `report` and `update_start` are laid out on RTL that has not changed since and pass every check. `level` failed its first attempt at clock tree synthesis (DPL-0036, two clock buffers in a 4 µm channel between RAM macros), which wider macro halos for that partition should avoid. `bucket` was stopped in global routing for lack of time. After clock tree synthesis it had -171.5 ps of setup at the slow corner and -207.1 ps of hold at the fast corner on the stage registers (`stage[41]`), which the hold repair could not fix, so it would have failed. Both runs were on 7e05bef. `cfg`, `oid`, `purge`, `walk_context`, `update_engine` and `update_context` changed after their last attempts and are to be laid out again. The whole `ldw_update` through global routing was not run. `make pnr-table` therefore fails, and release 1.0 is not declared |
 | The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port |
 | The pre-placement run overstates the `dispatch` table index margin | The index share holds about 225 ps of clock insertion, which an ideal clock does not have, so `make pnr-synth PART=dispatch` shows the index ports with about +326 ps against +59.1 ps in the routed layout (design review row 33) |
 | The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues, first-phase decode and context-table muxes have about 27,800 port bits. The engine, the load step and one context entry are partitions of their own |
