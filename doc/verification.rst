@@ -86,12 +86,17 @@ cheap directed and random tests.
        injected into order-ID, level and bucket reads at a chosen operation or
        at random (``+fault_server``, ``+fault_at``, ``+fault_percent``), into
        level creates, bucket inserts and allocations and the walk's answer
-       (``+fault_ops=write`` or ``all``, ``+fault_server=walk``), and reset in
-       the middle of a phase
+       (``+fault_ops=write`` or ``all``, ``+fault_server=walk``), into level
+       deletes, order-ID deletes and handle writes (``+fault_ops=delete``),
+       a chain freed once and only after ``LVL_OK``, the free queue full and
+       reset with frees queued, and reset in the middle of a phase
    * - ``ldw_purge``
      - ``purge_*``
      - Every scope, compaction, the generation watermark, filter reuse, ECC,
-       the active epoch on the delta of a compaction pass with no mass cancel
+       the active epoch on the delta of a compaction pass with no mass cancel,
+       a level delete answered with a fault, a link word that cuts the chain,
+       a damaged attribute word under a valid status, a level with no bucket,
+       and the lost-bucket and lost-order counts
    * - ``ldw_ingress``, ``ldw_dispatch``, ``ldw_report``, ``ldw_cfg``
      - ``ingress_*``, ``dispatch_*``, ``report_*``, ``cfg_*``
      - Framing and every field reject, sequence gaps, the hazard table and
@@ -153,10 +158,26 @@ and that wrong values, left-out deltas and extra deltas are reported.
 
 The model follows the specification's storage-error rules when a test tells it
 which orders were hit: a damaged order leaves with the mass cancel that covers
-it, without a record, and an order whose order-ID entry was lost stays in the
-book but can no longer be cancelled or modified. An instrument whose book the
-model cannot follow after a fault is checked by rule, and comes back to exact
-checking once a mass cancel has emptied its book.
+it, without a record, an order whose order-ID entry was lost stays in the book
+but can no longer be cancelled or modified, and an add of its ID is accepted
+beside it. The orders behind a cut link leave without a record, and the loss
+registers are checked against the model's counts. A level whose delete faults
+keeps its chain and gets one more delta from the recovery pass. An instrument
+whose book the model cannot follow after a fault is checked by rule, and comes
+back to exact checking once a mass cancel has emptied its book.
+
+Every top-level test ends with an audit of the storage through hierarchical
+reads, once the block has been quiet for 600 cycles. Every bucket must be free
+or on exactly one live level's chain, every chain must match its level
+record's head, tail, count and totals, level records, hash entries and bitmap
+bits must agree, and every valid order-ID entry must point at a slot on a live
+level of its instrument that holds its order. The only leak allowed is the
+number of buckets ``LOST_BUCKETS`` counts. ``top_delete_fault_cancel`` and
+``top_delete_fault_sweep`` fault a level delete after a cancel and after a
+sweep, let another instrument take the buckets a wrong free would have
+released, and recover the instrument with a mass cancel. The ``top_damage_*``
+tests and ``top_lost_id_reuse`` plant one uncorrectable error in each kind of
+word and recover the same way.
 
 Most tests are directed or draw their traffic procedurally. The
 constrained-random tests draw every message from a message item class with
