@@ -157,7 +157,7 @@ time with nothing else heavy beside them.
 The whole `ldw_top` at these sizes is 567,344 cells after synthesis (the
 first step of `make gls`), against the 600,000 of the plan.
 
-`ldw_update` as a whole is 140,600 cells (+417.4 ps, `make pnr-synth
+`ldw_update` as a whole is 139,518 cells (+53.0 ps, `make pnr-synth
 PART=update`), over the 60,000-cell partition limit, so its engine, its load
 step and one of its eight identical context entries are the partitions. Its
 remaining glue (arbiters, request queues, the first-phase decode and the
@@ -180,7 +180,7 @@ it has about 27,800 port bits.
 | Formal proofs | all pass | 8 of 8 | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 567,344 cells | `make gls` (synthesis step) |
-| `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 140,600 (before the executor's faulted-allocation fix, which added 165 cells to the engine), 19,917 and 45,179 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
+| `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 139,518, 19,917 and 45,179 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
 | Full-size synthesis, slow corner, before placement | positive setup slack | 725,452 cells, 524 macros, setup slack +532.3 ps at the slow and +973.5 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +979 ps or better | `make synth` |
 | Gate-level simulation of the `make pnr` sizes from X | one top-level test passes and control outputs are known after reset | PASS | `make gls` |
 | Partitions laid out | every partition | 4 of 12 on the current RTL (`ingress`, `dispatch`, `report` and `update_start`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC). `cfg` passed on its RTL before the loss counters | `make pnr PART=<name>`, `make pnr-table` |
@@ -199,7 +199,7 @@ change, so their rows, and the whole-`ldw_top` cell count, are from older RTL.
 | Item | Reason |
 |---|---|
 | Layout is not complete | `ingress`, `dispatch`, `report` and `update_start` are laid out on RTL that has not changed since and pass every check. `level` failed its first attempt at clock tree synthesis (DPL-0036, two clock buffers in a 4 µm channel between RAM macros), which wider macro halos for that partition should avoid. `bucket` was stopped in global routing for lack of time. After clock tree synthesis it had -171.5 ps of setup at the slow corner and -207.1 ps of hold at the fast corner on the stage registers (`stage[41]`), which the hold repair could not fix, so it would have failed. Both runs were on 7e05bef. `cfg`, `oid`, `purge`, `walk_context`, `update_engine` and `update_context` changed after their last attempts and are to be laid out again. The whole `ldw_update` through global routing was not run. `make pnr-table` therefore fails, and release 1.0 is not declared |
-| The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port |
+| The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port. With the free queue ahead of the contexts that run has only +53.0 ps left, on the path from `bucket.req_ready` into the request slice (`bkt_slice_cmd`), against +191.0 ps before |
 | The pre-placement run overstates the `dispatch` table index margin | The index share holds about 225 ps of clock insertion, which an ideal clock does not have, so `make pnr-synth PART=dispatch` shows the index ports with about +326 ps against +59.1 ps in the routed layout (design review row 33) |
 | The glue of `ldw_update` is not laid out on its own | Cut out of the unit, the arbiters, queues, first-phase decode and context-table muxes have about 27,800 port bits. The engine, the load step and one context entry are partitions of their own |
 | The level server has no answer time of its own against the other ports | A head can wait as long as other ports keep issuing operations that share its side, its hash set or its RAM slots, because the round robin only chooses among heads that may issue. For example two walk nexts every five cycles, with a purge read in the fifth, keep an update create waiting. The proven 24 and 27 cycles therefore leave out the cycles in which another port's operation is in the pipeline, and `a_answer_time` leaves them out as well (`make formal`, `make test-level_random`) |
