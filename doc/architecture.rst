@@ -421,9 +421,9 @@ the hash, side and bitmap RAMs in the stages each operation owns,
 ``ldw_level_respond`` queues the answers per port. No operation uses both the
 price and the level of its request, so the input queues keep the two in one
 field, and an operation that neither names nor finds a level (a range query,
-for example) answers with level 0. The hash port serves either the key read of stage 1 or
-the search lookup of stage 6 in any cycle, so the rows of stage 3 and stage 8
-never meet and one tag compare serves both.
+for example) answers with level 0. The hash port serves either the key read of
+stage 1 or the search lookup of stage 6 in any cycle, so the rows of stage 3
+and stage 8 never meet and one tag compare serves both.
 
 A delete is carried out whenever the words it reads decode, even when its hash
 set no longer holds the level. When the key names another level, which happens

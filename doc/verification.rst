@@ -505,17 +505,17 @@ Coverage
 
 Every testbench is built once, with Verilator line and user coverage
 (``--coverage-line --coverage-user``, no toggle coverage), so each test of
-``make test`` runs once and leaves its coverage data beside its result.
-``make coverage`` runs any test whose result is missing or older than its
-testbench and merges the runs with ``verilator_coverage``. Only files under ``rtl/`` count, so an RTL line that
-runs in a unit test or in a top-level test counts once. The target fails if
-line or branch coverage is below 90%, if a cover point of
-``dv/coverage/ldw_cover_points.sv`` or a stimulus bin is missed, or if a test
-fails that is not a known failure. Every exclusion is listed with its reason in
-``dv/coverage/exclusions.txt``: the bound checkers and two lines of the RAM
-simulation model, which are simulation only. The stimulus bins come from the
-same database, because Verilator's ``get_coverage()`` returns 0, and the
-report lists every missed bin by name. Note that a run that ends in
+``make test`` runs once and leaves its coverage data beside its result. ``make
+coverage`` runs any test whose result is missing or older than its testbench
+and merges the runs with ``verilator_coverage``. Only files under ``rtl/``
+count, so an RTL line that runs in a unit test or in a top-level test counts
+once. The target fails if line or branch coverage is below 90%, if a cover
+point of ``dv/coverage/ldw_cover_points.sv`` or a stimulus bin is missed, or
+if a test fails that is not a known failure. Every exclusion is listed with
+its reason in ``dv/coverage/exclusions.txt``: the bound checkers and two lines
+of the RAM simulation model, which are simulation only. The stimulus bins come
+from the same database, because Verilator's ``get_coverage()`` returns 0, and
+the report lists every missed bin by name. Note that a run that ends in
 ``$fatal`` writes no coverage data.
 
 The cover points read the records at the ``ldw_top`` output (every STP policy

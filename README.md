@@ -139,20 +139,21 @@ The cell counts and slacks come from `make pnr-synth PART=<name>` on the
 current RTL under the final SDC, except `ingress`, `dispatch`, `report` and
 `update_start`, whose figures are from the same RTL as their layouts, and
 `level` and `walk_context`, whose figures are from the RTL one change before
-the current (the record that a faulted level delete leaves). The layout figures are the sign-off check of `make
-pnr` (`syn/pnr_check.tcl`, slow / fast corner), repeated on every routed
-result against the final SDC. The four layouts that still stand were built
-from RTL that has not changed since: `ingress` since 70e2303, `dispatch` since
-a2c7419, `report` since 368653d and `update_start` since d004689. `ingress`
-and `report` were built before the clock pin got its own stretch of edge and
-before hold repair aimed 10 ps past zero, and `report` with an earlier version
-of the SDC, under which it passed with +31.3 ps. The first `dispatch` layout
-failed under the old table shares: -165.9 ps at the slow corner on the index
-outputs, 2 router spacing violations between the clock pin and its neighbours,
-and -5.0 ps of hold at the fast corner. Five earlier layouts were stopped when
-the machine ran out of memory, most of them while a CI run built its mutants
-beside them, so none of them counts as an attempt. Layouts now run one at a
-time with nothing else heavy beside them.
+the current (the record that a faulted level delete leaves). The layout
+figures are the sign-off check of `make pnr` (`syn/pnr_check.tcl`, slow / fast
+corner), repeated on every routed result against the final SDC. The four
+layouts that still stand were built from RTL that has not changed since:
+`ingress` since 70e2303, `dispatch` since a2c7419, `report` since 368653d and
+`update_start` since d004689. `ingress` and `report` were built before the
+clock pin got its own stretch of edge and before hold repair aimed 10 ps past
+zero, and `report` with an earlier version of the SDC, under which it passed
+with +31.3 ps. The first `dispatch` layout failed under the old table shares:
+-165.9 ps at the slow corner on the index outputs, 2 router spacing violations
+between the clock pin and its neighbours, and -5.0 ps of hold at the fast
+corner. Five earlier layouts were stopped when the machine ran out of memory,
+most of them while a CI run built its mutants beside them, so none of them
+counts as an attempt. Layouts now run one at a time with nothing else heavy
+beside them.
 
 The whole `ldw_top` at these sizes is 567,344 cells after synthesis (the
 first step of `make gls`), against the 600,000 of the plan.
