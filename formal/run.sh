@@ -39,8 +39,16 @@ prove() {
 }
 export -f prove
 
+# Longest limit first, so the slowest proof overlaps the others
+by_limit() {
+  local sby_file
+  for sby_file in ldw_*.sby; do
+    echo "$(sed -n 's/^# limit \([0-9]*\) s$/\1/p' "$sby_file") $sby_file"
+  done | sort -rn | awk '{ print $NF }'
+}
+
 runs=()
-for sby_file in ldw_*.sby; do
+for sby_file in $(by_limit); do
   tasks=$(sby --dumptasks "$sby_file") || tasks=ERROR
   set -- $tasks
   [ $# -gt 0 ] || set -- ""
