@@ -69,8 +69,13 @@ and `make test` leaves both its result and its coverage data. `make coverage`
 then only merges and reports that data, running first any test whose result is
 missing or older than its testbench. The builds go through ccache, with the
 cache in `build/ccache`, so a mutant copy of the tree recompiles only the
-generated C++ files that its one-line change alters. Under
-`taskset -c 0,1` `.ci/run` takes N minutes.
+generated C++ files that its one-line change alters. On a fresh clone at
+9724237 under `taskset -c 0,1`, with an empty HOME and CI=true, `.ci/run`
+passed in 79 minutes 21 seconds: about 39 minutes for lint and the tests, 21
+for the proofs (the walk proof alone 17.5, with the other core idle), 1 for
+coverage and 19 for the mutants. `.ci/run` has since started the proofs beside
+lint, the tests and elaboration, longest limit first, to use that idle core.
+That should save about 9 minutes but has not been measured.
 
 The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
 SymbiYosys, ccache and, for layout, OpenROAD-flow-scripts with the ASAP7
@@ -175,11 +180,13 @@ it has about 27,800 port bits.
 | Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles | `make test-top_sweep_target` |
 | FOK version of the same sweep | no requirement | 1,076 cycles | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Line coverage of `rtl/` | 90% | 98.9% (920 of 930 points) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.6% (1,209 of 1,226 points) | `make coverage` |
+| Line coverage of `rtl/` | 90% | 99.1% (949 of 958 points) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.7% (1,261 of 1,278 points) | `make coverage` |
 | Test plan cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 stimulus bins | `make coverage` |
 | Formal proofs | all pass | 8 of 8 | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Long constrained-random run, seed 4, final RTL and stimulus | no error | 40,063 messages in 1,058,962 cycles, 52,572 records and 25,176 deltas checked, storage audit clean | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
+| `.ci/run` under `taskset -c 0,1` | at most 75 minutes | 79 minutes 21 seconds at 9724237, before the proofs ran beside the tests | `.ci/run` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 567,344 cells | `make gls` (synthesis step) |
 | `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 139,518, 19,917 and 45,179 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
 | Full-size synthesis, slow corner, before placement | positive setup slack | 725,452 cells, 524 macros, setup slack +532.3 ps at the slow and +973.5 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +979 ps or better | `make synth` |
@@ -199,6 +206,7 @@ change, so their rows, and the whole-`ldw_top` cell count, are from older RTL.
 
 | Item | Reason |
 |---|---|
+| `.ci/run` took 79 minutes on two cores, against 75 | Measured at 9724237 under `taskset -c 0,1`. The proofs now run beside the tests, which should take back about 9 minutes of an idle core, but that run has not been measured |
 | Layout is not complete | `ingress`, `dispatch`, `report` and `update_start` are laid out on RTL that has not changed since and pass every check. `level` failed its first attempt at clock tree synthesis (DPL-0036, two clock buffers in a 4 µm channel between RAM macros), which wider macro halos for that partition should avoid. `bucket` was stopped in global routing for lack of time. After clock tree synthesis it had -171.5 ps of setup at the slow corner and -207.1 ps of hold at the fast corner on the stage registers (`stage[41]`), which the hold repair could not fix, so it would have failed. Both runs were on 7e05bef. `cfg`, `oid`, `purge`, `walk_context`, `update_engine` and `update_context` changed after their last attempts and are to be laid out again. The whole `ldw_update` through global routing was not run. `make pnr-table` therefore fails, and release 1.0 is not declared |
 | The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port. With the free queue ahead of the contexts that run has only +53.0 ps left, on the path from `bucket.req_ready` into the request slice (`bkt_slice_cmd`), against +191.0 ps before |
 | The pre-placement run overstates the `dispatch` table index margin | The index share holds about 225 ps of clock insertion, which an ideal clock does not have, so `make pnr-synth PART=dispatch` shows the index ports with about +326 ps against +59.1 ps in the routed layout (design review row 33) |
@@ -219,7 +227,6 @@ change, so their rows, and the whole-`ldw_top` cell count, are from older RTL.
 | Only the commit tests take every message's epoch from the block | `top_random_all` and the directed tests allow either epoch only within 16 cycles before a commit write, which is not a rule of the specification, so they keep traffic off the tables that a commit changes. `top_commit_boundary` and `top_random_commit_traffic_seed1` to `3` send traffic on those tables across commits and check the epoch of every message |
 | The top-level scoreboard does not check the epoch of a background delta | Deltas of mass-cancel removal and of compaction are matched by level and totals only. The active epoch on a compaction delta is checked in the purge's own testbench (`make test-purge_ecc_compact`), the snapshot epoch of a mass-cancel pass nowhere at the ports. The scoreboard also does not check that a background delta leaves between two messages of its instrument rather than among one message's deltas |
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (dv/top/README.rst) |
-| `top_random_all_long` passed on the stimulus before the last weight change only | With seed 4 it took 40,009 messages in 893,563 cycles without an error. The run on the final stimulus was stopped after 39 minutes without an error |
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
 | The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. For the bucket proof, abc `bmc3`, Yices and Boolector were tried at the same depth and were slower than Bitwuzla |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
