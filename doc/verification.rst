@@ -305,7 +305,10 @@ Each ``.sby`` file gives its time limit in a ``# limit`` line, and
 limit). A proof must finish with at least twice its run time to spare, so
 each limit is at least three times the longest time measured with
 ``taskset -c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The table gives two such
-runs.
+runs. ``formal/run.sh`` starts the proofs longest limit first, and CI runs
+them beside lint, the tests and elaboration, because the walk proof alone
+keeps one core busy for most of the run. In the two-core CI run at 9724237
+the walk proof took 1,052 s.
 Other builds kept the machine's load average between 7 and 20 during the
 first and near 10 during the second, so a proof had a fifth of a core to a
 whole one. The walk proof has more room than the others because it once took
