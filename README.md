@@ -206,7 +206,7 @@ change, so their rows, and the whole-`ldw_top` cell count, are from older RTL.
 
 | Item | Reason |
 |---|---|
-| `.ci/run` took 79 minutes on two cores, against 75 | Measured at 9724237 under `taskset -c 0,1`. The proofs now run beside the tests, which should take back about 9 minutes of an idle core, but that run has not been measured |
+| `.ci/run` took 79 minutes on two cores, against 75 | Measured at 9724237 under `taskset -c 0,1`. The proofs now run beside the tests, which should take back about 9 minutes of an idle core, but that run has not been measured. Sharing two cores with the tests, the walk proof (1,052 s alone) may take about twice as long, which is within its 3,600 s limit but leaves less than the twofold margin the limits are set for |
 | Layout is not complete | `ingress`, `dispatch`, `report` and `update_start` are laid out on RTL that has not changed since and pass every check. `level` failed its first attempt at clock tree synthesis (DPL-0036, two clock buffers in a 4 µm channel between RAM macros), which wider macro halos for that partition should avoid. `bucket` was stopped in global routing for lack of time. After clock tree synthesis it had -171.5 ps of setup at the slow corner and -207.1 ps of hold at the fast corner on the stage registers (`stage[41]`), which the hold repair could not fix, so it would have failed. Both runs were on 7e05bef. `cfg`, `oid`, `purge`, `walk_context`, `update_engine` and `update_context` changed after their last attempts and are to be laid out again. The whole `ldw_update` through global routing was not run. `make pnr-table` therefore fails, and release 1.0 is not declared |
 | The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port. With the free queue ahead of the contexts that run has only +53.0 ps left, on the path from `bucket.req_ready` into the request slice (`bkt_slice_cmd`), against +191.0 ps before |
 | The pre-placement run overstates the `dispatch` table index margin | The index share holds about 225 ps of clock insertion, which an ideal clock does not have, so `make pnr-synth PART=dispatch` shows the index ports with about +326 ps against +59.1 ps in the routed layout (design review row 33) |
