@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it, the executor's
-restructure once more, and the fault containment once. They worked concrete
-cases through it and reported only faults they could show. Each row below
+Each section below records one review, made independently of the design or
+change it looks at. The reviewers worked concrete cases through it and
+reported only faults they could show. Each row below
 gives the failing case, how bad it was, what changed in the design, and the
 test or run that covers it. Test names are ``make test-<name>`` targets, and
 formal runs are the proofs of ``make formal``. Known failures are listed in
@@ -292,7 +292,8 @@ found them sound apart from the rows below.
      - The own and covered-check level records are read from the responses
        that found them, the placed order's attributes from the token, and
        records and deltas wait in two-entry queues. At the layout sizes the
-       unit cell count fell from 225,262 to 104,950.
+       unit cell count fell from 225,262 to 104,950 (``make pnr-synth
+       PART=update SYN_CELL_LIMIT=150000``, before the free queue).
      - Cell count at the layout sizes
    * - 31
      - The scoreboard, not the block. Instrument 1 has covered ask orders of
@@ -384,7 +385,8 @@ reaches an output.
        the README says which flow settings they were built with.
      - ``syn/pnr_check.tcl`` on the routed ``ingress``, ``cfg`` and
        ``report`` against the final SDC (done, PASS). ``make pnr`` of the
-       three with the hook and the margin (not run)
+       three with the hook and the margin (not run). The ``cfg`` result is
+       from its RTL before the loss counters
 
 Bucket pass-through review
 --------------------------
@@ -422,8 +424,9 @@ besides the requests.
        2,850 ps, the 525 ps receiver share less 250 ps for the glue and its
        wires (about 227 ps before placement).
      - ``make pnr-synth PART=update_context`` (+167.6 ps) and
-       ``PART=update`` (+191.0 ps) under the final shares (done). The
-       context layout under them was not run
+       ``PART=update`` (+191.0 ps before the free queue, +53.0 ps at
+       cee899b) under the final shares (done). The context layout under
+       them is in the README layout table
    * - 36
      - The purge request takes 585.2 ps before placement. In layout the
        900 ps sender share also holds the launch insertion (about 225 ps),
@@ -433,7 +436,8 @@ besides the requests.
      - Low
      - The shares became 975, 325, 975, 325 and 525 ps, which leaves the
        purge request about +165 ps after insertion.
-     - ``make pnr-synth PART=purge`` (+268.2 ps, done) and
+     - ``make pnr-synth PART=purge`` (+268.2 ps before the damage rules,
+       +188.6 ps with the request register, done) and
        ``make pnr PART=purge`` (see the README layout table)
    * - 37
      - With the present constraints ``rst_n`` reaches ``walk0.req_ready`` in
@@ -650,7 +654,8 @@ released.
        full pass on a new book.
      - PASS
 
-Seeds 1 to 25 of 16 scenarios were also run with ``+hold`` (400 runs). No run
+Seeds 1 to 25 of 16 scenarios were also run with ``+hold`` (400 runs of
+``build/tb_purge/Vtb_purge +seed=<n> +test=<name> +hold`` on the RTL of 1356c6a). No run
 reported a book, record, order-ID or assertion error. Six runs stop on book
 preconditions and fail in the same way without the holds (``ecc`` seeds 6, 7,
 15 and 18, ``ecc_link`` seeds 11 and 15). Some runs, mostly of compaction

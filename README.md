@@ -31,7 +31,7 @@ for one 320 MHz clock on ASAP7.
   2,048-tick band per side per instrument. A quantity-down modify keeps
   priority, a price change or quantity-up modify loses it, and a rejected
   modify leaves the order as it was.
-- STP at participant, firm or STP-group scope with cancel newest, cancel
+- STP at participant, firm or STP-key scope with cancel newest, cancel
   oldest, cancel both, decrement and cancel, and skip. FOK is checked by a dry
   run of its sweep before any fill.
 - Shadow participant and instrument tables with epoch commits at a message
@@ -74,8 +74,7 @@ generated C++ files that its one-line change alters. The proofs run beside
 lint, the tests and elaboration, longest limit first, because the walk proof
 keeps one core busy for most of that time. The mutant copies start as soon as
 a core is free, the slowest units first. The constrained randomization of the
-top-level stimulus goes to Yices, which answers about five times faster than
-z3 did.
+top-level stimulus goes to Yices.
 
 On a fresh clone at 9511cac under `taskset -c 0,1`, with an empty HOME and
 CI=true, `.ci/run` passed in 65 minutes 27 seconds, of which the walk proof
@@ -151,7 +150,8 @@ The cell counts and slacks come from `make pnr-synth PART=<name>` on the
 current RTL under the final SDC, except `ingress`, `dispatch`, `report` and
 `update_start`, whose figures are from the same RTL as their layouts, and
 `level` and `walk_context`, whose figures are from the RTL one change before
-the current (the record that a faulted level delete leaves). The layout
+the current (the record that a faulted level delete leaves), 3387d53
+for `level` and 3b22f83 for `walk_context`. The layout
 figures are the sign-off check of `make pnr` (`syn/pnr_check.tcl`, slow / fast
 corner), repeated on every routed result against the final SDC. The six
 layouts that still stand were built from RTL that has not changed since:
@@ -171,7 +171,8 @@ The whole `ldw_top` at these sizes is 575,396 cells after synthesis (the
 first step of `make gls`), against the block's budget of 600,000.
 
 `ldw_update` as a whole is 139,518 cells (+53.0 ps, `make pnr-synth
-PART=update`), over the 60,000-cell partition limit, so its engine, its load
+PART=update SYN_CELL_LIMIT=150000` at cee899b, before the chain-free change),
+over the 60,000-cell partition limit, so its engine, its load
 step and one of its eight identical context entries are the partitions. Its
 remaining glue (arbiters, request queues, the first-phase decode and the
 context-table muxes) is not laid out on its own, because cut out of the unit
@@ -201,7 +202,7 @@ without a PASS. The same target works on any partition.
 | Long constrained-random run, seed 4 | no error | 40,025 messages in 1,005,703 cycles, 52,051 records and 25,030 deltas checked, storage audit clean (69ebbcb, stimulus drawn by Yices) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | `.ci/run` under `taskset -c 0,1` | at most 75 minutes | 65 minutes 27 seconds at 9511cac, on a fresh clone with an empty HOME and `CI=true` | `.ci/run` (the CI script, not a make target) |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 cells (9d2e5ef, before the purge request register) | `make gls` (synthesis step) |
-| `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 139,518, 19,917 and 45,179 cells | `make pnr-synth PART=update`, `PART=dispatch`, `PART=walk_context` |
+| `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 139,518 (cee899b, before the chain-free change in `ldw_update`), 19,917 and 45,179 (3b22f83) cells | `make pnr-synth PART=update SYN_CELL_LIMIT=150000`, `PART=dispatch`, `PART=walk_context` |
 | Full-size synthesis, slow corner, before placement | positive setup slack | 729,779 cells, 524 macros, setup slack +493.3 ps at the slow and +962.7 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +1,060 ps or better (9d2e5ef, before the purge request register) | `make synth` |
 | Gate-level simulation of the `make pnr` sizes from X | one top-level test passes and control outputs are known after reset | PASS (9d2e5ef, before the purge request register) | `make gls` |
 | Partitions laid out | every partition | 6 of 12 on the current RTL (`ingress`, `dispatch`, `report`, `update_start`, `purge` and `update_engine`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC). `cfg` passed on its RTL before the loss counters | `make pnr PART=<name>`, `make pnr-table` |
@@ -247,6 +248,6 @@ register, and were not run again.
 | Two packages define the same chain record | `chain_t` of the executor's package and `walk_chain_t` of the walk's package hold the same head, tail and count, and the executor's rest step repeats the decision of `place_request` whether a new bucket is needed. One record in `ldw_pkg` and one decision would serve both |
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (Top-level testbench, Random stimulus) |
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
-| The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. For the bucket proof, abc `bmc3`, Yices and Boolector were tried at the same depth and were slower than Bitwuzla. Beside the tests in the two-core CI run the walk proof took 2,354 s, which leaves less than the twofold margin that the limits are set for |
+| The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. Beside the tests in the two-core CI run at 9511cac the walk proof took 1,640 s. Its limit of 3,600 s is 2.2 times that, less than the three times that the limits are set to |
 | The error log gives the wrong address for a damaged delete-queue word | The event address is the row's sequence number, but the banked FIFO skips its banks while they are empty and its output stage has room, so the bank pointer falls behind by the rows that skipped. The data is corrected or the delete dropped as before, and only the logged address is wrong. Found in review (design review row 49), not fixed, and `oid_queue_address` is a known failure |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
