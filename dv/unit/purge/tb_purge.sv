@@ -308,6 +308,7 @@ module tb_purge;
   bucket_t                          first_head;
   int                               three_level;
   bit                               force_three;
+  bit                               force_two;
   int                               empty_level;
 
   // Bucket server, one purge access in four cycles
@@ -617,6 +618,8 @@ module tb_purge;
         chain = 3;
         three_level = index;
       end
+      // The link test needs a chain of two on instrument 0
+      if (n == 0 && force_two && chain == 1) chain = 2;
       record = '0;
       record.valid = 1'b1;
       record.instrument = instr_t'(n % TB_INSTR_COUNT);
@@ -1194,6 +1197,7 @@ module tb_purge;
     checked_lost_buckets = 0;
     checked_lost_orders = 0;
     force_three = scenario inside {"delete_fault", "link_cut", "link_cut_empty"};
+    force_two = scenario == "ecc_link";
     inject_valid = 1'b0;
     inject_generation = '0;
     hole_valid = 1'b0;
@@ -1352,9 +1356,13 @@ module tb_purge;
         open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd15);
       end
       "ecc": begin
-        bad_valid   = 1;
-        bad_bucket  = first_head;
-        bad_slots   = 4'b0101;
+        // Only the head's last slot in time order is sure to hold an order,
+        // so the pair of damaged slots is shifted to take it in
+        slot_t slot;
+        slot = bucket_mem[first_head].link.order[SLOT_COUNT-1];
+        bad_valid = 1;
+        bad_bucket = first_head;
+        bad_slots = 4'b0101 << slot[0];
         bad_damaged = bad_slots;
         open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end

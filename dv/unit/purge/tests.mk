@@ -29,6 +29,13 @@ $(call add_tests,purge,tb_purge,$(PURGE_TESTS))
 $(call add_test,purge_scopes_seed2,tb_purge,+seed=2 +test=scopes)
 $(call add_test,purge_compact_seed2,tb_purge,+seed=2 +test=compact)
 
+# Books whose damaged head slots would otherwise be empty, and whose
+# instrument 0 would otherwise have no chain of two
+$(call add_test,purge_ecc_seed6,tb_purge,+seed=6 +test=ecc)
+$(call add_test,purge_ecc_seed15,tb_purge,+seed=15 +test=ecc)
+$(call add_test,purge_ecc_link_seed11,tb_purge,+seed=11 +test=ecc_link)
+$(call add_test,purge_ecc_link_seed15,tb_purge,+seed=15 +test=ecc_link)
+
 # Long bucket-port holds behind the worker's output register
 $(call add_test,purge_hold_scopes,tb_purge,+seed=2 +test=scopes +hold)
 $(call add_test,purge_hold_compact,tb_purge,+seed=1 +test=compact +hold)
