@@ -656,9 +656,14 @@ released.
 
 Seeds 1 to 25 of 16 scenarios were also run with ``+hold`` (400 runs of
 ``build/tb_purge/Vtb_purge +seed=<n> +test=<name> +hold`` on the RTL of 1356c6a). No run
-reported a book, record, order-ID or assertion error. Six runs stop on book
-preconditions and fail in the same way without the holds (``ecc`` seeds 6, 7,
-15 and 18, ``ecc_link`` seeds 11 and 15). Some runs, mostly of compaction
+reported a book, record, order-ID or assertion error. Six runs stopped on book
+preconditions and failed in the same way without the holds (``ecc`` seeds 6,
+7, 15 and 18, ``ecc_link`` seeds 11 and 15). The random book of these seeds
+left both damaged slots of ``ecc`` empty, or gave ``ecc_link`` no chain of two
+buckets. The tests now shift the damage onto the slot that is sure to hold an
+order and give the first level two buckets, and seeds 1 to 200 of all four
+storage-error scenarios pass (``purge_ecc_seed6``, ``purge_ecc_seed15``,
+``purge_ecc_link_seed11`` and ``purge_ecc_link_seed15`` keep four of them). Some runs, mostly of compaction
 alone, do not reach the held cases and report that as a failure.
 
 The store's ready now also enables every bit of the output register inside the
