@@ -810,3 +810,109 @@ first and the write then landed on a free bucket. The register made deletes
 drain one cycle later, which shifted the update timing enough to show it. The
 free arbiter now takes a context's free only once that context's bucket
 request has left it.
+
+Update chain-free review
+------------------------
+
+The free arbiter of ``ldw_update`` now takes a context's chain free only while
+that context has no bucket request waiting (``ctx_free_valid &
+~ctx_bkt_valid``). An engineer who had no part in the change read it against
+``ldw_update``, ``ldw_update_context``, the engine and rest steps,
+``ldw_update_checker``, ``ldw_rr_arbiter`` and the update parts of the
+architecture and interface descriptions. The cases below were worked cycle by
+cycle. None of them showed a fault in the change, so this section has no
+finding rows.
+
+* Every phase that carries a free also carries the status write that clears
+  the removed order's slot, and that slot lies in the freed chain. This holds
+  for a cancel, a covered-order removal, the move-out of a crossing requeue
+  and the old level of a non-crossing requeue. The write is the phase's only
+  bucket request and is set only at the step, so once ``bkt_valid`` falls it
+  stays low for the rest of the phase. The new arbiter request therefore never
+  drops while it is shown, and the held grant of ``ldw_rr_arbiter`` stays
+  legal.
+* The slice takes the write in cycle c. The free is not requested in c,
+  because ``bkt_valid`` is still high, and it can be pushed in c+1 at the
+  earliest. ``bkt_wait`` is set from c+1 until the write's answer, and
+  ``free_issue`` waits for it, so the free enters the slice only after the
+  store has taken and answered the write.
+* A free of an earlier phase of the same context. A context settles only once
+  its free is pushed and its write is answered, so the next phase starts with
+  the free queued or in flight. Queued frees go ahead of context requests, and
+  a request on the tag of the free in flight waits for its answer. No later
+  phase of the message writes to the freed chain. A requeue that rests at the
+  old price again creates a new level and allocates, and an allocation can
+  return a bucket of the chain only after the free has reached the store.
+* Two contexts and one bucket. A bucket belongs to one chain at a time and
+  dispatch runs one message per instrument, so two frees of one chain are
+  never pending together. A bucket can be freed, allocated to another level
+  and freed again, but the allocation needs the first free at the store, and
+  the single port keeps the order.
+* The free queue is full. A context with its write gone and its free valid
+  waits for room. The queue drains as the store takes frees, and the head
+  free waits only for the answer to its tag's outstanding request, which
+  never depends on a context's free.
+* A free that waits forever. A context's bucket request is held back only by
+  a busy slice, by a queued free being sent, or by a free in flight on its own
+  tag. That last free is already at the store, so its answer ends the wait.
+  The free of the waiting phase is not in the queue yet, so the request never
+  waits for it. The longest free wait in the new tests is the 40-cycle hold
+  plus two cycles.
+* Faults. A delete answered with anything but OK drops the chain, and the
+  write still goes. A faulted answer to the write does not change the order,
+  because the free waits for that answer as well.
+* Reset clears the context flags, the free queue, ``free_busy`` and the
+  slice, so neither a held write nor its free reaches the store afterwards.
+  The chain of a level deleted just before the reset is left unfreed, as with
+  frees that were already queued.
+* ``ctx_bkt_valid`` comes from a context flop, so the request gains one gate
+  per tag and no path from the store's ready. No synthesis was run for this
+  review.
+
+The chain-free paragraph of the architecture description still says that the
+chain goes to the free queue on ``LVL_OK``. It does not yet say that the free
+waits until its phase's bucket write has left the context.
+
+The testbench's bucket store now checks two things in every update test. A
+write or insert into a free bucket is an error, and so is a chain free that
+finds a live slot in its chain, since an emptied level has none. The new tests
+hold the first status write that reaches the request slice there for 40
+cycles while the level server answers at full speed, so the writes of the
+messages sent behind it wait in their contexts after their deletes are
+answered OK. The first message of each round leaves an order at its level. A
+chain free of its own would otherwise sit at the queue head behind its write
+and keep the other frees back, which hides the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 15 15
+
+   * - Test
+     - Case reached
+     - Fix in place
+     - Fix reverted
+   * - ``update_free_write_order``
+     - Two cancels, then seven, with up to six contexts holding a free and a
+       waiting write together
+     - PASS
+     - FAIL, write to a freed bucket
+   * - ``update_free_write_requeue``
+     - A non-crossing and a crossing requeue that empty their old level
+     - PASS
+     - FAIL, write to a freed bucket
+   * - ``update_free_write_reset``
+     - Reset while three contexts hold a free and a waiting write, then
+       normal traffic
+     - PASS
+     - FAIL, write to a freed bucket before the reset
+
+With the fix reverted in a separate copy of the RTL, nine existing update
+tests fail as well (``update_smoke``, ``update_covered_reuse``,
+``update_fault_midphase``, ``update_fault_walk`` and its second seed,
+``update_fault_rest_alloc``, ``update_fault_bucket_place_old``,
+``update_free_queue_full`` and ``update_fault_deletes``). Their random traffic
+reached the overtaking case before, and only the new store checks see it.
+Every update unit test passes with the fix in place. No directed test holds a
+free of an earlier phase in flight while its own context sends a bucket
+request, so that case rests on the reading above. The top-level tests, the
+mutants, formal, synthesis and layout were not run for this review.

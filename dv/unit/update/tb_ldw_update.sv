@@ -33,6 +33,7 @@ module tb_ldw_update;
   bit free_cases;
   bit free_queue_full;
   bit free_reset;
+  string scenario;
 
   initial void'($value$plusargs("test_name=%s", test_name));
   initial trace = $test$plusargs("trace");
@@ -47,6 +48,7 @@ module tb_ldw_update;
   initial free_cases = $test$plusargs("free_cases");
   initial free_queue_full = $test$plusargs("free_queue_full");
   initial free_reset = $test$plusargs("free_reset");
+  initial void'($value$plusargs("test=%s", scenario));
 
   ldw_token_if token_bus ();
   ldw_oid_if oid_bus ();
@@ -112,6 +114,9 @@ module tb_ldw_update;
   bit bucket_is_free[TB_BUCKETS];
   // Capacity tests stop freed records and buckets from coming back
   bit recycle = 1'b1;
+  // Cycles of the last write to a bucket and of its last free, -1 for never
+  int written_at[TB_BUCKETS];
+  int freed_at[TB_BUCKETS];
 
   // Levels whose delete was answered with a fault
   int kept_levels[$];
@@ -124,6 +129,30 @@ module tb_ldw_update;
   int deletes_taken;
   int frees_taken;
   bit no_free_expected;
+
+  // Write hold. The first status write to reach the request slice stays
+  // there for WRITE_HOLD cycles, so the next context's write waits in its
+  // context while the level server answers at full speed.
+  localparam int WRITE_HOLD = 40;
+  bit write_hold_armed;
+  int write_hold_from;
+
+  // The DUT's slice content after this edge, so the registered ready can
+  // be low in the first cycle the write sits there
+  function automatic logic slice_next_write();
+    if (!dut.bkt_slice_open) return dut.bkt_slice_valid && dut.bkt_slice_cmd.op == BKT_WRITE;
+    if (dut.free_issue) return 1'b0;
+    return dut.bkt_grant_valid && dut.bkt_context_go
+        && dut.ctx_bkt_cmd[dut.bkt_grant].op == BKT_WRITE;
+  endfunction
+
+  function automatic logic write_held();
+    if (!write_hold_armed || !slice_next_write()) return 1'b0;
+    if (write_hold_from < 0) write_hold_from = cycle;
+    if (cycle < write_hold_from + WRITE_HOLD) return 1'b1;
+    write_hold_armed = 1'b0;
+    return 1'b0;
+  endfunction
 
   function automatic level_key_t level_key(instr_t instrument, side_e side, price_t price);
     return {instrument, side, price};
@@ -211,12 +240,38 @@ module tb_ldw_update;
     end
   endfunction
 
+  // An emptied level has no live slot left, so a live slot at the free means
+  // that the status write of the last removal has not reached the store yet
+  function automatic void check_free_order(bucket_t head, bucket_t tail);
+    chain_t chain;
+    chain = chain_of(head, tail);
+    foreach (chain[n]) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (store[chain[n]].status[s].valid) begin
+          $display("ERROR %0d: free of chain %0d..%0d while slot %0d.%0d is live (last write %0d)",
+                   cycle, head, tail, chain[n], s, written_at[chain[n]]);
+          errors++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void bucket_written(bucket_t bucket);
+    if (bucket_is_free[bucket]) begin
+      $display("ERROR %0d: write to bucket %0d, which was freed at cycle %0d", cycle, bucket,
+               freed_at[bucket]);
+      errors++;
+    end
+    written_at[bucket] = cycle;
+  endfunction
+
   function automatic void free_chain(bucket_t head, bucket_t tail);
     bucket_t b;
     b = head;
     for (int n = 0; n < TB_BUCKETS; n++) begin
       if (recycle) bucket_free.push_back(int'(b));
       bucket_is_free[b] = 1'b1;
+      freed_at[b] = cycle;
       if (b == tail) break;
       if (!store[b].link.has_next || n == TB_BUCKETS - 1) begin
         $display("ERROR chain from %0d ends before tail %0d", head, tail);
@@ -519,6 +574,7 @@ module tb_ldw_update;
           unique case (req.op)
             BKT_READ: rsp.word = store[req.bucket];
             BKT_WRITE: begin
+              bucket_written(req.bucket);
               if (req.enable.link) store[req.bucket].link = req.word.link;
               for (int s = 0; s < SLOT_COUNT; s++) begin
                 if (req.enable.attr[s]) store[req.bucket].attr[s] = req.word.attr[s];
@@ -526,6 +582,7 @@ module tb_ldw_update;
               end
             end
             BKT_INSERT: begin
+              bucket_written(req.bucket);
               if (store[req.bucket].status[req.slot].valid) begin
                 $display("ERROR insert over a live slot %0d.%0d", req.bucket, req.slot);
                 errors++;
@@ -555,6 +612,7 @@ module tb_ldw_update;
                 store[n].link.order[SLOT_COUNT-1] = '0;
                 store[n].attr[0] = req.word.attr[0];
                 store[n].status[0] = req.word.status[0];
+                written_at[n] = cycle;
                 if (req.prev_valid) begin
                   store[req.prev].link.has_next = 1'b1;
                   store[req.prev].link.next = bucket_t'(n);
@@ -565,6 +623,7 @@ module tb_ldw_update;
             end
             BKT_FREE_CHAIN: begin
               check_free(req.bucket, req.tail);
+              check_free_order(req.bucket, req.tail);
               free_chain(req.bucket, req.tail);
               frees_taken++;
               if (no_free_expected) begin
@@ -591,7 +650,8 @@ module tb_ldw_update;
         bucket_queue.push_back('{rsp: rsp, due: cycle + BUCKET_LATENCY});
       end
       bucket_bus.req_ready <= ready_draw() && !bucket_hold
-          && !(cycle + 1 >= bucket_stall_from && cycle + 1 < bucket_stall_from + BUCKET_STALL);
+          && !(cycle + 1 >= bucket_stall_from && cycle + 1 < bucket_stall_from + BUCKET_STALL)
+          && !write_held();
       bucket_bus.rsp_valid <= 1'b0;
       if (bucket_queue.size() != 0 && bucket_queue[0].due <= cycle + 1) begin
         bucket_bus.rsp_valid <= 1'b1;
@@ -1964,12 +2024,46 @@ module tb_ldw_update;
   int queue_full_waits;
   int free_count_peak;
   int tag_reuse_waits;
+  int same_tag_waits;
+
+  // A free and a bucket request waiting together in one context is the
+  // case where the free could overtake the write
+  logic [TAG_COUNT-1:0] overlap_last;
+  int overlap_cycles;
+  int overlap_peak;
+  int free_wait_peak;
+  int free_wait_start[TAG_COUNT];
+
+  always @(posedge clk) begin
+    logic [TAG_COUNT-1:0] overlap;
+    if (!rst_n) begin
+      overlap_last <= '0;
+      for (int t = 0; t < TAG_COUNT; t++) free_wait_start[t] = -1;
+    end else begin
+      overlap = dut.ctx_free_valid & dut.ctx_bkt_valid;
+      if (overlap != '0) overlap_cycles++;
+      if ($countones(overlap) > overlap_peak) overlap_peak = $countones(overlap);
+      for (int t = 0; t < TAG_COUNT; t++) begin
+        if (overlap[t] && !overlap_last[t] && scenario != "") begin
+          $display("%0d: context %0d holds a free and a waiting bucket request", cycle, t);
+        end
+        if (dut.ctx_free_valid[t] && free_wait_start[t] < 0) free_wait_start[t] = cycle;
+        if (dut.ctx_free_accept[t]) begin
+          if (cycle - free_wait_start[t] > free_wait_peak)
+            free_wait_peak = cycle - free_wait_start[t];
+          free_wait_start[t] = -1;
+        end
+      end
+      overlap_last <= overlap;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.free_push_valid && !dut.free_room) queue_full_waits++;
       if (dut.free_count > free_count_peak) free_count_peak = dut.free_count;
       if (dut.free_busy && dut.bkt_grant_valid && dut.bkt_grant == dut.free_tag) tag_reuse_waits++;
+      if (dut.free_busy && dut.ctx_bkt_valid[dut.free_tag]) same_tag_waits++;
     end
   end
 
@@ -2134,6 +2228,60 @@ module tb_ldw_update;
     end
   endtask
 
+  // Messages that each empty one level, sent back to back under the write
+  // hold so that their removal phases meet. The chains are those of the
+  // levels named by instrument and price on the buy side.
+  task automatic held_write_round(string name, token_t tokens[$], instr_t instruments[$],
+                                  price_t prices[$]);
+    bucket_t chain_buckets[$];
+    int frees;
+    int overlaps;
+
+    foreach (instruments[n]) begin
+      int l;
+      chain_t chain;
+      l = level_at(instruments[n], SIDE_BUY, prices[n]);
+      if (l < 0) begin
+        $display("ERROR %s: instrument %0d has no level at %0d", name, instruments[n], prices[n]);
+        errors++;
+        continue;
+      end
+      chain = level_chain(l);
+      foreach (chain[m]) chain_buckets.push_back(chain[m]);
+    end
+    frees = frees_taken;
+    overlaps = overlap_cycles;
+    write_hold_from = -1;
+    write_hold_armed = 1'b1;
+
+    foreach (tokens[n]) issue(tokens[n]);
+    drain();
+    for (int n = 0; n < 200 && write_hold_armed; n++) @(posedge clk);
+    write_hold_armed = 1'b0;
+    repeat (20) @(posedge clk);
+
+    $display("%s: write held from cycle %0d, %0d cycles with a free and a bucket request waiting",
+             name, write_hold_from, overlap_cycles - overlaps);
+    if (write_hold_from < 0 || overlap_cycles == overlaps) begin
+      $display("ERROR %s: no context held a free and a bucket request together", name);
+      errors++;
+    end
+    if (frees_taken != frees + instruments.size()) begin
+      $display("ERROR %s: %0d chain frees for %0d emptied levels", name, frees_taken - frees,
+               instruments.size());
+      errors++;
+    end
+    foreach (chain_buckets[n]) begin
+      bucket_t b;
+      b = chain_buckets[n];
+      if (!bucket_is_free[b] || freed_at[b] <= written_at[b]) begin
+        $display("ERROR %s: bucket %0d last written at cycle %0d, freed at %0d (%0sfree now)",
+                 name, b, written_at[b], freed_at[b], bucket_is_free[b] ? "" : "not ");
+        errors++;
+      end
+    end
+  endtask
+
   //--------------------------------------------------------------------------
   // Tests
   //--------------------------------------------------------------------------
@@ -2165,6 +2313,13 @@ module tb_ldw_update;
     queue_full_waits = 0;
     free_count_peak = 0;
     tag_reuse_waits = 0;
+    same_tag_waits = 0;
+    write_hold_armed = 1'b0;
+    write_hold_from = -1;
+    overlap_cycles = 0;
+    overlap_peak = 0;
+    free_wait_peak = 0;
+    for (int t = 0; t < TAG_COUNT; t++) free_wait_start[t] = -1;
     fault_count = 0;
     faults_injected = 0;
     fault_messages = 0;
@@ -2189,6 +2344,8 @@ module tb_ldw_update;
     for (int b = 0; b < TB_BUCKETS; b++) begin
       bucket_free.push_back(b);
       bucket_is_free[b] = 1'b1;
+      written_at[b] = -1;
+      freed_at[b] = -1;
     end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -2675,6 +2832,116 @@ module tb_ldw_update;
       no_free_expected = 1'b1;
       reset_enter();
       bucket_hold = 1'b0;
+      reset_leave();
+      repeat (40) @(posedge clk);
+      if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
+        $display("ERROR frees survived the reset");
+        errors++;
+      end
+      no_free_expected = 1'b0;
+    end
+
+    // Chain frees whose level delete is answered while the bucket write of
+    // the same phase still waits in its context. The first message of each
+    // round leaves an order at its level, so its held write has no free
+    // queued behind it that would keep the others' frees back.
+    if (scenario == "free_write_order") begin
+      token_t tokens[$];
+      instr_t instruments[$];
+      price_t prices[$];
+
+      // Two cancels, the second of the only order at its level
+      add_wait(8'd50, 64'd5000, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd50, 64'd5010, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd51, 64'd5100, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      tokens.push_back(message(MSG_CANCEL, 8'd50, 64'd5000, SIDE_BUY, ORD_LIMIT, 0, 0));
+      tokens.push_back(message(MSG_CANCEL, 8'd51, 64'd5100, SIDE_BUY, ORD_LIMIT, 0, 0));
+      instruments.push_back(8'd51);
+      prices.push_back(32'd100);
+      held_write_round("cancel pair", tokens, instruments, prices);
+
+      // Six emptying cancels behind the held write, so several contexts wait
+      // with a free and a write and the free queue fills
+      tokens.delete();
+      instruments.delete();
+      prices.delete();
+      add_wait(8'd55, 64'd5500, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd55, 64'd5510, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      tokens.push_back(message(MSG_CANCEL, 8'd55, 64'd5500, SIDE_BUY, ORD_LIMIT, 0, 0));
+      for (int n = 0; n < 6; n++) begin
+        add_wait(instr_t'(56 + n), 64'(5600 + n), SIDE_BUY, ORD_LIMIT, 32'd100, 32'(n + 1));
+        tokens.push_back(message(MSG_CANCEL, instr_t'(56 + n), 64'(5600 + n), SIDE_BUY,
+                                 ORD_LIMIT, 0, 0));
+        instruments.push_back(instr_t'(56 + n));
+        prices.push_back(32'd100);
+      end
+      held_write_round("cancel burst", tokens, instruments, prices);
+      $display("free_write_order: at most %0d contexts waited together, longest free wait %0d cycles",
+               overlap_peak, free_wait_peak);
+    end
+
+    // The same for requeues. The non-crossing one deletes the old level and
+    // then writes the new one in the same phase. The crossing one frees the
+    // old chain in its move-out phase and then walks, creates a level and
+    // allocates a bucket on the same tag while that free may still be queued.
+    if (scenario == "free_write_requeue") begin
+      token_t tokens[$];
+      instr_t instruments[$];
+      price_t prices[$];
+
+      add_wait(8'd52, 64'd5200, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd52, 64'd5210, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd53, 64'd5300, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      tokens.push_back(message(MSG_MODIFY, 8'd52, 64'd5200, SIDE_BUY, ORD_LIMIT, 32'd98, 32'd5));
+      tokens.push_back(message(MSG_MODIFY, 8'd53, 64'd5300, SIDE_BUY, ORD_LIMIT, 32'd98, 32'd5));
+      instruments.push_back(8'd53);
+      prices.push_back(32'd100);
+      held_write_round("non-crossing requeue pair", tokens, instruments, prices);
+
+      tokens.delete();
+      instruments.delete();
+      prices.delete();
+      add_wait(8'd54, 64'd5400, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd54, 64'd5410, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      add_wait(8'd54, 64'd5420, SIDE_SELL, ORD_LIMIT, 32'd103, 32'd2);
+      add_wait(8'd57, 64'd5700, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd57, 64'd5720, SIDE_SELL, ORD_LIMIT, 32'd103, 32'd2);
+      tokens.push_back(message(MSG_MODIFY, 8'd54, 64'd5400, SIDE_BUY, ORD_LIMIT, 32'd103, 32'd5));
+      tokens.push_back(message(MSG_MODIFY, 8'd57, 64'd5700, SIDE_BUY, ORD_LIMIT, 32'd103, 32'd5));
+      instruments.push_back(8'd57);
+      prices.push_back(32'd100);
+      held_write_round("crossing requeue pair", tokens, instruments, prices);
+      $display("free_write_requeue: longest free wait %0d cycles", free_wait_peak);
+      $display("%0d cycles with a free in flight while its tag had a bucket request",
+               same_tag_waits);
+    end
+
+    // Reset while several contexts hold a free and a waiting write. Neither
+    // may reach the store afterwards, and normal traffic follows.
+    if (scenario == "free_write_reset") begin
+      add_wait(8'd50, 64'd5000, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd5);
+      add_wait(8'd50, 64'd5010, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd4);
+      for (int n = 0; n < 4; n++) begin
+        add_wait(instr_t'(56 + n), 64'(5600 + n), SIDE_BUY, ORD_LIMIT, 32'd100, 32'(n + 1));
+      end
+      write_hold_from = -1;
+      write_hold_armed = 1'b1;
+      send(MSG_CANCEL, 8'd50, 64'd5000, SIDE_BUY, ORD_LIMIT, 0, 0);
+      for (int n = 0; n < 4; n++) begin
+        send(MSG_CANCEL, instr_t'(56 + n), 64'(5600 + n), SIDE_BUY, ORD_LIMIT, 0, 0);
+      end
+      for (int n = 0; n < 200 && $countones(dut.ctx_free_valid & dut.ctx_bkt_valid) < 3; n++) begin
+        @(posedge clk);
+      end
+      $display("%0d: reset with %0d contexts holding a free and a waiting write", cycle,
+               $countones(dut.ctx_free_valid & dut.ctx_bkt_valid));
+      if ($countones(dut.ctx_free_valid & dut.ctx_bkt_valid) < 3) begin
+        $display("ERROR fewer than three contexts held a free and a write before the reset");
+        errors++;
+      end
+      no_free_expected = 1'b1;
+      reset_enter();
+      write_hold_armed = 1'b0;
       reset_leave();
       repeat (40) @(posedge clk);
       if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin

@@ -83,3 +83,11 @@ $(call add_test,update_fault_deletes_seed2,tb_ldw_update, \
   +seed=2 +fault_midphase +fault_server=any +fault_ops=delete +fault_percent=3)
 $(call add_test,update_fault_level_delete,tb_ldw_update, \
   +seed=1 +fault_midphase +fault_server=level +fault_ops=delete +fault_percent=10)
+
+# Level deletes answered OK while the bucket write of the same phase waits
+# behind a write held at the store, for cancels and for requeues
+$(call add_test,update_free_write_order,tb_ldw_update,+seed=1 +test=free_write_order)
+$(call add_test,update_free_write_requeue,tb_ldw_update,+seed=1 +test=free_write_requeue)
+
+# Reset while several contexts hold a free and a waiting write, then normal traffic
+$(call add_test,update_free_write_reset,tb_ldw_update,+seed=1 +test=free_write_reset)
