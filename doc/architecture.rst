@@ -370,7 +370,10 @@ message field, so nothing from the previous message on the tag is read.
 A removal that empties a level sends the level delete and clears the order's
 slot, and the context keeps the chain (head, tail and bucket count) until the
 delete is answered. On ``LVL_OK`` the chain goes to a four-entry free queue in
-the glue, which sends its frees ahead of the contexts' bucket requests. Any
+the glue, which sends its frees ahead of the contexts' bucket requests. The
+queue takes a context's free only once that context's own bucket request has
+left it, because a write of the same phase that still waits for a busy store
+would otherwise reach a bucket that the free has already returned. Any
 other answer drops the chain, so the level keeps it, and the message ends with
 ``FAULT``. The context waits only to push into the queue, and the tag can be
 released while the free is still queued, because no level names that chain and
