@@ -21,4 +21,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_probe_flow.svh"
   `include "dv/top/ldw_tb_tests_purge_load.svh"
   `include "dv/top/ldw_tb_tests_delete_load.svh"
+  `include "dv/top/ldw_tb_tests_free_order.svh"
 endpackage

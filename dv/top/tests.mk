@@ -143,3 +143,12 @@ DELETE_LOAD_TESTS := delete_load_sweeps delete_load_reuse delete_load_filled_ids
 TESTS += $(DELETE_LOAD_TESTS:%=top_%)
 $(foreach t,$(DELETE_LOAD_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(DELETE_LOAD_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Levels emptied and filled again while other instruments walk and purge
+TESTS += top_free_order_steady top_free_order_held top_free_order_random
+top_free_order_steady_TB := tb_ldw_top
+top_free_order_steady_ARGS := +seed=1 +test=free_order_steady
+top_free_order_held_TB := tb_ldw_top
+top_free_order_held_ARGS := +seed=2 +test=free_order_held
+top_free_order_random_TB := tb_ldw_top
+top_free_order_random_ARGS := +seed=3 +test=free_order_random
