@@ -714,7 +714,7 @@ cycle. None of them showed a fault in the change.
   a ready.
 
 One finding is outside the change. It was there before the register was
-added and is not fixed here.
+added and was fixed afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -735,9 +735,11 @@ added and is not fixed here.
        of 0, because the address is taken from ``a_seq``. The error log then
        names a word that was never damaged.
      - Low
-     - Not fixed. The address could be the bank pointer, carried with the
-       entry through the output stage. Listed in the README known issues.
-     - ``oid_queue_address`` (known failure)
+     - Fixed. The banked FIFO carries each entry's pointer (bit 0 bank, the
+       bits above it the row) through its output stage, and the event address
+       is taken from there. A row that skipped the banks carries the write
+       pointer, which no event can name because the row was never in a RAM.
+     - ``oid_queue_address``, ``oid_queue_address_skip``
 
 The new tests turn on a scoreboard in the order-ID testbench, and ``+watch``
 adds it to any other scenario. Every row that reaches stage A is compared
@@ -772,8 +774,15 @@ exactly while one of its rows is between its port and stage A.
        Each set is taken in 200 cycles.
      - PASS
    * - ``oid_queue_address``
-     - Row 49 above. The word at bank 0, row 0 is logged at address 6.
-     - FAIL, known
+     - Row 49 above. Before the fix the word at bank 0, row 0 was logged at
+       address 6.
+     - FAIL before the fix, PASS after it
+   * - ``oid_queue_address_skip``
+     - Added with the fix. Four rows sent one at a time skip the banks, then
+       a burst of 24 backs up into them. The latest burst row found in bank 1
+       above row 0 is damaged (row 27 since reset, at bank 1, row 8) and must
+       be logged at address 17.
+     - PASS
    * - ``oid_random_watch``, ``oid_reset_watch``, ``oid_queue_ecc_watch``,
        ``oid_queue_burst_watch``, ``oid_random_tiny_watch``
      - Existing scenarios with the scoreboard on.
@@ -799,7 +808,7 @@ not been found. The unit tests of this section now run on the queue without
 the register, and they treat a row that waits at a port in front of a full
 FIFO as the held row. ``oid_queue_marker`` counts a drain while the next row
 of the same instrument is held at a port or already taken. Finding 49 does
-not depend on the register and stands.
+not depend on the register.
 
 The failure was traced afterwards to ``ldw_update``. A level's chain free was
 pushed to the free queue as soon as the level delete was answered OK, and the
@@ -810,3 +819,10 @@ first and the write then landed on a free bucket. The register made deletes
 drain one cycle later, which shifted the update timing enough to show it. The
 free arbiter now takes a context's free only once that context's bucket
 request has left it.
+
+After the address fix ``oid_ecc`` failed at seed 1. The keys drawn at that
+seed differ between the builds before and after the fix, and two of them then
+share a row in way 0. An entry with a corrected single flip is not rewritten,
+so the delete and the lookup of the other key reported it again and the test
+counted one event too many. The test now flips that bit back once its event is
+checked. Seeds 2 to 8 of the unchanged test passed on both builds.

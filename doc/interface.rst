@@ -1130,4 +1130,6 @@ free list, 7 bucket link, 8 bucket attribute, 9 bucket status, 10 reserved
 (summary, best and worst price, anchor). The address
 is the RAM row, except for the order-ID entry RAMs, where bits 15:14 give the
 entry position within the row and bits 13:0 the row (the way is not logged),
-and for the level hash, where the top bit above the set index gives the bank.
+for the order-ID delete queue, where bit 0 gives the bank and the bits above it
+the row in that bank (row 8 of bank 1 is logged as 17), and for the level
+hash, where the top bit above the set index gives the bank.

@@ -36,20 +36,23 @@ module ldw_fifo #(
         .count  (count)
     );
   end else if (IMPL == "BANKED") begin : g_banked
+    /* verilator lint_off PINCONNECTEMPTY */
     ldw_fifo_banked #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(s_valid),
-        .s_ready(s_ready),
-        .s_data (s_data),
-        .m_valid(m_valid),
-        .m_ready(m_ready),
-        .m_data (m_data),
-        .count  (count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .s_valid  (s_valid),
+        .s_ready  (s_ready),
+        .s_data   (s_data),
+        .m_valid  (m_valid),
+        .m_ready  (m_ready),
+        .m_data   (m_data),
+        .m_address(),
+        .count    (count)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end else begin : g_bad_impl
     $error("ldw_fifo IMPL must be \"FLOP\" or \"BANKED\", got \"%s\"", IMPL);
   end

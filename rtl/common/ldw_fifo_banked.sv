@@ -4,25 +4,28 @@
 // stage that drives the pop side, and a push into an empty FIFO skips the
 // banks and goes straight to the stage. When a push and a fetch want the same
 // bank the push wins and the fetch goes a cycle later, which the stage hides.
+// Each entry leaves with the pointer it was stored at (bit 0 bank, the bits
+// above it the row), so a reader can name the RAM word it came from.
 module ldw_fifo_banked #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
-    localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
+    localparam int COUNT_WIDTH = $clog2(DEPTH + 1),
+    localparam int POINTER_WIDTH = $clog2(DEPTH)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   s_valid,
-    output logic                   s_ready,
-    input  logic [      WIDTH-1:0] s_data,
-    output logic                   m_valid,
-    input  logic                   m_ready,
-    output logic [      WIDTH-1:0] m_data,
-    output logic [COUNT_WIDTH-1:0] count
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     s_valid,
+    output logic                     s_ready,
+    input  logic [        WIDTH-1:0] s_data,
+    output logic                     m_valid,
+    input  logic                     m_ready,
+    output logic [        WIDTH-1:0] m_data,
+    output logic [POINTER_WIDTH-1:0] m_address,
+    output logic [  COUNT_WIDTH-1:0] count
 );
 
   localparam int BANKS = 2;
   localparam int BANK_DEPTH = DEPTH / BANKS;
-  localparam int POINTER_WIDTH = $clog2(DEPTH);
   localparam int ROW_WIDTH = POINTER_WIDTH - 1;
   localparam logic [POINTER_WIDTH-1:0] LAST_ENTRY = POINTER_WIDTH'(DEPTH - 1);
   localparam int STAGE_DEPTH = 4;
@@ -39,7 +42,7 @@ module ldw_fifo_banked #(
   logic [      COUNT_WIDTH-1:0] next_count;
   logic                         not_full;
   logic                         read_pending;
-  logic                         read_bank_q;
+  logic [    POINTER_WIDTH-1:0] fetch_pointer;
   logic                         push;
   logic                         pop;
   logic                         bypass;
@@ -49,6 +52,7 @@ module ldw_fifo_banked #(
   logic                         stage_push;
   logic                         stage_ready;
   logic [            WIDTH-1:0] stage_data;
+  logic [    POINTER_WIDTH-1:0] stage_address;
   logic [STAGE_COUNT_WIDTH-1:0] stage_count;
   logic [            WIDTH-1:0] bank_rdata    [BANKS];
 
@@ -105,7 +109,7 @@ module ldw_fifo_banked #(
       read_pointer <= '0;
       stored_count <= '0;
       read_pending <= 1'b0;
-      read_bank_q <= 1'b0;
+      fetch_pointer <= '0;
       count_q <= '0;
       not_full <= 1'b1;
     end else begin
@@ -121,7 +125,7 @@ module ldw_fifo_banked #(
         stored_count <= stored_count - 1'b1;
       end
       read_pending <= fetch;
-      read_bank_q <= read_pointer[0];
+      fetch_pointer <= read_pointer;
       count_q <= next_count;
       not_full <= next_count != COUNT_WIDTH'(DEPTH);
     end
@@ -129,20 +133,24 @@ module ldw_fifo_banked #(
 
   // Output stage
   assign stage_push = read_pending || bypass;
-  assign stage_data = read_pending ? bank_rdata[read_bank_q] : s_data;
+  assign stage_data = read_pending ? bank_rdata[fetch_pointer[0]] : s_data;
+
+  // A bypassed entry was never in a bank, so no RAM error can be logged
+  // against it. It carries the pointer it would have been written at.
+  assign stage_address = read_pending ? fetch_pointer : write_pointer;
 
   ldw_fifo_flop #(
-      .WIDTH(WIDTH),
+      .WIDTH(POINTER_WIDTH + WIDTH),
       .DEPTH(STAGE_DEPTH)
   ) u_stage (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(stage_push),
       .s_ready(stage_ready),
-      .s_data (stage_data),
+      .s_data ({stage_address, stage_data}),
       .m_valid(m_valid),
       .m_ready(m_ready),
-      .m_data (m_data),
+      .m_data ({m_address, m_data}),
       .count  (stage_count)
   );
 

@@ -40,9 +40,11 @@ module ldw_oid_delq
   localparam int DELETE_CODE_W = DELETE_W + ldw_secded_check_bits(DELETE_W);
   localparam int ROW_CODE_W = SLOT_COUNT * DELETE_CODE_W;
   localparam int QUEUE_SEQ_W = $clog2(OID_DELETE_ROWS) + 1;
+  localparam int QUEUE_ADDRESS_W = $clog2(OID_DELETE_ROWS);
   localparam int COUNT_W = $clog2(OID_DELETE_ROWS + 1);
 
   typedef logic [QUEUE_SEQ_W-1:0] queue_seq_t;
+  typedef logic [QUEUE_ADDRESS_W-1:0] queue_address_t;
 
   logic                                                 owner_prg;
   logic                                                 queue_ready;
@@ -50,6 +52,7 @@ module ldw_oid_delq
   oid_delete_row_t                                      push_row;
   logic            [ SLOT_COUNT-1:0][DELETE_CODE_W-1:0] push_code;
   logic            [ ROW_CODE_W-1:0]                    pop_code;
+  queue_address_t                                       pop_address;
   logic                                                 pop_valid;
   logic                                                 pop;
   // Occupancy is left to the FIFO checker
@@ -65,6 +68,7 @@ module ldw_oid_delq
 
   logic                                                 a_valid;
   queue_seq_t                                           a_seq;
+  queue_address_t                                       a_address;
   oid_delete_t     [ SLOT_COUNT-1:0]                    a_delete;
   logic            [ SLOT_COUNT-1:0]                    a_corrected;
   logic            [ SLOT_COUNT-1:0]                    a_uncorrectable;
@@ -108,20 +112,20 @@ module ldw_oid_delq
   end
 
   // Queue
-  ldw_fifo #(
+  ldw_fifo_banked #(
       .WIDTH(ROW_CODE_W),
-      .DEPTH(OID_DELETE_ROWS),
-      .IMPL ("BANKED")
+      .DEPTH(OID_DELETE_ROWS)
   ) u_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(push),
-      .s_ready(queue_ready),
-      .s_data (push_code),
-      .m_valid(pop_valid),
-      .m_ready(pop),
-      .m_data (pop_code),
-      .count  (queue_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (push),
+      .s_ready  (queue_ready),
+      .s_data   (push_code),
+      .m_valid  (pop_valid),
+      .m_ready  (pop),
+      .m_data   (pop_code),
+      .m_address(pop_address),
+      .count    (queue_count)
   );
 
   always_ff @(posedge clk) begin
@@ -172,6 +176,7 @@ module ldw_oid_delq
   always_ff @(posedge clk) begin
     if (pop) begin
       a_seq <= read_seq;
+      a_address <= pop_address;
       a_corrected <= pop_corrected;
       a_uncorrectable <= pop_uncorrectable;
       for (int s = 0; s < SLOT_COUNT; s++) begin
@@ -280,7 +285,7 @@ module ldw_oid_delq
   always_comb begin
     event_valid = a_new && (a_corrected != '0 || a_uncorrectable != '0);
     event_data = '0;
-    event_data.address = RAM_ADDR_W'(a_seq[QUEUE_SEQ_W-2:0]);
+    event_data.address = RAM_ADDR_W'(a_address);
     event_data.corrected = a_corrected;
     event_data.uncorrectable = a_uncorrectable;
     for (int s = 0; s < SLOT_COUNT; s++) begin

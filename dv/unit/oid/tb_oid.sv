@@ -607,6 +607,10 @@ module tb_oid;
     wait_idle();
     expect_event(1'b0, keys[0].instrument, "single flip");
 
+    // A corrected entry is not rewritten, so we flip the bit back. Otherwise
+    // a later read of a key that shares the row reports it again.
+    flip_bit(way, entry, row_index, 17);
+
     // Background uncorrectable: the queued delete rewrites the row invalid
     void'(locate(keys[1], way, entry, row_index));
     flip_bit(way, entry, row_index, 3);
@@ -1056,16 +1060,16 @@ module tb_oid;
 
   function automatic logic [SLOT_COUNT*DELETE_CODE_W-1:0] queue_word(int bank, int row);
     if (bank == 0) begin
-      return u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[0].u_ram.backdoor_read(row);
+      return u_dut.u_delq.u_queue.g_bank[0].u_ram.backdoor_read(row);
     end
-    return u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[1].u_ram.backdoor_read(row);
+    return u_dut.u_delq.u_queue.g_bank[1].u_ram.backdoor_read(row);
   endfunction
 
   task automatic queue_flip(int bank, int row, int bit_index);
     if (bank == 0) begin
-      u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[0].u_ram.flip_bit(row, bit_index);
+      u_dut.u_delq.u_queue.g_bank[0].u_ram.flip_bit(row, bit_index);
     end else begin
-      u_dut.u_delq.u_queue.g_banked.u_fifo.g_bank[1].u_ram.flip_bit(row, bit_index);
+      u_dut.u_delq.u_queue.g_bank[1].u_ram.flip_bit(row, bit_index);
     end
   endtask
 
@@ -1461,8 +1465,8 @@ module tb_oid;
       rows.push_back(delete_row(keys, r * SLOT_COUNT));
       env.send_delete_row(0, rows[r]);
     end
-    while (u_dut.u_delq.u_queue.g_banked.u_fifo.write_pointer == '0) @(negedge clk);
-    if (u_dut.u_delq.u_queue.g_banked.u_fifo.read_pointer != '0) begin
+    while (u_dut.u_delq.u_queue.write_pointer == '0) @(negedge clk);
+    if (u_dut.u_delq.u_queue.read_pointer != '0) begin
       env.error("first banked word fetched before it could be damaged");
     end
     flipped = queue_word(0, 0) [0+:DELETE_W];
@@ -1490,6 +1494,88 @@ module tb_oid;
     end else if (env.events[0].address != '0) begin
       env.error($sformatf(
                 "damaged word at bank 0, row 0 logged at address %0d", env.events[0].address));
+    end
+    env.events.delete();
+    check_all_keys(keys);
+  endtask
+
+  // Rows sent one at a time into an empty queue skip the banks, so the bank
+  // pointers fall behind the row count. A word damaged in bank 1 above row 0
+  // must then be logged at 2 * row + 1, not at its sequence number.
+  task automatic test_queue_address_skip();
+    oid_key_t keys[$];
+    oid_delete_row_t single[$];
+    oid_delete_row_t burst[$];
+    oid_delete_t flipped;
+    int bank;
+    int row_index;
+    int target;
+    int target_row;
+    int expected_address;
+
+    insert_random(128, 1'b1, keys);
+    wait_idle();
+    $assertoff(0, u_dut.u_delq.u_queue);
+
+    // Lone rows
+    for (int r = 0; r < 4; r++) begin
+      single.push_back(delete_row(keys, r * SLOT_COUNT));
+      env.send_delete_row(0, single[r]);
+      wait_idle();
+    end
+    foreach (single[r]) begin
+      if (find_queued(single[r][0], 0, bank, row_index)) begin
+        env.error($sformatf("lone row %0d was written to bank %0d, row %0d", r, bank, row_index));
+      end
+    end
+
+    // Burst that backs up into the banks
+    for (int r = 0; r < 24; r++) begin
+      burst.push_back(delete_row(keys, (single.size() + r) * SLOT_COUNT));
+      env.send_delete_row(0, burst[r]);
+    end
+    while (env.del_to_send[0].size() != 0 || env.del_offering[0]) @(negedge clk);
+
+    // Damage the latest burst row in bank 1 above row 0, which has not been
+    // fetched yet. If it had been, no event would come and the test fails.
+    target = -1;
+    target_row = 0;
+    for (int r = burst.size() - 1; r >= 0 && target < 0; r--) begin
+      if (find_queued(burst[r][0], 0, bank, row_index) && bank == 1 && row_index > 0) begin
+        target = r;
+        target_row = row_index;
+      end
+    end
+
+    if (target < 0) begin
+      env.error("no burst row found in bank 1 above row 0");
+      expected_address = -1;
+    end else begin
+      flipped = burst[target][0];
+      expected_address = 2 * target_row + 1;
+      $display("queue_address_skip: burst row %0d (row %0d since reset) damaged at bank 1, row %0d",
+               target, single.size() + target, target_row);
+      queue_flip(1, target_row, 9);
+    end
+    wait_idle();
+    $asserton(0, u_dut.u_delq.u_queue);
+
+    foreach (env.events[i]) begin
+      $display("queue_address_skip: event RAM %0d address %0d uncorrectable %0b",
+               env.events[i].ram_id, env.events[i].address, env.events[i].uncorrectable);
+    end
+    if (env.events.size() != 1) begin
+      env.error($sformatf("%0d ECC events, expected 1", env.events.size()));
+    end else if (env.events[0].ram_id != RAM_OID_DELETE || env.events[0].uncorrectable ||
+                 env.events[0].instrument != flipped.instrument) begin
+      env.error($sformatf("wrong ECC event %p", env.events[0]));
+    end else if (32'(env.events[0].address) != expected_address) begin
+      env.error($sformatf(
+                "damaged word at bank 1, row %0d logged at address %0d, expected %0d",
+                target_row,
+                env.events[0].address,
+                expected_address
+                ));
     end
     env.events.delete();
     check_all_keys(keys);
@@ -1567,6 +1653,10 @@ module tb_oid;
       "queue_address": begin
         queue_watch = 1'b1;
         test_queue_address();
+      end
+      "queue_address_skip": begin
+        queue_watch = 1'b1;
+        test_queue_address_skip();
       end
       default: $fatal(1, "FAIL unknown test %s", scenario);
     endcase

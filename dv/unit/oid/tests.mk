@@ -45,7 +45,8 @@ $(call add_test,oid_random_tiny,tb_oid_tiny,+seed=1 +test=random_tiny)
 $(call add_test,oid_random_tiny_seed2,tb_oid_tiny,+seed=2 +test=random_tiny)
 
 # Delete queue under load, with the queue scoreboard on
-OID_QUEUE_TESTS := queue_hold queue_marker queue_reset queue_rate queue_address
+OID_QUEUE_TESTS := queue_hold queue_marker queue_reset queue_rate queue_address \
+  queue_address_skip
 
 $(call add_tests,oid,tb_oid,$(OID_QUEUE_TESTS))
 $(call add_test,oid_random_watch,tb_oid,+seed=1 +test=random +watch)

@@ -248,5 +248,4 @@ register, and were not run again.
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (Top-level testbench, Random stimulus) |
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
 | The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. For the bucket proof, abc `bmc3`, Yices and Boolector were tried at the same depth and were slower than Bitwuzla. Beside the tests in the two-core CI run the walk proof took 2,354 s, which leaves less than the twofold margin that the limits are set for |
-| The error log gives the wrong address for a damaged delete-queue word | The event address is the row's sequence number, but the banked FIFO skips its banks while they are empty and its output stage has room, so the bank pointer falls behind by the rows that skipped. The data is corrected or the delete dropped as before, and only the logged address is wrong. Found in review (design review row 49), not fixed, and `oid_queue_address` is a known failure |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
