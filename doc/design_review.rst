@@ -826,3 +826,14 @@ share a row in way 0. An entry with a corrected single flip is not rewritten,
 so the delete and the lookup of the other key reported it again and the test
 counted one event too many. The test now flips that bit back once its event is
 checked. Seeds 2 to 8 of the unchanged test passed on both builds.
+
+The register was then put back on top of the address fix, on the branch
+``oid-register``, with the same drain loops in the order-ID testbench and the
+scoreboard unchanged. Every order-ID unit test, ``make lint`` and ``make elab``
+pass there, and so do ``top_long_backpressure``, ``top_random_all_seed2`` and
+``top_random_all_seed3`` and every ``top_oid_``, ``top_delete_`` and
+``top_purge_`` test. ``top_random_all_seed1`` fails. Its first error is a
+re-anchor of instrument 7, side 1, to 1,100 that is refused as out of band
+(result 3) where the model expects it applied, at 570,850, and the scoreboard
+errors after it follow from the band. Without the register the same test
+passes, so the register is not on main. The cause has not been looked for.
