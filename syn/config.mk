@@ -76,6 +76,13 @@ export PRE_CTS_TCL = $(LDW_ROOT)/syn/reach_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LDW_ROOT)/syn/reach_hook.tcl
 endif
 
+ifeq ($(LDW_PART),level)
+# Global routing left 499 units of overflow, at most 4 in a gcell, in the
+# first gcells inside the pin edge, where every track carries a pin net
+export FASTROUTE_TCL = $(LDW_ROOT)/syn/fastroute.tcl
+export ROUTING_LAYER_ADJUSTMENT = 0.10
+endif
+
 ifeq ($(LDW_PART),update_context)
 # Global routing left 22 units of overflow at the pin edges of this
 # port-heavy partition and suggested a lower layer adjustment
