@@ -81,6 +81,7 @@ ifeq ($(LDW_PART),level)
 # first gcells inside the pin edge, where every track carries a pin net
 export FASTROUTE_TCL = $(LDW_ROOT)/syn/fastroute.tcl
 export ROUTING_LAYER_ADJUSTMENT = 0.10
+export PRE_GLOBAL_ROUTE_TCL = $(LDW_ROOT)/syn/route_hook.tcl
 endif
 
 ifeq ($(LDW_PART),update_context)
