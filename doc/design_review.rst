@@ -953,3 +953,132 @@ Every update unit test passes with the fix in place. No directed test holds a
 free of an earlier phase in flight while its own context sends a bucket
 request, so that case rests on the reading above. The top-level tests, the
 mutants, formal, synthesis and layout were not run for this review.
+
+Delete-queue address review
+---------------------------
+
+The banked FIFO now has an ``m_address`` output. Each entry leaves with the
+pointer it was stored at (bit 0 the bank, the bits above it the row), carried
+through the output stage, and ``ldw_oid_delq`` instantiates ``ldw_fifo_banked``
+directly and logs a damaged word at that address instead of at ``a_seq``. A
+row that skipped the banks carries the write pointer. ``ldw_fifo`` leaves the
+output open under a lint waiver, and ``oid_ecc`` now flips its corrected bit
+back once the event is checked. An engineer who had no part in the change read
+it against ``ldw_fifo_banked``, ``ldw_fifo``, ``ldw_oid_delq``,
+``ldw_fifo_checker``, ``ldw_fifo_banked_checker``, row 49 above and the address
+rule of the interface specification (Storage errors, and the RAM identifiers
+under Registers). The cases below were worked cycle by cycle with the default
+depth of 256 rows. None of them showed a fault in the RTL.
+
+* Pointer wrap. The fetch of entry 255 in cycle c loads ``fetch_pointer`` with
+  255 and sets ``read_pending`` for c+1, when the stage takes bank 1, row 127
+  with address 255. ``read_pointer`` goes back to 0, and the next fetch reads
+  bank 0, row 0 and carries address 0.
+* A push and a fetch on the same bank. The push wins in cycle c, so ``fetch``
+  is low and ``read_pending`` is low in c+1. ``fetch_pointer`` is loaded in
+  every cycle but is read only while ``read_pending`` is set, which is only in
+  the cycle after a fetch, when it holds the pointer that was fetched. In c+1
+  the write pointer has moved to the other bank, the fetch goes ahead, and the
+  entry reaches the stage in c+2 with its own pointer.
+* Rows that skip the banks. A row skips only while no entry is stored, no
+  read is in flight and the stage has room, and the write pointer does not
+  move on a skip. Every row that skips in such a run carries the same
+  address, and so does the next row written to a bank. In the case of row 49,
+  for example, rows 0 to 5 skip and carry 0, and row 6 is stored at bank 0,
+  row 0 and carries 0 as well. A skipped row is never in a RAM, so its check bits
+  can only be damaged in the stage flops. The log would then name bank 0,
+  row 0 although that word is intact. The same holds for a banked row damaged
+  in the stage. The interface specification covers RAM words only, so we do
+  not count this as a fault.
+* FIFO checkers. Both checkers bind by module name. In the hierarchy that
+  slang elaborates for the order-ID testbench, 20 assertions and 4 cover
+  properties sit below ``u_delq`` before the change (``ldw_fifo_checker`` with
+  8 and 2 and ``ldw_fifo_banked_checker`` with 4 on the banked FIFO, and
+  ``ldw_fifo_checker`` with 8 and 2 on its stage) and the same 20 and 4 after
+  it, one level higher. The stage checker now also holds the address bits to
+  the stage order, because they are part of its data. No assertion compares
+  ``m_address`` with the entry a word was written to.
+* Reset. The pointers, ``fetch_pointer``, ``read_pending`` and the stage reset
+  together. ``a_address`` is not reset, but it is read only with ``a_new``,
+  which is. After a reset in front of a full queue the first banked word is
+  again bank 0, row 0.
+* Widths. The address is 8 bits (``$clog2(OID_DELETE_ROWS)``), zero-extended
+  to the 16-bit log address. The change adds 32 flops to the stage, 7 to
+  ``fetch_pointer`` (it replaces the one-bit ``read_bank_q``) and 8 for
+  ``a_address``. No synthesis was run for this review.
+* ``ldw_fifo`` with ``IMPL`` set to ``"BANKED"`` now has no user in the RTL.
+  The waiver covers only the open ``m_address`` pin.
+* ``oid_ecc``. The single flip left in the entry of ``keys[0]`` was never
+  checked on a second read. The later steps count events exactly, so a key
+  that shares that row made the count one too high, and flipping the bit back
+  removes only that. The rule itself, that a corrected order-ID entry is not
+  written back and is reported again on every read, was not checked by any
+  test. ``oid_ecc_burst`` reads corrected entries again in its last lookups
+  but does not count events there. ``oid_ecc_repeat`` now checks it.
+
+One finding is in the testbench, not in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - The queue tests call ``$assertoff(0, u_dut.u_delq.u_queue)`` to quiet
+       the FIFO checker while a queue word is damaged on purpose. Verilator
+       5.052 ignores the scope and turns off every assertion of the
+       simulation. In a two-instance example where the first instance is
+       named and the assertion of the second fails in every cycle, nothing
+       is reported until ``$asserton``. So in ``oid_queue_ecc``,
+       ``oid_queue_burst``, ``oid_queue_address`` and
+       ``oid_queue_address_skip`` the order-ID checker and all FIFO checkers
+       are off from before the burst until the queue has drained, which in
+       ``oid_queue_address_skip`` is nearly the whole test.
+     - Low
+     - Not fixed in those tests. The new queue tests turn assertions off
+       only once the damaged word is in its bank and on again as soon as it
+       has drained, so the checkers watch the burst and the wrap.
+     - ``oid_queue_address_wrap``, ``oid_queue_address_conflict``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Case reached
+     - Result
+   * - ``oid_queue_address_wrap``
+     - 320 rows from the walk port back up into the banks. Once the write
+       pointer has wrapped to 1 with the read pointer at 42, slot 0 at bank
+       1, row 127 and slot 1 at bank 0, row 0 are damaged. They are logged
+       at 255 and then at 0.
+     - PASS
+   * - ``oid_queue_address_conflict``
+     - 96 rows. The first fetch held back by a push to its bank after the
+       write pointer has reached 16 is entry 4. Slot 2 of that word is
+       damaged in the cycle it waits and logged at 4.
+     - PASS
+   * - ``oid_queue_address_reset``
+     - Reset while a row waits in front of a full queue (write pointer 46,
+       read pointer 50), then the case of ``oid_queue_address``. Row 6 of 16
+       is the first in a bank and is logged at 0.
+     - PASS
+   * - ``oid_ecc_repeat``
+     - A single flip in one order-ID entry, then three lookups from both
+       ports. Each one gives one corrected event, and the stored word keeps
+       its flip. After the bit is flipped back a lookup gives no event.
+     - PASS
+
+In a separate copy of the RTL the event address was taken from ``a_seq``
+again, as before the fix. All five address tests fail there. For example,
+``oid_queue_address_wrap`` logs the two words at 5 and 6, because six rows
+skipped the banks, and ``oid_queue_address_conflict`` logs entry 4 at 10.
+Every order-ID unit test passes with the new tests in place, and the
+order-ID testbench passes the format check. ``make lint-format`` as a whole
+fails on the update testbench (``tb_ldw_update.sv``), which this review does
+not touch. The top-level tests, the mutants, formal, synthesis and layout
+were not run for this review.

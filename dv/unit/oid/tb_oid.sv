@@ -1581,6 +1581,198 @@ module tb_oid;
     check_all_keys(keys);
   endtask
 
+  // A corrected entry is left as it is, so every read reports it again
+  task automatic test_ecc_repeat();
+    oid_key_t keys[$];
+    logic [CODE_W-1:0] damaged;
+    int way;
+    int entry;
+    int row_index;
+
+    insert_random(16, 1'b0, keys);
+    wait_idle();
+
+    void'(locate(keys[0], way, entry, row_index));
+    flip_bit(way, entry, row_index, 17);
+    damaged = read_codeword(way, entry, row_index);
+    for (int n = 0; n < 3; n++) begin
+      env.send(n % 2, OID_LOOKUP, keys[0], '0);
+      wait_idle();
+      expect_event(1'b0, keys[0].instrument, $sformatf("read %0d of a corrected entry", n + 1));
+      if (read_codeword(way, entry, row_index) != damaged) begin
+        env.error($sformatf("corrected entry written back after read %0d", n + 1));
+      end
+    end
+
+    // Clean again
+    flip_bit(way, entry, row_index, 17);
+    env.send(PORT_UPD, OID_LOOKUP, keys[0], '0);
+    wait_idle();
+    if (env.events.size() != 0) env.error("ECC event after the flip was undone");
+    check_all_keys(keys);
+  endtask
+
+  // The simulator ignores the scope of $assertoff and turns every assertion
+  // off, so we keep them off only while a damaged word is in the queue
+  int damaged_drains;
+
+  always @(posedge clk) begin
+    if (u_dut.u_delq.a_new && u_dut.u_delq.a_corrected != '0) damaged_drains++;
+  end
+
+  task automatic checks_on_after_drain(int count);
+    while (damaged_drains < count && (u_dut.u_delq.pop_valid || u_dut.u_delq.a_valid ||
+                                      !env.idle())) begin
+      @(negedge clk);
+    end
+    $asserton(0, u_dut.u_delq.u_queue);
+  endtask
+
+  // Events of the delete queue, each checked against the word that was damaged
+  function automatic void expect_queue_events(string what, int addresses[$], oid_delete_t words[$]);
+    foreach (env.events[i]) begin
+      $display("%s: event RAM %0d address %0d uncorrectable %0b instrument %0d", what,
+               env.events[i].ram_id, env.events[i].address, env.events[i].uncorrectable,
+               env.events[i].instrument);
+    end
+    if (env.events.size() != addresses.size()) begin
+      env.error($sformatf(
+                "%s: %0d ECC events, expected %0d", what, env.events.size(), addresses.size()));
+    end else begin
+      foreach (addresses[i]) begin
+        if (env.events[i].ram_id != RAM_OID_DELETE || env.events[i].uncorrectable ||
+            !env.events[i].instrument_valid || env.events[i].instrument != words[i].instrument) begin
+          env.error($sformatf("%s: wrong ECC event %p", what, env.events[i]));
+        end else if (32'(env.events[i].address) != addresses[i]) begin
+          env.error($sformatf(
+                    "%s: word at bank %0d, row %0d logged at address %0d, expected %0d",
+                    what,
+                    addresses[i] % 2,
+                    addresses[i] / 2,
+                    env.events[i].address,
+                    addresses[i]
+                    ));
+        end
+      end
+    end
+    env.events.delete();
+  endfunction
+
+  // Words on both sides of the pointer wrap. We wait until entry 0 has been
+  // written again while the last entry is still in its bank, then damage
+  // both (bank 1, last row and bank 0, row 0).
+  task automatic test_queue_address_wrap();
+    oid_key_t keys[$];
+    oid_delete_t words[$];
+    int addresses[$];
+    bit wrapped;
+
+    insert_random(32, 1'b1, keys);
+    wait_idle();
+    for (int r = 0; r < OID_DELETE_ROWS + 64; r++) env.send_delete_row(0, cycle_row(keys, 4 * r));
+
+    wrapped = 1'b0;
+    while (!wrapped) begin
+      @(negedge clk);
+      wrapped = u_dut.u_delq.u_queue.stored_count != '0 &&
+          u_dut.u_delq.u_queue.write_pointer != '0 &&
+          u_dut.u_delq.u_queue.read_pointer >= u_dut.u_delq.u_queue.write_pointer;
+    end
+    $display("queue_address_wrap: write pointer %0d, read pointer %0d",
+             u_dut.u_delq.u_queue.write_pointer, u_dut.u_delq.u_queue.read_pointer);
+
+    damaged_drains = 0;
+    $assertoff(0, u_dut.u_delq.u_queue);
+    words.push_back(queue_word(1, QUEUE_BANK_ROWS - 1) [0+:DELETE_W]);
+    addresses.push_back(OID_DELETE_ROWS - 1);
+    queue_flip(1, QUEUE_BANK_ROWS - 1, 9);
+    words.push_back(queue_word(0, 0) [DELETE_CODE_W+:DELETE_W]);
+    addresses.push_back(0);
+    queue_flip(0, 0, DELETE_CODE_W + 9);
+    checks_on_after_drain(2);
+    wait_idle();
+
+    expect_queue_events("queue_address_wrap", addresses, words);
+    watch_report("queue_address_wrap");
+    check_all_keys(keys);
+  endtask
+
+  // Fetch held back by a push to the same bank, sampled before the edge
+  bit conflict_armed;
+  bit conflict_seen;
+  int conflict_pointer;
+
+  always @(posedge clk) begin
+    if (conflict_armed && !conflict_seen && u_dut.u_delq.u_queue.bank_push &&
+        u_dut.u_delq.u_queue.stored_count != '0 && u_dut.u_delq.u_queue.stage_room &&
+        u_dut.u_delq.u_queue.write_pointer[0] == u_dut.u_delq.u_queue.read_pointer[0]) begin
+      conflict_seen <= 1'b1;
+      conflict_pointer <= int'(u_dut.u_delq.u_queue.read_pointer);
+    end
+  end
+
+  // The word whose fetch lost its bank to a push is damaged in the cycle it
+  // waits, and must be logged at its own entry
+  task automatic test_queue_address_conflict();
+    oid_key_t keys[$];
+    logic [SLOT_COUNT*DELETE_CODE_W-1:0] word;
+    oid_delete_t words[$];
+    int addresses[$];
+
+    insert_random(32, 1'b1, keys);
+    wait_idle();
+    for (int r = 0; r < 96; r++) env.send_delete_row(0, cycle_row(keys, 4 * r));
+
+    // Past the first rows, so the entry differs from the row count
+    while (u_dut.u_delq.u_queue.write_pointer < 16) @(negedge clk);
+    conflict_seen  = 1'b0;
+    conflict_armed = 1'b1;
+    while (!conflict_seen && !env.idle()) @(negedge clk);
+    conflict_armed = 1'b0;
+
+    if (!conflict_seen) begin
+      env.error("no fetch was held back by a push to the same bank");
+    end else if (int'(u_dut.u_delq.u_queue.read_pointer) != conflict_pointer) begin
+      env.error($sformatf("held fetch of entry %0d went ahead", conflict_pointer));
+    end else begin
+      $display("queue_address_conflict: fetch of entry %0d held, write pointer %0d",
+               conflict_pointer, u_dut.u_delq.u_queue.write_pointer);
+      word = queue_word(conflict_pointer % 2, conflict_pointer / 2);
+      words.push_back(word[2*DELETE_CODE_W+:DELETE_W]);
+      addresses.push_back(conflict_pointer);
+      damaged_drains = 0;
+      $assertoff(0, u_dut.u_delq.u_queue);
+      queue_flip(conflict_pointer % 2, conflict_pointer / 2, 2 * DELETE_CODE_W + 9);
+      checks_on_after_drain(1);
+    end
+    wait_idle();
+
+    expect_queue_events("queue_address_conflict", addresses, words);
+    watch_report("queue_address_conflict");
+    check_all_keys(keys);
+  endtask
+
+  // A reset in front of a full queue leaves the pointers and the output
+  // stage mid-burst. The first banked word after it is again bank 0, row 0.
+  task automatic test_queue_address_reset();
+    oid_key_t keys[$];
+
+    insert_random(32, 1'b1, keys);
+    wait_idle();
+    for (int r = 0; r < OID_DELETE_ROWS + 64; r++) env.send_delete_row(0, cycle_row(keys, 4 * r));
+    while (!row_held) @(negedge clk);
+    $display("queue_address_reset: reset at write pointer %0d, read pointer %0d",
+             u_dut.u_delq.u_queue.write_pointer, u_dut.u_delq.u_queue.read_pointer);
+    if (u_dut.u_delq.u_queue.write_pointer == '0 && u_dut.u_delq.u_queue.read_pointer == '0) begin
+      env.error("bank pointers still at 0 before the reset");
+    end
+    reset_dut(3);
+    wait_clear();
+    env.events.delete();
+
+    test_queue_address();
+  endtask
+
   // -------------------------------------------------------------------------
 
   initial begin
@@ -1657,6 +1849,19 @@ module tb_oid;
       "queue_address_skip": begin
         queue_watch = 1'b1;
         test_queue_address_skip();
+      end
+      "ecc_repeat": test_ecc_repeat();
+      "queue_address_wrap": begin
+        queue_watch = 1'b1;
+        test_queue_address_wrap();
+      end
+      "queue_address_conflict": begin
+        queue_watch = 1'b1;
+        test_queue_address_conflict();
+      end
+      "queue_address_reset": begin
+        queue_watch = 1'b1;
+        test_queue_address_reset();
       end
       default: $fatal(1, "FAIL unknown test %s", scenario);
     endcase

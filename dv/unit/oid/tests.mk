@@ -34,7 +34,8 @@ $(call add_tb,tb_oid,tb_oid,$(OID_TB_FILES),$(OID_TB_FLAGS))
 $(call add_tb,tb_oid_tiny,tb_oid,$(OID_TB_FILES),$(OID_TB_FLAGS) -GOID_ROWS=4)
 $(call add_tb,tb_oid_full,tb_oid,$(OID_TB_FILES),$(OID_TB_FLAGS) -GOID_ROWS=16384 -GINSTR_COUNT=256)
 
-OID_TESTS := basic random collide ecc queue_ecc reset rate ecc_contain ecc_burst queue_burst
+OID_TESTS := basic random collide ecc queue_ecc reset rate ecc_contain ecc_burst queue_burst \
+  ecc_repeat
 
 $(call add_tests,oid,tb_oid,$(OID_TESTS))
 $(call add_test,oid_random_seed2,tb_oid,+seed=2 +test=random)
@@ -46,7 +47,7 @@ $(call add_test,oid_random_tiny_seed2,tb_oid_tiny,+seed=2 +test=random_tiny)
 
 # Delete queue under load, with the queue scoreboard on
 OID_QUEUE_TESTS := queue_hold queue_marker queue_reset queue_rate queue_address \
-  queue_address_skip
+  queue_address_skip queue_address_wrap queue_address_conflict queue_address_reset
 
 $(call add_tests,oid,tb_oid,$(OID_QUEUE_TESTS))
 $(call add_test,oid_random_watch,tb_oid,+seed=1 +test=random +watch)
