@@ -2870,14 +2870,15 @@ module tb_ldw_update;
       tokens.push_back(message(MSG_CANCEL, 8'd55, 64'd5500, SIDE_BUY, ORD_LIMIT, 0, 0));
       for (int n = 0; n < 6; n++) begin
         add_wait(instr_t'(56 + n), 64'(5600 + n), SIDE_BUY, ORD_LIMIT, 32'd100, 32'(n + 1));
-        tokens.push_back(message(MSG_CANCEL, instr_t'(56 + n), 64'(5600 + n), SIDE_BUY,
-                                 ORD_LIMIT, 0, 0));
+        tokens.push_back(message(
+                         MSG_CANCEL, instr_t'(56 + n), 64'(5600 + n), SIDE_BUY, ORD_LIMIT, 0, 0));
         instruments.push_back(instr_t'(56 + n));
         prices.push_back(32'd100);
       end
       held_write_round("cancel burst", tokens, instruments, prices);
-      $display("free_write_order: at most %0d contexts waited together, longest free wait %0d cycles",
-               overlap_peak, free_wait_peak);
+      $display(
+          "free_write_order: at most %0d contexts waited together, longest free wait %0d cycles",
+          overlap_peak, free_wait_peak);
     end
 
     // The same for requeues. The non-crossing one deletes the old level and
@@ -2924,7 +2925,7 @@ module tb_ldw_update;
       for (int n = 0; n < 4; n++) begin
         add_wait(instr_t'(56 + n), 64'(5600 + n), SIDE_BUY, ORD_LIMIT, 32'd100, 32'(n + 1));
       end
-      write_hold_from = -1;
+      write_hold_from  = -1;
       write_hold_armed = 1'b1;
       send(MSG_CANCEL, 8'd50, 64'd5000, SIDE_BUY, ORD_LIMIT, 0, 0);
       for (int n = 0; n < 4; n++) begin
