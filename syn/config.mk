@@ -77,7 +77,9 @@ export PRE_GLOBAL_ROUTE_TCL = $(LDW_ROOT)/syn/reach_hook.tcl
 endif
 
 ifeq ($(LDW_PART),update_context)
-# Global routing left 22 units of overflow at the pin edges of this
-# port-heavy partition and suggested a lower layer adjustment
-export ROUTING_LAYER_ADJUSTMENT = 0.18
+# The platform's FASTROUTE_TCL fixes the layer adjustment at 0.25 and
+# ROUTING_LAYER_ADJUSTMENT is never read, so this partition has a routing
+# script of its own. Its overflow was one track per gcell behind the left
+# edge, where a pin sits on every M4 and M6 track.
+export FASTROUTE_TCL = $(LDW_ROOT)/syn/update_context_fastroute.tcl
 endif
