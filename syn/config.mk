@@ -85,9 +85,8 @@ export PRE_GLOBAL_ROUTE_TCL = $(LDW_ROOT)/syn/route_hook.tcl
 endif
 
 ifeq ($(LDW_PART),update_context)
-# The platform's FASTROUTE_TCL fixes the layer adjustment at 0.25 and
-# ROUTING_LAYER_ADJUSTMENT is never read, so this partition has a routing
-# script of its own. Its overflow was one track per gcell behind the left
-# edge, where a pin sits on every M4 and M6 track.
-export FASTROUTE_TCL = $(LDW_ROOT)/syn/update_context_fastroute.tcl
+# Global routing left 22 units of overflow, one track per gcell behind the
+# left edge, where a pin sits on every M4 and M6 track
+export FASTROUTE_TCL = $(LDW_ROOT)/syn/fastroute.tcl
+export ROUTING_LAYER_ADJUSTMENT = 0.10
 endif
