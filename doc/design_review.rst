@@ -1039,10 +1039,21 @@ One finding is in the testbench, not in the RTL.
        are off from before the burst until the queue has drained, which in
        ``oid_queue_address_skip`` is nearly the whole test.
      - Low
-     - Not fixed in those tests. The new queue tests turn assertions off
-       only once the damaged word is in its bank and on again as soon as it
-       has drained, so the checkers watch the burst and the wrap.
-     - ``oid_queue_address_wrap``, ``oid_queue_address_conflict``
+     - Fixed in the testbench. Every test that damages a queue word now
+       turns assertions off just before the first flip and on again once
+       each damaged word has been popped (a popped word with a corrected or
+       uncorrectable slot is counted, and the wait also ends if the queue
+       runs empty). The checkers now watch the rows going in for
+       ``oid_queue_ecc``, ``oid_queue_burst``, ``oid_queue_address`` and
+       ``oid_queue_address_skip``, and the lone rows of the last one. In
+       ``oid_queue_burst`` the damaged rows are the last 16 in the queue, so
+       the live deletes ahead of them still drain with assertions off.
+       ``oid_queue_address_reset`` runs the case of ``oid_queue_address``
+       and gets the same window. All 31 order-ID unit tests were run again
+       and pass, and no checker fired in the cycles that are now checked.
+     - ``oid_queue_ecc``, ``oid_queue_burst``, ``oid_queue_address``,
+       ``oid_queue_address_skip``, ``oid_queue_address_wrap``,
+       ``oid_queue_address_conflict``, ``oid_queue_address_reset``
 
 .. list-table::
    :header-rows: 1

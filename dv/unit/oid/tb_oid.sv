@@ -1087,6 +1087,25 @@ module tb_oid;
     return 1'b0;
   endfunction
 
+  // The simulator ignores the scope of $assertoff and turns every assertion
+  // off, so we keep them off only while a damaged word is in the queue
+  int damaged_drains;
+
+  always @(posedge clk) begin
+    if (u_dut.u_delq.a_new &&
+        (u_dut.u_delq.a_corrected != '0 || u_dut.u_delq.a_uncorrectable != '0)) begin
+      damaged_drains++;
+    end
+  end
+
+  task automatic checks_on_after_drain(int count);
+    while (damaged_drains < count && (u_dut.u_delq.pop_valid || u_dut.u_delq.a_valid ||
+                                      !env.idle())) begin
+      @(negedge clk);
+    end
+    $asserton(0, u_dut.u_delq.u_queue);
+  endtask
+
   task automatic test_queue_ecc();
     oid_key_t keys[$];
     oid_delete_row_t rows[$];
@@ -1098,15 +1117,15 @@ module tb_oid;
     insert_random(48, 1'b1, keys);
     wait_idle();
 
-    // The FIFO checker compares data bit for bit, so it is off while the
-    // queue RAM is damaged on purpose
-    $assertoff(0, u_dut.u_delq.u_queue);
     for (int r = 0; r < 12; r++) begin
       rows.push_back(delete_row(keys, r * SLOT_COUNT));
       env.send_delete_row(0, rows[r]);
     end
     while (env.del_to_send[0].size() != 0 || env.del_offering[0]) @(negedge clk);
 
+    // The FIFO checker compares data bit for bit
+    damaged_drains = 0;
+    $assertoff(0, u_dut.u_delq.u_queue);
     if (!find_queued(rows[11][0], 0, bank, row_index)) begin
       env.error("last queued row not found in the queue RAM");
     end else begin
@@ -1122,8 +1141,8 @@ module tb_oid;
 
     // The instrument of the lost delete must not stay busy
     env.send(PORT_UPD, OID_LOOKUP, {rows[11][0].instrument, rows[11][0].order_id}, '0);
+    checks_on_after_drain(2);
     wait_idle();
-    $asserton(0, u_dut.u_delq.u_queue);
 
     corrected_events = 0;
     lost_events = 0;
@@ -1159,13 +1178,13 @@ module tb_oid;
     int bank;
     int row_index;
     int flipped;
+    int damaged_rows;
     int queue_events;
     int held;
 
     insert_random(64, 1'b1, keys);
     wait_idle();
 
-    $assertoff(0, u_dut.u_delq.u_queue);
     for (int r = 0; r < 16; r++) env.send_delete_row(0, delete_row(keys, r * SLOT_COUNT));
     for (int r = 0; r < 16; r++) begin
       oid_delete_row_t row;
@@ -1182,13 +1201,19 @@ module tb_oid;
     end
 
     flipped = 0;
+    damaged_rows = 0;
+    damaged_drains = 0;
+    $assertoff(0, u_dut.u_delq.u_queue);
     foreach (filler[r]) begin
+      bit row_damaged = 1'b0;
       for (int s = 0; s < SLOT_COUNT; s++) begin
         if (find_queued(filler[r][s], s, bank, row_index)) begin
           queue_flip(bank, row_index, s * DELETE_CODE_W + 11);
           flipped++;
+          row_damaged = 1'b1;
         end
       end
+      if (row_damaged) damaged_rows++;
     end
     if (flipped != 64) env.error($sformatf("only %0d damaged deletes still queued", flipped));
 
@@ -1197,8 +1222,8 @@ module tb_oid;
       @(posedge clk);
       if (u_dut.u_delq.pop_valid && !u_dut.delq_event_room) held++;
     end
+    checks_on_after_drain(damaged_rows);
     wait_idle();
-    $asserton(0, u_dut.u_delq.u_queue);
 
     queue_events = 0;
     foreach (env.events[i]) begin
@@ -1460,7 +1485,6 @@ module tb_oid;
 
     insert_random(64, 1'b1, keys);
     wait_idle();
-    $assertoff(0, u_dut.u_delq.u_queue);
     for (int r = 0; r < 16; r++) begin
       rows.push_back(delete_row(keys, r * SLOT_COUNT));
       env.send_delete_row(0, rows[r]);
@@ -1478,9 +1502,11 @@ module tb_oid;
       end
     end
     if (!found) env.error("the word at bank 0, row 0 is none of the rows sent");
+    damaged_drains = 0;
+    $assertoff(0, u_dut.u_delq.u_queue);
     queue_flip(0, 0, 9);
+    checks_on_after_drain(1);
     wait_idle();
-    $asserton(0, u_dut.u_delq.u_queue);
 
     foreach (env.events[i]) begin
       $display("queue_address: event RAM %0d address %0d uncorrectable %0b", env.events[i].ram_id,
@@ -1515,7 +1541,6 @@ module tb_oid;
 
     insert_random(128, 1'b1, keys);
     wait_idle();
-    $assertoff(0, u_dut.u_delq.u_queue);
 
     // Lone rows
     for (int r = 0; r < 4; r++) begin
@@ -1555,10 +1580,12 @@ module tb_oid;
       expected_address = 2 * target_row + 1;
       $display("queue_address_skip: burst row %0d (row %0d since reset) damaged at bank 1, row %0d",
                target, single.size() + target, target_row);
+      damaged_drains = 0;
+      $assertoff(0, u_dut.u_delq.u_queue);
       queue_flip(1, target_row, 9);
+      checks_on_after_drain(1);
     end
     wait_idle();
-    $asserton(0, u_dut.u_delq.u_queue);
 
     foreach (env.events[i]) begin
       $display("queue_address_skip: event RAM %0d address %0d uncorrectable %0b",
@@ -1610,22 +1637,6 @@ module tb_oid;
     wait_idle();
     if (env.events.size() != 0) env.error("ECC event after the flip was undone");
     check_all_keys(keys);
-  endtask
-
-  // The simulator ignores the scope of $assertoff and turns every assertion
-  // off, so we keep them off only while a damaged word is in the queue
-  int damaged_drains;
-
-  always @(posedge clk) begin
-    if (u_dut.u_delq.a_new && u_dut.u_delq.a_corrected != '0) damaged_drains++;
-  end
-
-  task automatic checks_on_after_drain(int count);
-    while (damaged_drains < count && (u_dut.u_delq.pop_valid || u_dut.u_delq.a_valid ||
-                                      !env.idle())) begin
-      @(negedge clk);
-    end
-    $asserton(0, u_dut.u_delq.u_queue);
   endtask
 
   // Events of the delete queue, each checked against the word that was damaged
