@@ -663,6 +663,39 @@ class ldw_test_reanchor_covered extends ldw_test;
   endtask
 endclass
 
+// A re-anchor written while the mass cancel ahead of it still sits in the
+// ingress FIFO. Five mass cancels on an empty instrument hold the four filters
+// and the dispatch input, so the next message waits in the skid and the mass
+// cancel on instrument 3 waits in the ingress. The mass cancel arrived first,
+// so its covered sells must not count against the new band.
+class ldw_test_reanchor_behind_ingress extends ldw_test;
+  function new(ldw_env env);
+    super.new(env, "reanchor_behind_ingress");
+  endfunction
+
+  task body();
+    int latency;
+    env.write_instrument(3, STATE_HALTED, SCOPE_PARTICIPANT);
+    env.commit(latency);
+    env.wait_cycles(env.lag + 1);
+
+    // Sells below the new band
+    for (int i = 0; i < 50; i++) begin
+      env.send(builder.add(3, 64'(1 + i), SIDE_SELL, 32'(10 + i), 5, 1));
+      while (env.ingress.pending.size() > 8) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+
+    // Fill the filters, then back the dispatch input up into the ingress
+    for (int i = 0; i < 5; i++) env.send(builder.mass_cancel(0, SCOPE_INSTRUMENT, 0));
+    env.send(builder.cancel(1, 999));
+    env.send(builder.mass_cancel(3, SCOPE_PARTICIPANT, 1));
+    while (env.ingress.busy()) @(posedge env.ctrl.clk);
+    env.reanchor(3, SIDE_SELL, 100);
+    env.settle();
+  endtask
+endclass
+
 // Bursts on an instrument and a participant whose tables change, with the
 // commit written at a later cycle of each burst, so the boundary falls
 // between different pairs of messages
@@ -762,11 +795,12 @@ class ldw_test_requeue_totals extends ldw_test;
 endclass
 
 function automatic ldw_test make_random_test(string name, ldw_env env);
-  ldw_test_random_all       random_all;
-  ldw_test_reanchor_covered reanchor_covered;
-  ldw_test_commit_traffic   commit_traffic;
-  ldw_test_commit_boundary  commit_boundary;
-  ldw_test_requeue_totals   requeue_totals;
+  ldw_test_random_all              random_all;
+  ldw_test_reanchor_covered        reanchor_covered;
+  ldw_test_reanchor_behind_ingress reanchor_behind_ingress;
+  ldw_test_commit_traffic          commit_traffic;
+  ldw_test_commit_boundary         commit_boundary;
+  ldw_test_requeue_totals          requeue_totals;
   case (name)
     "random_all": begin
       random_all = new(env);
@@ -787,6 +821,10 @@ function automatic ldw_test make_random_test(string name, ldw_env env);
     "reanchor_covered": begin
       reanchor_covered = new(env);
       return reanchor_covered;
+    end
+    "reanchor_behind_ingress": begin
+      reanchor_behind_ingress = new(env);
+      return reanchor_behind_ingress;
     end
     default: return null;
   endcase

@@ -93,6 +93,9 @@ top_requeue_same_totals_ARGS := +seed=1 +test=requeue_same_totals
 TESTS += top_reanchor_covered
 top_reanchor_covered_TB := tb_ldw_top
 top_reanchor_covered_ARGS := +seed=1 +test=reanchor_covered
+TESTS += top_reanchor_behind_ingress
+top_reanchor_behind_ingress_TB := tb_ldw_top
+top_reanchor_behind_ingress_ARGS := +seed=1 +test=reanchor_behind_ingress
 
 # Long run, outside CI: make test-top_random_all_long LONG=1
 ifdef LONG
