@@ -9,8 +9,10 @@ module ldw_cfg
     // Reduced sizes shadow the package's full sizes on purpose
     /* verilator lint_off VARHIDDEN */
     parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT,
-    parameter int PART_COUNT  = ldw_pkg::PART_COUNT
+    parameter int PART_COUNT = ldw_pkg::PART_COUNT,
     /* verilator lint_on VARHIDDEN */
+    parameter int INGRESS_DEPTH = 4,
+    localparam int HELD_W = $clog2(INGRESS_DEPTH + 1)
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -58,6 +60,8 @@ module ldw_cfg
     input  seq_t                                   gap_sequence,
     input  logic               [              3:0] msg_count,
     input  seq_t                                   last_sequence,
+    input  logic               [       HELD_W-1:0] held_count,
+    input  logic                                   held_left,
     input  logic                                   rpt_snoop_valid,
     input  rec_beat_t                              rpt_snoop_beat
 );
@@ -380,7 +384,26 @@ module ldw_cfg
     end
   end
 
-  assign reanchor.cmd_valid = reanchor_busy && !reanchor_sent && clear_done;
+  // Messages ahead of the re-anchor. A message complete in the ingress at the
+  // GO write must enter dispatch first, so we load the ingress count at the
+  // write and send the command once that many have left. Messages taken
+  // later are not counted and cannot hold the command back.
+  logic [HELD_W-1:0] ahead;
+  logic [HELD_W-1:0] ahead_now;
+
+  assign ahead_now = ahead - HELD_W'(held_left && ahead != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead <= '0;
+    end else if (write_to(ADDR_REANCHOR_CTRL) && go) begin
+      ahead <= held_count;
+    end else begin
+      ahead <= ahead_now;
+    end
+  end
+
+  assign reanchor.cmd_valid = reanchor_busy && !reanchor_sent && clear_done && ahead_now == '0;
 
   // Storage loss counters. They saturate rather than wrap, and COUNTER_CLEAR
   // leaves them alone.

@@ -24,6 +24,8 @@ module ldw_cfg_checker
     input reanchor_cmd_t                   cmd,
     input logic                            result_valid,
     input logic                            reanchor_busy,
+    input int                              ahead,
+    input int                              held_count,
     input logic          [            4:0] errlog_count
 );
 
@@ -55,6 +57,10 @@ module ldw_cfg_checker
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> clear_done);
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> reanchor_busy);
 
+  // Messages counted ahead are still in the ingress
+  assert property (@(posedge clk) disable iff (!rst_n) ahead <= held_count);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead != 0 |-> reanchor_busy);
+
   // Error log bound
   assert property (@(posedge clk) disable iff (!rst_n) errlog_count <= 5'd16);
 
@@ -83,5 +89,7 @@ bind ldw_cfg ldw_cfg_checker u_cfg_checker (
     .cmd           (reanchor.cmd),
     .result_valid  (reanchor.result_valid),
     .reanchor_busy (reanchor_busy),
+    .ahead         (int'(ahead_now)),
+    .held_count    (int'(held_count)),
     .errlog_count  (u_errlog.count)
 );

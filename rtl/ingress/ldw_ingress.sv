@@ -9,9 +9,10 @@ module ldw_ingress
     // Reduced sizes shadow the package's full sizes on purpose
     /* verilator lint_off VARHIDDEN */
     parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT,
-    parameter int PART_COUNT  = ldw_pkg::PART_COUNT,
+    parameter int PART_COUNT = ldw_pkg::PART_COUNT,
     /* verilator lint_on VARHIDDEN */
-    parameter int FIFO_DEPTH  = 4
+    parameter int FIFO_DEPTH = 4,
+    localparam int HELD_W = $clog2(FIFO_DEPTH + 1)
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -26,7 +27,9 @@ module ldw_ingress
     output logic                                sequence_gap,
     output seq_t                                gap_sequence,
     output logic             [             3:0] msg_count,
-    output seq_t                                last_sequence
+    output seq_t                                last_sequence,
+    output logic             [      HELD_W-1:0] held_count,
+    output logic                                held_left
 );
 
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -243,5 +246,23 @@ module ldw_ingress
   );
 
   assign msg_out.msg = parsed_msg_t'(fifo_head);
+
+  // Complete messages held, for the re-anchor order in cfg. Both outputs are
+  // registers because cfg sits in another partition. held_count leaves out a
+  // message whose last beat is taken in the current cycle, and held_left
+  // flags a message that went to dispatch in the previous cycle.
+  logic held_pop;
+
+  assign held_pop = msg_out.valid && msg_out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      held_left  <= 1'b0;
+    end else begin
+      held_count <= held_count + HELD_W'(message_end) - HELD_W'(held_pop);
+      held_left  <= held_pop;
+    end
+  end
 
 endmodule

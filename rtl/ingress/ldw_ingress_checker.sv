@@ -12,7 +12,9 @@ module ldw_ingress_checker
     input logic        check_valid,
     input logic        fifo_push_ready,
     input logic        framing_error,
-    input logic        sequence_gap
+    input logic        sequence_gap,
+    input int          committed,
+    input int          held_count
 );
 
   // Port closed until the clear
@@ -32,6 +34,9 @@ module ldw_ingress_checker
       msg_valid && msg.reject == RJ_INSTRUMENT |-> msg.unordered);
   assert property (@(posedge clk) disable iff (!rst_n) !(framing_error && sequence_gap));
 
+  // Held count against the pipeline and FIFO
+  assert property (@(posedge clk) disable iff (!rst_n) held_count == committed);
+
 endmodule
 
 bind ldw_ingress ldw_ingress_checker u_ingress_checker (
@@ -45,5 +50,7 @@ bind ldw_ingress ldw_ingress_checker u_ingress_checker (
     .check_valid      (check_valid),
     .fifo_push_ready  (fifo_push_ready),
     .framing_error    (framing_error),
-    .sequence_gap     (sequence_gap)
+    .sequence_gap     (sequence_gap),
+    .committed        (int'(committed)),
+    .held_count       (int'(held_count))
 );

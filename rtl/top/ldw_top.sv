@@ -54,6 +54,7 @@ module ldw_top
   // The report takes one producer beat per cycle, so two lanes see every
   // mass-cancel record at the moment it is accepted
   localparam int SEEN_LANES = RECORDS_PER_BEAT;
+  localparam int INGRESS_DEPTH = 4;
 
   // Unit interfaces
   ldw_msg_if msg_path ();
@@ -89,24 +90,26 @@ module ldw_top
   ldw_ecc_if bucket_ecc ();
 
   // Side signals
-  filter_t                    filters            [FILTER_COUNT];
-  logic                       oid_clear_done;
-  logic                       level_clear_done;
-  logic                       bucket_clear_done;
-  logic                       clear_done;
-  logic                       oid_lost;
-  logic                       background_loss;
-  logic      [    BUCKET_W:0] free_count;
-  gen_t                       generation;
-  logic                       framing_error;
-  logic                       sequence_gap;
-  seq_t                       gap_sequence;
-  logic      [           3:0] msg_count;
-  seq_t                       last_sequence;
-  logic                       rpt_snoop_valid;
-  rec_beat_t                  rpt_snoop_beat;
-  logic      [SEEN_LANES-1:0] mc_seen_valid;
-  gen_t      [SEEN_LANES-1:0] mc_seen_generation;
+  filter_t                                 filters            [FILTER_COUNT];
+  logic                                    oid_clear_done;
+  logic                                    level_clear_done;
+  logic                                    bucket_clear_done;
+  logic                                    clear_done;
+  logic                                    oid_lost;
+  logic                                    background_loss;
+  logic      [                 BUCKET_W:0] free_count;
+  gen_t                                    generation;
+  logic                                    framing_error;
+  logic                                    sequence_gap;
+  seq_t                                    gap_sequence;
+  logic      [                        3:0] msg_count;
+  seq_t                                    last_sequence;
+  logic      [$clog2(INGRESS_DEPTH+1)-1:0] ingress_held;
+  logic                                    ingress_left;
+  logic                                    rpt_snoop_valid;
+  rec_beat_t                               rpt_snoop_beat;
+  logic      [             SEEN_LANES-1:0] mc_seen_valid;
+  gen_t      [             SEEN_LANES-1:0] mc_seen_generation;
 
   assign clear_done = oid_clear_done && level_clear_done && bucket_clear_done;
 
@@ -119,7 +122,8 @@ module ldw_top
   // Message front
   ldw_ingress #(
       .INSTR_COUNT(INSTR_COUNT),
-      .PART_COUNT (PART_COUNT)
+      .PART_COUNT (PART_COUNT),
+      .FIFO_DEPTH (INGRESS_DEPTH)
   ) u_ingress (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -134,7 +138,9 @@ module ldw_top
       .sequence_gap     (sequence_gap),
       .gap_sequence     (gap_sequence),
       .msg_count        (msg_count),
-      .last_sequence    (last_sequence)
+      .last_sequence    (last_sequence),
+      .held_count       (ingress_held),
+      .held_left        (ingress_left)
   );
 
   ldw_dispatch u_dispatch (
@@ -151,8 +157,9 @@ module ldw_top
   );
 
   ldw_cfg #(
-      .INSTR_COUNT(INSTR_COUNT),
-      .PART_COUNT (PART_COUNT)
+      .INSTR_COUNT  (INSTR_COUNT),
+      .PART_COUNT   (PART_COUNT),
+      .INGRESS_DEPTH(INGRESS_DEPTH)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -194,6 +201,8 @@ module ldw_top
       .gap_sequence   (gap_sequence),
       .msg_count      (msg_count),
       .last_sequence  (last_sequence),
+      .held_count     (ingress_held),
+      .held_left      (ingress_left),
       .rpt_snoop_valid(rpt_snoop_valid),
       .rpt_snoop_beat (rpt_snoop_beat)
   );
