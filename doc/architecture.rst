@@ -105,6 +105,20 @@ halt. It then waits until every mass-cancel filter opened before it has
 closed, because orders that a filter covers must not count against the new
 band, and the later messages of its instrument wait behind it.
 
+The command reaches dispatch from ``ldw_cfg``, not through the ingress, so
+cfg has to hold it until the messages that arrived before the ``GO`` write
+have left the ingress. The ingress gives cfg two registered signals:
+``held_count``, the complete messages it holds (last beat taken, not yet
+passed to dispatch), and ``held_left``, set for one cycle after a message
+went to dispatch. cfg loads ``held_count`` at the ``GO`` write and counts it
+down on ``held_left``, and ``reanchor.cmd_valid`` stays low until the count
+reaches zero. Messages leave the ingress in arrival order, so every message
+still in the ingress at that point arrived after the write. For example, with
+three messages held behind a backed-up dispatch at the write, the command is
+offered in the cycle after dispatch takes the third, and a later message
+offered in that cycle enters behind it. Messages taken after the write are never counted, so a
+stream that never pauses cannot hold the command back.
+
 Dispatch issues the oldest queued entry whose instrument is free when a tag is
 free. The tag holds the instrument until update has handed every record,
 delta and storage operation of the message to its consumer. Order-ID deletes
@@ -177,7 +191,8 @@ depends on a valid or on a ready from report or the purge in the same cycle.
 When the input register cannot move on (the queue is full, a reject record
 waits for report or a mass cancel waits for its filter), what is taken in that
 cycle goes to the skids and the readies fall in the next cycle. A re-anchor
-and a message taken together enter in that order, and the skids empty into
+and a message taken together enter in that order, which is right because cfg
+offers the command only once the messages ahead of it have left the ingress, and the skids empty into
 the input register ahead of any new arrival, so an empty skid adds no cycle.
 With update stalled, dispatch takes 19 messages: 16 in slots, one token
 waiting for update, one in the input register and one in the message skid.

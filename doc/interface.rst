@@ -718,7 +718,11 @@ Band re-anchor
 Software moves a band by writing ``REANCHOR_TARGET`` (instrument and side),
 ``REANCHOR_PRICE`` (new anchor) and then ``REANCHOR_CTRL.GO``. The command is
 sequenced into the engine like a message, behind every message that arrived
-before it, and runs when those on its instrument have finished. It is applied
+before it, and runs when those on its instrument have finished. A message
+arrives in the cycle in which its last beat is taken on ``s_axis_msg``, and
+the ``GO`` write takes effect in the cycle before ``s_axil_bvalid`` is
+asserted for it. A message whose last beat is taken in that same cycle
+arrives after the command and is sequenced behind it. It is applied
 only when the instrument's effective state at that point is halted and every
 resting order of that side lies within the new band. Otherwise it is refused
 with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes. Orders

@@ -44,6 +44,8 @@ module tb_ldw_cfg #(
   seq_t                          last_sequence;
   logic                          rpt_snoop_valid;
   rec_beat_t                     rpt_snoop_beat;
+  logic      [              2:0] held_count;
+  logic                          held_left;
 
   ldw_table_if table_bus ();
   ldw_reanchor_if reanchor_bus ();
@@ -95,6 +97,8 @@ module tb_ldw_cfg #(
       .gap_sequence   (gap_sequence),
       .msg_count      (msg_count),
       .last_sequence  (last_sequence),
+      .held_count     (held_count),
+      .held_left      (held_left),
       .rpt_snoop_valid(rpt_snoop_valid),
       .rpt_snoop_beat (rpt_snoop_beat)
   );
@@ -240,6 +244,7 @@ module tb_ldw_cfg #(
   end
 
   // Update side for the re-anchor command
+  logic             reanchor_always_ready;
   logic             reanchor_taken;
   reanchor_cmd_t    reanchor_seen;
   instr_t           reanchor_seen_instrument;
@@ -271,7 +276,7 @@ module tb_ldw_cfg #(
         reanchor_answer_delay = 6;
         reanchor_bus.cmd_ready = 1'b0;
       end else begin
-        reanchor_bus.cmd_ready = $urandom_range(0, 1);
+        reanchor_bus.cmd_ready = reanchor_always_ready || $urandom_range(0, 1);
       end
     end
   end
@@ -769,6 +774,219 @@ module tb_ldw_cfg #(
     end
   endtask
 
+  // Ingress side. Each message is held from the cycle after its last beat is
+  // taken until the cycle after it leaves, in arrival order.
+  localparam int INGRESS_DEPTH = 4;
+
+  typedef struct {
+    int arrived;
+    int left;
+  } held_msg_t;
+
+  held_msg_t ingress         [$];
+  int        ingress_head;
+  logic      arrive;
+  logic      depart;
+  int        go_cycle;
+  int        sent_cycle;
+  logic      go_written;
+  logic      bvalid_q;
+  int        same_cycle_hits;
+  int        order_trials;
+  int        trial_start;
+  int        release_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      held_left  <= 1'b0;
+      ingress.delete();
+      ingress_head = 0;
+      bvalid_q <= 1'b0;
+    end else begin
+      held_count <= held_count + 3'(arrive) - 3'(depart);
+      held_left  <= depart;
+      if (depart) ingress[ingress_head++].left = cycle;
+      if (arrive) ingress.push_back('{arrived: cycle, left: -1});
+      bvalid_q <= bvalid;
+      if (go_written && bvalid && !bvalid_q && go_cycle < 0) go_cycle = cycle - 1;
+      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready && sent_cycle < 0) sent_cycle = cycle;
+
+      // A message that arrived before GO must have left before the command
+      // is offered, because dispatch takes the command first
+      if (reanchor_bus.cmd_valid && go_cycle >= 0) begin
+        foreach (ingress[m]) begin
+          if (ingress[m].arrived < go_cycle && (ingress[m].left < 0 || ingress[m].left >= cycle))
+          begin
+            $display("ERROR re-anchor offered in cycle %0d ahead of message %0d (arrived %0d)",
+                     cycle, m, ingress[m].arrived);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int held_now();
+    return ingress.size() - ingress_head;
+  endfunction
+
+  // Lets counted messages leave one at a time with random gaps. Messages that
+  // arrived at or after GO stay until the command is sent, to show they do
+  // not hold it back.
+  task automatic drain_counted(input int max_gap);
+    int limit;
+    limit = 0;
+    while (sent_cycle < 0 && limit < 200) begin
+      @(negedge clk);
+      limit++;
+      depart = 1'b0;
+      if (held_now() == 0) continue;
+      if (ingress[ingress_head].arrived < (go_cycle < 0 ? trial_start : go_cycle) && $urandom_range(
+              0, max_gap
+          ) == 0) begin
+        depart = 1'b1;
+      end
+    end
+    @(negedge clk);
+    depart = 1'b0;
+    if (sent_cycle < 0) begin
+      $display("ERROR re-anchor never sent, %0d messages held", held_now());
+      errors++;
+    end
+  endtask
+
+  task automatic drain_all();
+    while (held_now() != 0) begin
+      depart = 1'b1;
+      @(negedge clk);
+      depart = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  // The command must follow the last counted message closely once the
+  // dispatch side is always ready
+  task automatic check_sent(input int trial, input int start);
+    int last_counted;
+    last_counted = start;
+    foreach (ingress[m]) begin
+      if (ingress[m].arrived < go_cycle && ingress[m].left > last_counted) begin
+        last_counted = ingress[m].left;
+      end
+    end
+    if (sent_cycle < 0 || (reanchor_always_ready && sent_cycle > last_counted + 3)) begin
+      $display("ERROR trial %0d: re-anchor sent in cycle %0d, last counted message left in %0d",
+               trial, sent_cycle, last_counted);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_result();
+    logic [31:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      read_value(16'h0038, data);
+      polls++;
+    end while (data[0] && polls < 50);
+    if (data[0]) begin
+      $display("ERROR re-anchor still busy");
+      errors++;
+    end
+  endtask
+
+  // GO with N complete messages held, and one message whose last beat is
+  // taken a few cycles either side of the GO write
+  task automatic order_trial(input int trial, input int ahead, input int offset);
+    logic [1:0] resp;
+    go_cycle   = -1;
+    sent_cycle = -1;
+    go_written = 1'b0;
+    ingress.delete();
+    ingress_head = 0;
+    @(negedge clk);
+    for (int n = 0; n < ahead; n++) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    trial_start = cycle;
+    fork
+      begin
+        go_written = 1'b1;
+        axi_write(16'h0038, 32'h1, 4'h1, resp);
+        if (resp !== OKAY) begin
+          $display("ERROR trial %0d: GO resp %0d", trial, resp);
+          errors++;
+        end
+      end
+      begin
+        repeat (offset) @(negedge clk);
+        if (held_now() < INGRESS_DEPTH) begin
+          arrive = 1'b1;
+          @(negedge clk);
+          arrive = 1'b0;
+        end
+      end
+    join_none
+    drain_counted(3);
+    wait fork;
+    foreach (ingress[m]) if (ingress[m].arrived == go_cycle) same_cycle_hits++;
+    check_sent(trial, go_cycle);
+    order_trials++;
+    wait_result();
+    drain_all();
+  endtask
+
+  task automatic test_reanchor_order();
+    logic [1:0] resp;
+    random_timing = 1'b0;
+    reanchor_always_ready = 1'b1;
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd3}, 4'hF, OKAY);
+
+    // Held messages leaving one at a time
+    for (int ahead = 0; ahead <= INGRESS_DEPTH - 1; ahead++) begin
+      for (int offset = 0; offset <= 4; offset++) order_trial(ahead * 5 + offset, ahead, offset);
+    end
+    if (same_cycle_hits == 0) begin
+      $display("ERROR no message had its last beat taken in the GO cycle");
+      errors++;
+    end
+
+    // GO written during the clear, messages taken once it is done
+    clear_done = 1'b0;
+    go_cycle   = -1;
+    sent_cycle = -1;
+    go_written = 1'b1;
+    ingress.delete();
+    ingress_head = 0;
+    axi_write(16'h0038, 32'h1, 4'h1, resp);
+    repeat (10) @(negedge clk);
+    if (sent_cycle >= 0) begin
+      $display("ERROR re-anchor sent during the clear");
+      errors++;
+    end
+    clear_done = 1'b1;
+    release_cycle = cycle;
+    arrive = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    arrive = 1'b0;
+    drain_counted(0);
+    check_sent(100, release_cycle);
+    wait_result();
+    drain_all();
+
+    // The dispatch side with random ready
+    reanchor_always_ready = 1'b0;
+    for (int trial = 0; trial < 40; trial++) begin
+      order_trial(200 + trial, $urandom_range(0, INGRESS_DEPTH - 1), $urandom_range(0, 6));
+    end
+    $display("%0d order trials, %0d messages in the GO cycle", order_trials, same_cycle_hits);
+  endtask
+
   // Random register traffic against a model of the read-write registers
   logic [31:0] model_value[logic [AXIL_ADDR_W-1:0]];
 
@@ -910,6 +1128,14 @@ module tb_ldw_cfg #(
     msg_count = '0;
     rpt_snoop_valid = 1'b0;
     rpt_snoop_beat = '0;
+    arrive = 1'b0;
+    depart = 1'b0;
+    go_written = 1'b0;
+    go_cycle = -1;
+    sent_cycle = -1;
+    same_cycle_hits = 0;
+    order_trials = 0;
+    reanchor_always_ready = 1'b0;
     oid_ecc.valid = 1'b0;
     level_ecc.valid = 1'b0;
     bucket_ecc.valid = 1'b0;
@@ -938,6 +1164,7 @@ module tb_ldw_cfg #(
       end
       "cfg_access": test_access();
       "cfg_reanchor": test_reanchor();
+      "cfg_reanchor_order": test_reanchor_order();
       "cfg_timing": test_timing();
       "cfg_loss_counters": test_loss_counters();
       "cfg_random": begin

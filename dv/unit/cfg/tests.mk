@@ -22,6 +22,7 @@ $(call add_tb,tb_ldw_cfg_full,tb_ldw_cfg,$(CFG_UNIT_FILES), \
 $(call add_test,cfg_reset_values,tb_ldw_cfg)
 $(call add_test,cfg_access,tb_ldw_cfg)
 $(call add_test,cfg_reanchor,tb_ldw_cfg)
+$(call add_test,cfg_reanchor_order,tb_ldw_cfg,+seed=1)
 $(call add_test,cfg_timing,tb_ldw_cfg)
 $(call add_test,cfg_random,tb_ldw_cfg,+seed=1)
 $(call add_test,cfg_random_seed2,tb_ldw_cfg,+seed=2 +scenario=cfg_random)

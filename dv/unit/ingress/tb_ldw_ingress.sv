@@ -20,6 +20,9 @@ module tb_ldw_ingress;
   logic [             3:0] msg_count;
   seq_t                    last_sequence;
 
+  logic [             2:0] held_count;
+  logic                    held_left;
+
   ldw_msg_if msg_bus ();
 
   ldw_ingress #(
@@ -39,7 +42,9 @@ module tb_ldw_ingress;
       .sequence_gap     (sequence_gap),
       .gap_sequence     (gap_sequence),
       .msg_count        (msg_count),
-      .last_sequence    (last_sequence)
+      .last_sequence    (last_sequence),
+      .held_count       (held_count),
+      .held_left        (held_left)
   );
 
   initial clk = 1'b0;
@@ -307,6 +312,29 @@ module tb_ldw_ingress;
           errors <= errors + 1;
         end
         if (expected_gaps.size() != 0) void'(expected_gaps.pop_front());
+      end
+    end
+  end
+
+  // Held count against the framing model. A message is held from the edge
+  // that takes its last beat to the edge that passes it on, and the model
+  // queue moves at the same edges, so we compare between edges.
+  logic popped;
+  logic out_of_reset;
+  int   held_checks;
+
+  always @(posedge clk) begin
+    popped <= rst_n && msg_bus.valid && msg_bus.ready;
+    out_of_reset <= rst_n;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && out_of_reset) begin
+      held_checks++;
+      if (int'(held_count) != expected_msgs.size() || held_left !== popped) begin
+        $display("ERROR held count %0d left %0b, expected %0d left %0b", held_count, held_left,
+                 expected_msgs.size(), popped);
+        errors++;
       end
     end
   end
@@ -682,6 +710,10 @@ module tb_ldw_ingress;
     endcase
     wait_drain();
     check_counts();
+    if (held_checks == 0) begin
+      $display("ERROR held count never compared");
+      errors++;
+    end
     $display("%0d messages, %0d framing errors, %0d cycles", seen_msgs, seen_framing, cycle);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s (%0d errors)", test_name, errors);
