@@ -251,15 +251,17 @@ module tb_ldw_cfg #(
   reanchor_result_e reanchor_answer;
   int               reanchor_answer_delay;
 
+  // The command is taken at a rising edge with both valid and ready high
+  logic             reanchor_fire;
+
+  always @(posedge clk) reanchor_fire <= rst_n && reanchor_bus.cmd_valid && reanchor_bus.cmd_ready;
+
   always @(negedge clk) begin
     reanchor_bus.result_valid = 1'b0;
     if (!rst_n) begin
       reanchor_taken = 1'b0;
       reanchor_bus.cmd_ready = 1'b0;
     end else begin
-      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready) begin
-        // handshake happened at the last rising edge
-      end
       if (reanchor_taken) begin
         if (reanchor_answer_delay == 0) begin
           reanchor_bus.result_valid = 1'b1;
@@ -269,15 +271,13 @@ module tb_ldw_cfg #(
           reanchor_answer_delay--;
         end
       end
-      if (reanchor_bus.cmd_ready && reanchor_bus.cmd_valid) begin
+      if (reanchor_fire) begin
         reanchor_seen = reanchor_bus.cmd;
         reanchor_seen_instrument = reanchor_bus.cmd_instrument;
         reanchor_taken = 1'b1;
         reanchor_answer_delay = 6;
-        reanchor_bus.cmd_ready = 1'b0;
-      end else begin
-        reanchor_bus.cmd_ready = reanchor_always_ready || $urandom_range(0, 1);
       end
+      reanchor_bus.cmd_ready = reanchor_always_ready || $urandom_range(0, 1);
     end
   end
 
