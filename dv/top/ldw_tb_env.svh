@@ -38,6 +38,9 @@ class ldw_env;
   // records and deltas are checked one cycle after that, so every message a
   // record can belong to has been modelled before the record is compared.
   int                           lag                     = 32;
+  // A re-anchor waits for every filter opened before it, so a test that
+  // queues mass cancels ahead of it needs more polls
+  int                           reanchor_polls          = 1000;
 
   // A message taken this many cycles before a commit write can still be
   // sequenced after it.
@@ -534,7 +537,7 @@ class ldw_env;
     do begin
       read_reg(REG_REANCHOR_CTRL, data);
       polls++;
-      if (polls > 1000) begin
+      if (polls > reanchor_polls) begin
         error("re-anchor never finished");
         return;
       end

@@ -691,6 +691,7 @@ class ldw_test_reanchor_behind_ingress extends ldw_test;
     env.send(builder.cancel(1, 999));
     env.send(builder.mass_cancel(3, SCOPE_PARTICIPANT, 1));
     while (env.ingress.busy()) @(posedge env.ctrl.clk);
+    env.reanchor_polls = 5000;
     env.reanchor(3, SIDE_SELL, 100);
     env.settle();
   endtask
