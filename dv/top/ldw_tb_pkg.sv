@@ -22,4 +22,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_purge_load.svh"
   `include "dv/top/ldw_tb_tests_delete_load.svh"
   `include "dv/top/ldw_tb_tests_free_order.svh"
+  `include "dv/top/ldw_tb_tests_reanchor_order.svh"
 endpackage

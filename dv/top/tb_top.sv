@@ -246,6 +246,7 @@ module tb_top #(
     if (test == null) test = make_purge_load_test(test_name, env);
     if (test == null) test = make_delete_load_test(test_name, env);
     if (test == null) test = make_free_order_test(test_name, env);
+    if (test == null) test = make_reanchor_order_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

@@ -152,3 +152,9 @@ top_free_order_held_TB := tb_ldw_top
 top_free_order_held_ARGS := +seed=2 +test=free_order_held
 top_free_order_random_TB := tb_ldw_top
 top_free_order_random_ARGS := +seed=3 +test=free_order_random
+
+# Re-anchor order against messages held in the ingress
+REANCHOR_ORDER_TESTS := reanchor_order_offsets reanchor_order_rejects reanchor_order_reset
+TESTS += $(REANCHOR_ORDER_TESTS:%=top_%)
+$(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
