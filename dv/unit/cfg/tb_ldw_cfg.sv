@@ -987,6 +987,105 @@ module tb_ldw_cfg #(
     $display("%0d order trials, %0d messages in the GO cycle", order_trials, same_cycle_hits);
   endtask
 
+  // Departures in the cycle of the AW and W handshakes and in the next one,
+  // in which the GO write takes effect. The first is already out of the
+  // count, the second is not.
+  task automatic depart_at_go(input int trial);
+    logic [1:0] resp;
+    go_cycle   = -1;
+    sent_cycle = -1;
+    go_written = 1'b0;
+    ingress.delete();
+    ingress_head = 0;
+    @(negedge clk);
+    repeat (3) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    trial_start = cycle;
+    aw_delay = 0;
+    w_delay = 0;
+    fork
+      begin
+        go_written = 1'b1;
+        axi_write(16'h0038, 32'h1, 4'h1, resp);
+      end
+      begin
+        depart = 1'b1;
+        @(negedge clk);
+        if (!dut.write_fire) begin
+          $display("ERROR trial %0d: GO write not in the cycle after its handshakes", trial);
+          errors++;
+        end
+        @(negedge clk);
+        depart = 1'b0;
+      end
+    join_none
+    repeat (8) @(negedge clk);
+    if (sent_cycle >= 0) begin
+      $display("ERROR trial %0d: re-anchor sent with a counted message still held", trial);
+      errors++;
+    end
+    drain_counted(0);
+    wait fork;
+    check_sent(trial, go_cycle);
+    wait_result();
+    drain_all();
+  endtask
+
+  task automatic test_reanchor_held();
+    logic [1:0] resp;
+    random_timing = 1'b0;
+    reanchor_always_ready = 1'b1;
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd5}, 4'hF, OKAY);
+
+    // Every entry of the ingress held at the write
+    for (int offset = 0; offset <= 4; offset++) order_trial(300 + offset, INGRESS_DEPTH, offset);
+
+    depart_at_go(310);
+
+    // A refused second GO after two more arrivals must not load the count again
+    go_cycle   = -1;
+    sent_cycle = -1;
+    ingress.delete();
+    ingress_head = 0;
+    repeat (2) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    go_written = 1'b1;
+    axi_write(16'h0038, 32'h1, 4'h1, resp);
+    repeat (2) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    expect_write(16'h0038, 32'h1, 4'h1, SLVERR);
+    drain_counted(0);
+    check_sent(320, go_cycle);
+    wait_result();
+    drain_all();
+
+    // Reset with three counted, then a GO with nothing held
+    go_cycle   = -1;
+    sent_cycle = -1;
+    ingress.delete();
+    ingress_head = 0;
+    repeat (3) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    axi_write(16'h0038, 32'h1, 4'h1, resp);
+    do_reset(3);
+    expect_read(16'h0038, 32'h0);
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd5}, 4'hF, OKAY);
+    order_trial(330, 0, 6);
+  endtask
+
   // Random register traffic against a model of the read-write registers
   logic [31:0] model_value[logic [AXIL_ADDR_W-1:0]];
 
@@ -1165,6 +1264,7 @@ module tb_ldw_cfg #(
       "cfg_access": test_access();
       "cfg_reanchor": test_reanchor();
       "cfg_reanchor_order": test_reanchor_order();
+      "cfg_reanchor_held": test_reanchor_held();
       "cfg_timing": test_timing();
       "cfg_loss_counters": test_loss_counters();
       "cfg_random": begin
