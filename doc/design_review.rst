@@ -1093,3 +1093,215 @@ order-ID testbench passes the format check. ``make lint-format`` as a whole
 fails on the update testbench (``tb_ldw_update.sv``), which this review does
 not touch. The top-level tests, the mutants, formal, synthesis and layout
 were not run for this review.
+
+Re-anchor ordering review
+-------------------------
+
+A band re-anchor written by ``REANCHOR_CTRL.GO`` used to go from cfg straight
+to the dispatch input, so it could overtake complete messages still in the
+ingress. The ingress now exports ``held_count`` (complete messages between the
+last beat and the hand-over to dispatch) and ``held_left`` (a message went to
+dispatch in the previous cycle), both from registers. cfg loads the count into
+``ahead`` at the ``GO`` write, counts it down on ``held_left`` and raises
+``reanchor.cmd_valid`` only while ``ahead_now`` is zero. An engineer who had no
+part in the change read the plan against ``ldw_ingress``, ``ldw_cfg``,
+``ldw_dispatch``, ``ldw_top`` and the Band re-anchor, Epochs and Reset and
+start-up sections of the interface specification before the code was written,
+and then read the three commits of the change (the RTL, the unit tests with
+the rule for the write cycle, and the cfg testbench handshake) together with
+the two checkers. The cases below were worked cycle by cycle. None of them
+showed a fault in the RTL.
+
+* The count must cover the two ingress stages as well as the FIFO. A message
+  whose last beat is taken in cycle L sits in the raw stage in L+1 and the
+  check stage in L+2, and is pushed into the FIFO at the end of L+2. A count
+  taken from ``fifo_count`` alone would miss it for two cycles, and the
+  command would then reach dispatch first. ``held_count`` adds one at the last
+  beat and removes one at the hand-over, and the ingress checker holds it
+  equal to ``committed`` in every cycle.
+* A message that is broken, too short, too long or names an unknown instrument
+  still leaves exactly one FIFO entry (a framing or instrument reject), and
+  leaves it through the same hand-over as any other message. Dispatch sends
+  it on as a REJECT record from its input register, in order. Only the extra
+  beats of a message that is too long are dropped, and they are not a message.
+* A message whose last beat is taken in the cycle in which the write takes
+  effect is not in that cycle's ``held_count`` and goes behind the command.
+  A message whose first beats come before the write and whose last beat comes
+  after it is treated the same way. The interface specification now gives this
+  rule, with the write cycle defined as the cycle before ``s_axil_bvalid``.
+* A hand-over in the cycle before the write is already out of the loaded
+  count, and its ``held_left`` in the write cycle is ignored. A hand-over in
+  the write cycle is still in the count and is taken off by ``held_left`` one
+  cycle later. ``ahead_now`` reaches zero only after the last counted message
+  has been handed over in an earlier cycle. This matters because dispatch
+  puts a re-anchor ahead of a message taken in the same cycle.
+* Between the stream and the dispatch sequence point a message can also wait
+  in the dispatch message skid or input register. ``reanchor.cmd_ready``
+  needs both skids empty, and a command taken while a message holds the input
+  register goes to the re-anchor skid behind it, so neither place lets the
+  command pass.
+* A second ``GO`` while the first waits gets ``SLVERR``. ``write_to`` leaves
+  out writes with an error, so the count is not loaded again.
+* During the post-reset clear ``s_axis_msg_tready`` is low, so the count
+  loaded at a ``GO`` written then is zero and ``cmd_valid`` waits for
+  ``clear_done`` as before. The plan's reload at the end of the clear is not
+  needed, and the change does not have one.
+* Reset clears ``held_count``, ``held_left`` and ``ahead`` together, and a
+  ``GO`` always loads ``ahead`` afresh.
+* ``held_count`` is ``$clog2(FIFO_DEPTH + 1)`` bits. The ingress takes a beat
+  only while ``committed`` is below the depth, so at most four messages are
+  held and three bits are enough. cfg sizes ``ahead`` from its own
+  ``INGRESS_DEPTH``, which ``ldw_top`` sets from the same local parameter as
+  the FIFO depth. Nothing checks that the two agree in another top.
+* A commit is applied at dispatch within a cycle or two of its write and does
+  not queue behind the ingress. A re-anchor can now wait in cfg for many
+  cycles, so a ``CTRL.COMMIT`` written after ``GO`` (to re-open the instrument,
+  for example) can land before the re-anchor takes its snapshot and have it
+  refused as not halted. Before the change the command reached dispatch within
+  two cycles of the write and always came first. Messages still in the ingress
+  are treated the same way, so we do not count this as a fault, but the Band
+  re-anchor section does not tell software to wait for ``DONE`` before such a
+  commit. The top-level model applies commits to a re-anchor by the cycle in
+  which ``env.reanchor`` was called, and no current test writes a commit while
+  a re-anchor waits.
+* ``held_left`` now reaches ``reanchor.cmd_valid`` through a decrement and a
+  compare in cfg, a new port-to-port path that the SDC times as a
+  pass-through (225 ps). It is captured in registers in dispatch, so no second
+  unit passes it on. No synthesis or layout was run for this review.
+
+Four findings are in the testbench or the documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - The first commit of the change added ``held_count`` and ``held_left``
+       to ``ldw_cfg`` but not to the cfg unit testbench. Verilator builds the
+       testbench with the inputs unconnected (``PINMISSING`` is a style
+       warning and is off there), the command is never sent and
+       ``cfg_reanchor``, which passed before, fails with seven errors
+       (``REANCHOR_CTRL`` reads 1, busy, where 0x32 is expected).
+     - Low
+     - Fixed on the change branch. The second commit connects both inputs to
+       a model of the ingress.
+     - ``cfg_reanchor``
+   * - 52
+     - The update side of the cfg testbench took the command when it saw
+       valid and ready high at a falling edge. When ready rises while valid
+       is high, the rising edge makes the handshake, valid falls, and the
+       testbench never answers. On the second commit ``cfg_reanchor_order``
+       fails at seed 1 with 153 errors: from trial 201 on, with random
+       ready, ``REANCHOR_CTRL`` stays busy and every later ``GO`` gets
+       ``SLVERR``.
+     - Low
+     - Fixed on the change branch, found there at the same time. The
+       testbench now answers the handshake sampled at the rising edge.
+     - ``cfg_reanchor_order``
+   * - 53
+     - ``top_reanchor_behind_ingress`` still fails with the change, now with
+       ``re-anchor never finished`` instead of a wrong result. In a scratch
+       copy with a monitor on cfg and dispatch, the ``GO`` write loads
+       ``ahead`` with 1 at cycle 2,604, the mass cancel leaves the ingress at about
+       3,781, and the re-anchor enters dispatch with generation 6 and waits
+       for filters 5 and 6, which retire at 6,578 and 6,851. ``BUSY`` falls at
+       6,875. ``env.reanchor`` gives up after 1,000 polls, about 4,000 cycles,
+       at cycle 6,609. ``top_reanchor_order_rejects`` runs the same back-up
+       with ``reanchor_finish`` (20,000 polls), and its re-anchor finishes
+       4,269 cycles after ``GO`` with the model's result (applied).
+     - Low
+     - Open. The test should wait with ``reanchor_start`` and
+       ``reanchor_finish`` as the port tests do. Until then it stays a known
+       failure, and its line in the known-failures list should give this
+       reason.
+     - ``top_reanchor_behind_ingress``
+   * - 54
+     - The README still lists ``ingress`` as laid out on RTL that has not
+       changed since (70e2303). The change adds registers and output ports to
+       ``ingress`` and input ports and the new pass-through to ``cfg``.
+     - Low
+     - Open. The layout rows should name ``ingress`` as not laid out on the
+       current RTL.
+     - None (document)
+
+We added three top-level tests and one cfg unit test. The offset test drives
+the ``GO`` write on AW and W by hand in a chosen cycle against the last beat of
+a covering mass cancel and checks ``REANCHOR_CTRL.RESULT`` against the rule
+(applied when the mass cancel is ahead, refused as out of band when it is
+behind). Its own re-anchors are not given to the model, and the band is moved
+back before the next round, so the model's anchor never changes. The other
+tests compare the result with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Case reached
+     - Result
+   * - ``top_reanchor_order_offsets``
+     - The write is accepted from two cycles before to four cycles after the
+       last beat of the mass cancel, so it takes effect while the message is
+       in beat assembly, in the write cycle itself, in the raw stage, in the
+       check stage, in the FIFO and in dispatch. Offsets -2 and -1 are refused
+       (3), offsets 0 to 4 are applied (1).
+     - PASS
+   * - ``top_reanchor_order_rejects``
+     - A framing reject, an unknown-instrument reject and the mass cancel wait
+       in the ingress behind a backed-up dispatch. ``GO`` reads busy, a
+       second ``GO`` gets ``SLVERR``, and the re-anchor is applied as in the
+       model.
+     - PASS
+   * - ``top_reanchor_order_reset``
+     - Reset while a re-anchor waits behind the ingress. After the clear a
+       re-anchor is refused as not halted without waiting, and one behind a
+       held mass cancel is applied.
+     - PASS
+   * - ``cfg_reanchor_held``
+     - Four messages held at the write (the most the ingress holds), a
+       hand-over in the cycle of the AW and W handshakes and one in the write
+       cycle, a refused second ``GO`` after two more arrivals, and reset with
+       three counted.
+     - PASS
+
+The new tests were also run against the RTL from before the change, in a copy
+of the tree. ``top_reanchor_order_offsets`` fails at offsets 0 and 1 (the mass
+cancel in the raw and check stages, result 3 where 1 is expected), and
+``top_reanchor_order_rejects`` and ``top_reanchor_order_reset`` fail with
+result 3 where the model expects 1. At offset 2 the mass cancel already
+reaches dispatch first, so that offset passes without the change. Three
+deliberate faults were applied to copies of ``ldw_cfg``, and each one was run
+against both cfg ordering tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault in the copy
+     - ``cfg_reanchor_held``
+     - ``cfg_reanchor_order``
+   * - ``held_left`` of the write cycle taken off the loaded count
+     - FAIL (command offered with a counted message held)
+     - PASS
+   * - A ``GO`` refused with ``SLVERR`` loads the count again
+     - FAIL (command never sent)
+     - PASS
+   * - ``ahead`` one bit narrower (``$clog2(INGRESS_DEPTH)``)
+     - FAIL
+     - FAIL
+
+On the merged branch every cfg unit test (``cfg_reset_values``,
+``cfg_access``, ``cfg_reanchor``, ``cfg_reanchor_order``,
+``cfg_reanchor_held``, ``cfg_timing``, ``cfg_random``, ``cfg_random_seed2``,
+``cfg_loss_counters``) passes, as do ``top_reanchor``,
+``top_reanchor_busy``, ``top_reanchor_covered``, ``top_reanchor_unknown``,
+``top_reset_busy`` and the three new top-level tests, and so do all seven
+ingress unit tests. ``top_reanchor_behind_ingress`` fails as described in row
+53. ``make lint-verilator`` and ``make lint-slang`` pass, and the changed RTL
+and testbench files pass the format check. ``make elab``, the other top-level
+tests, the mutants, formal, synthesis and layout were not run for this review.

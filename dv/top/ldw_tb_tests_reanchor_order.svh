@@ -115,14 +115,14 @@ class ldw_test_reanchor_order_offsets extends ldw_test_reanchor_order;
   endtask
 
   task body();
-    ldw_msg          mc;
-    longint          accept_cycle;
-    bit       [ 1:0] resp;
-    bit       [ 1:0] result;
-    bit       [ 1:0] restored;
-    bit       [ 1:0] expected;
-    int              offset;
-    bit              seen       [int];
+    ldw_msg       mc;
+    longint       accept_cycle;
+    bit     [1:0] resp;
+    bit     [1:0] result;
+    bit     [1:0] restored;
+    bit     [1:0] expected;
+    int           offset;
+    bit           seen         [int];
     halt_instrument();
 
     for (int delay = 1; delay <= 7; delay++) begin
@@ -149,8 +149,12 @@ class ldw_test_reanchor_order_offsets extends ldw_test_reanchor_order;
       $display("offset %0d: last beat at %0d, GO accepted at %0d, result %0d, expected %0d",
                offset, mc.accept_cycle, accept_cycle, result, expected);
       if (result != expected)
-        env.error($sformatf("GO accepted %0d cycles after the last beat: result %0d, expected %0d",
-                            offset, result, expected));
+        env.error($sformatf(
+                  "GO accepted %0d cycles after the last beat: result %0d, expected %0d",
+                  offset,
+                  result,
+                  expected
+                  ));
       env.settle();
 
       if (result == REANCHOR_APPLIED) begin
@@ -174,8 +178,9 @@ class ldw_test_reanchor_order_rejects extends ldw_test_reanchor_order;
   endfunction
 
   task body();
-    ldw_event ev;
-    bit [31:0] data;
+    ldw_event        ev;
+    bit       [31:0] data;
+    longint          start;
     halt_instrument();
     add_sells(50);
 
@@ -185,10 +190,13 @@ class ldw_test_reanchor_order_rejects extends ldw_test_reanchor_order;
     env.send(covering_cancel());
     while (env.ingress.busy()) @(posedge env.ctrl.clk);
     reanchor_start(Instrument, SIDE_SELL, NewAnchor, ev);
+    start = env.ctrl.cycle;
     env.read_reg(REG_REANCHOR_CTRL, data);
-    if (!data[0]) env.error($sformatf("REANCHOR_CTRL 0x%08h behind the ingress, expected BUSY", data));
+    if (!data[0])
+      env.error($sformatf("REANCHOR_CTRL 0x%08h behind the ingress, expected BUSY", data));
     env.write_reg(REG_REANCHOR_CTRL, 32'h1, RESP_SLVERR);
     reanchor_finish(ev);
+    $display("re-anchor behind the ingress done %0d cycles after GO", env.ctrl.cycle - start);
     env.settle();
 
     // One more re-anchor with nothing ahead of it
@@ -217,7 +225,8 @@ class ldw_test_reanchor_order_reset extends ldw_test_reanchor_order;
     env.write_reg(REG_REANCHOR_PRICE, NewAnchor);
     env.write_reg(REG_REANCHOR_CTRL, 32'h1);
     env.read_reg(REG_REANCHOR_CTRL, data);
-    if (!data[0]) env.error($sformatf("REANCHOR_CTRL 0x%08h behind the ingress, expected BUSY", data));
+    if (!data[0])
+      env.error($sformatf("REANCHOR_CTRL 0x%08h behind the ingress, expected BUSY", data));
 
     env.ingress.pending.delete();
     env.pulse_reset(8);
