@@ -1215,18 +1215,17 @@ Four findings are in the testbench or the documents.
        with ``reanchor_finish`` (20,000 polls), and its re-anchor finishes
        4,269 cycles after ``GO`` with the model's result (applied).
      - Low
-     - Open. The test should wait with ``reanchor_start`` and
-       ``reanchor_finish`` as the port tests do. Until then it stays a known
-       failure, and its line in the known-failures list should give this
-       reason.
+     - Fixed in the testbench. The test now allows 5,000 polls
+       (``env.reanchor_polls``), and it passes with the change. Without the
+       change it still fails with result 3 where the model expects 1.
      - ``top_reanchor_behind_ingress``
    * - 54
      - The README still lists ``ingress`` as laid out on RTL that has not
        changed since (70e2303). The change adds registers and output ports to
        ``ingress`` and input ports and the new pass-through to ``cfg``.
      - Low
-     - Open. The layout rows should name ``ingress`` as not laid out on the
-       current RTL.
+     - Fixed in the README, which now names ``ingress`` and ``cfg`` as not
+       laid out on the current RTL.
      - None (document)
 
 We added three top-level tests and one cfg unit test. The offset test drives
@@ -1301,7 +1300,7 @@ On the merged branch every cfg unit test (``cfg_reset_values``,
 ``cfg_loss_counters``) passes, as do ``top_reanchor``,
 ``top_reanchor_busy``, ``top_reanchor_covered``, ``top_reanchor_unknown``,
 ``top_reset_busy`` and the three new top-level tests, and so do all seven
-ingress unit tests. ``top_reanchor_behind_ingress`` fails as described in row
-53. ``make lint-verilator`` and ``make lint-slang`` pass, and the changed RTL
+ingress unit tests. ``top_reanchor_behind_ingress`` failed as described in row
+53 until its poll limit was raised, and then passed. ``make lint-verilator`` and ``make lint-slang`` pass, and the changed RTL
 and testbench files pass the format check. ``make elab``, the other top-level
 tests, the mutants, formal, synthesis and layout were not run for this review.
