@@ -44,6 +44,8 @@ module tb_ldw_cfg #(
   seq_t                          last_sequence;
   logic                          rpt_snoop_valid;
   rec_beat_t                     rpt_snoop_beat;
+  logic      [              2:0] held_count;
+  logic                          held_left;
 
   ldw_table_if table_bus ();
   ldw_reanchor_if reanchor_bus ();
@@ -95,6 +97,8 @@ module tb_ldw_cfg #(
       .gap_sequence   (gap_sequence),
       .msg_count      (msg_count),
       .last_sequence  (last_sequence),
+      .held_count     (held_count),
+      .held_left      (held_left),
       .rpt_snoop_valid(rpt_snoop_valid),
       .rpt_snoop_beat (rpt_snoop_beat)
   );
@@ -240,11 +244,17 @@ module tb_ldw_cfg #(
   end
 
   // Update side for the re-anchor command
+  logic             reanchor_always_ready;
   logic             reanchor_taken;
   reanchor_cmd_t    reanchor_seen;
   instr_t           reanchor_seen_instrument;
   reanchor_result_e reanchor_answer;
   int               reanchor_answer_delay;
+
+  // The command is taken at a rising edge with both valid and ready high
+  logic             reanchor_fire;
+
+  always @(posedge clk) reanchor_fire <= rst_n && reanchor_bus.cmd_valid && reanchor_bus.cmd_ready;
 
   always @(negedge clk) begin
     reanchor_bus.result_valid = 1'b0;
@@ -252,9 +262,6 @@ module tb_ldw_cfg #(
       reanchor_taken = 1'b0;
       reanchor_bus.cmd_ready = 1'b0;
     end else begin
-      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready) begin
-        // handshake happened at the last rising edge
-      end
       if (reanchor_taken) begin
         if (reanchor_answer_delay == 0) begin
           reanchor_bus.result_valid = 1'b1;
@@ -264,15 +271,13 @@ module tb_ldw_cfg #(
           reanchor_answer_delay--;
         end
       end
-      if (reanchor_bus.cmd_ready && reanchor_bus.cmd_valid) begin
+      if (reanchor_fire) begin
         reanchor_seen = reanchor_bus.cmd;
         reanchor_seen_instrument = reanchor_bus.cmd_instrument;
         reanchor_taken = 1'b1;
         reanchor_answer_delay = 6;
-        reanchor_bus.cmd_ready = 1'b0;
-      end else begin
-        reanchor_bus.cmd_ready = $urandom_range(0, 1);
       end
+      reanchor_bus.cmd_ready = reanchor_always_ready || $urandom_range(0, 1);
     end
   end
 
@@ -769,6 +774,318 @@ module tb_ldw_cfg #(
     end
   endtask
 
+  // Ingress side. Each message is held from the cycle after its last beat is
+  // taken until the cycle after it leaves, in arrival order.
+  localparam int INGRESS_DEPTH = 4;
+
+  typedef struct {
+    int arrived;
+    int left;
+  } held_msg_t;
+
+  held_msg_t ingress         [$];
+  int        ingress_head;
+  logic      arrive;
+  logic      depart;
+  int        go_cycle;
+  int        sent_cycle;
+  logic      go_written;
+  logic      bvalid_q;
+  int        same_cycle_hits;
+  int        order_trials;
+  int        trial_start;
+  int        release_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      held_left  <= 1'b0;
+      ingress.delete();
+      ingress_head = 0;
+      bvalid_q <= 1'b0;
+    end else begin
+      held_count <= held_count + 3'(arrive) - 3'(depart);
+      held_left  <= depart;
+      if (depart) ingress[ingress_head++].left = cycle;
+      if (arrive) ingress.push_back('{arrived: cycle, left: -1});
+      bvalid_q <= bvalid;
+      if (go_written && bvalid && !bvalid_q && go_cycle < 0) go_cycle = cycle - 1;
+      if (reanchor_bus.cmd_valid && reanchor_bus.cmd_ready && sent_cycle < 0) sent_cycle = cycle;
+
+      // A message that arrived before GO must have left before the command
+      // is offered, because dispatch takes the command first
+      if (reanchor_bus.cmd_valid && go_cycle >= 0) begin
+        foreach (ingress[m]) begin
+          if (ingress[m].arrived < go_cycle && (ingress[m].left < 0 || ingress[m].left >= cycle))
+          begin
+            $display("ERROR re-anchor offered in cycle %0d ahead of message %0d (arrived %0d)",
+                     cycle, m, ingress[m].arrived);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int held_now();
+    return ingress.size() - ingress_head;
+  endfunction
+
+  // Lets counted messages leave one at a time with random gaps. Messages that
+  // arrived at or after GO stay until the command is sent, to show they do
+  // not hold it back.
+  task automatic drain_counted(input int max_gap);
+    int limit;
+    limit = 0;
+    while (sent_cycle < 0 && limit < 200) begin
+      @(negedge clk);
+      limit++;
+      depart = 1'b0;
+      if (held_now() == 0) continue;
+      if (ingress[ingress_head].arrived < (go_cycle < 0 ? trial_start : go_cycle) && $urandom_range(
+              0, max_gap
+          ) == 0) begin
+        depart = 1'b1;
+      end
+    end
+    @(negedge clk);
+    depart = 1'b0;
+    if (sent_cycle < 0) begin
+      $display("ERROR re-anchor never sent, %0d messages held", held_now());
+      errors++;
+    end
+  endtask
+
+  task automatic drain_all();
+    while (held_now() != 0) begin
+      depart = 1'b1;
+      @(negedge clk);
+      depart = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  // The command must follow the last counted message closely once the
+  // dispatch side is always ready
+  task automatic check_sent(input int trial, input int start);
+    int last_counted;
+    last_counted = start;
+    foreach (ingress[m]) begin
+      if (ingress[m].arrived < go_cycle && ingress[m].left > last_counted) begin
+        last_counted = ingress[m].left;
+      end
+    end
+    if (sent_cycle < 0 || (reanchor_always_ready && sent_cycle > last_counted + 3)) begin
+      $display("ERROR trial %0d: re-anchor sent in cycle %0d, last counted message left in %0d",
+               trial, sent_cycle, last_counted);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_result();
+    logic [31:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      read_value(16'h0038, data);
+      polls++;
+    end while (data[0] && polls < 50);
+    if (data[0]) begin
+      $display("ERROR re-anchor still busy");
+      errors++;
+    end
+  endtask
+
+  // GO with N complete messages held, and one message whose last beat is
+  // taken a few cycles either side of the GO write
+  task automatic order_trial(input int trial, input int ahead, input int offset);
+    logic [1:0] resp;
+    go_cycle   = -1;
+    sent_cycle = -1;
+    go_written = 1'b0;
+    ingress.delete();
+    ingress_head = 0;
+    @(negedge clk);
+    for (int n = 0; n < ahead; n++) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    trial_start = cycle;
+    fork
+      begin
+        go_written = 1'b1;
+        axi_write(16'h0038, 32'h1, 4'h1, resp);
+        if (resp !== OKAY) begin
+          $display("ERROR trial %0d: GO resp %0d", trial, resp);
+          errors++;
+        end
+      end
+      begin
+        repeat (offset) @(negedge clk);
+        if (held_now() < INGRESS_DEPTH) begin
+          arrive = 1'b1;
+          @(negedge clk);
+          arrive = 1'b0;
+        end
+      end
+    join_none
+    drain_counted(3);
+    wait fork;
+    foreach (ingress[m]) if (ingress[m].arrived == go_cycle) same_cycle_hits++;
+    check_sent(trial, go_cycle);
+    order_trials++;
+    wait_result();
+    drain_all();
+  endtask
+
+  task automatic test_reanchor_order();
+    logic [1:0] resp;
+    random_timing = 1'b0;
+    reanchor_always_ready = 1'b1;
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd3}, 4'hF, OKAY);
+
+    // Held messages leaving one at a time
+    for (int ahead = 0; ahead <= INGRESS_DEPTH - 1; ahead++) begin
+      for (int offset = 0; offset <= 4; offset++) order_trial(ahead * 5 + offset, ahead, offset);
+    end
+    if (same_cycle_hits == 0) begin
+      $display("ERROR no message had its last beat taken in the GO cycle");
+      errors++;
+    end
+
+    // GO written during the clear, messages taken once it is done
+    clear_done = 1'b0;
+    go_cycle   = -1;
+    sent_cycle = -1;
+    go_written = 1'b1;
+    ingress.delete();
+    ingress_head = 0;
+    axi_write(16'h0038, 32'h1, 4'h1, resp);
+    repeat (10) @(negedge clk);
+    if (sent_cycle >= 0) begin
+      $display("ERROR re-anchor sent during the clear");
+      errors++;
+    end
+    clear_done = 1'b1;
+    release_cycle = cycle;
+    arrive = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    arrive = 1'b0;
+    drain_counted(0);
+    check_sent(100, release_cycle);
+    wait_result();
+    drain_all();
+
+    // The dispatch side with random ready
+    reanchor_always_ready = 1'b0;
+    for (int trial = 0; trial < 40; trial++) begin
+      order_trial(200 + trial, $urandom_range(0, INGRESS_DEPTH - 1), $urandom_range(0, 6));
+    end
+    $display("%0d order trials, %0d messages in the GO cycle", order_trials, same_cycle_hits);
+  endtask
+
+  // Departures in the cycle of the AW and W handshakes and in the next one,
+  // in which the GO write takes effect. The first is already out of the
+  // count, the second is not.
+  task automatic depart_at_go(input int trial);
+    logic [1:0] resp;
+    go_cycle   = -1;
+    sent_cycle = -1;
+    go_written = 1'b0;
+    ingress.delete();
+    ingress_head = 0;
+    @(negedge clk);
+    repeat (3) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    trial_start = cycle;
+    aw_delay = 0;
+    w_delay = 0;
+    fork
+      begin
+        go_written = 1'b1;
+        axi_write(16'h0038, 32'h1, 4'h1, resp);
+      end
+      begin
+        depart = 1'b1;
+        @(negedge clk);
+        if (!dut.write_fire) begin
+          $display("ERROR trial %0d: GO write not in the cycle after its handshakes", trial);
+          errors++;
+        end
+        @(negedge clk);
+        depart = 1'b0;
+      end
+    join_none
+    repeat (8) @(negedge clk);
+    if (sent_cycle >= 0) begin
+      $display("ERROR trial %0d: re-anchor sent with a counted message still held", trial);
+      errors++;
+    end
+    drain_counted(0);
+    wait fork;
+    check_sent(trial, go_cycle);
+    wait_result();
+    drain_all();
+  endtask
+
+  task automatic test_reanchor_held();
+    logic [1:0] resp;
+    random_timing = 1'b0;
+    reanchor_always_ready = 1'b1;
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd5}, 4'hF, OKAY);
+
+    // Every entry of the ingress held at the write
+    for (int offset = 0; offset <= 4; offset++) order_trial(300 + offset, INGRESS_DEPTH, offset);
+
+    depart_at_go(310);
+
+    // A refused second GO after two more arrivals must not load the count again
+    go_cycle   = -1;
+    sent_cycle = -1;
+    ingress.delete();
+    ingress_head = 0;
+    repeat (2) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    go_written = 1'b1;
+    axi_write(16'h0038, 32'h1, 4'h1, resp);
+    repeat (2) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    expect_write(16'h0038, 32'h1, 4'h1, SLVERR);
+    drain_counted(0);
+    check_sent(320, go_cycle);
+    wait_result();
+    drain_all();
+
+    // Reset with three counted, then a GO with nothing held
+    go_cycle   = -1;
+    sent_cycle = -1;
+    ingress.delete();
+    ingress_head = 0;
+    repeat (3) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    axi_write(16'h0038, 32'h1, 4'h1, resp);
+    do_reset(3);
+    expect_read(16'h0038, 32'h0);
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd5}, 4'hF, OKAY);
+    order_trial(330, 0, 6);
+  endtask
+
   // Random register traffic against a model of the read-write registers
   logic [31:0] model_value[logic [AXIL_ADDR_W-1:0]];
 
@@ -910,6 +1227,14 @@ module tb_ldw_cfg #(
     msg_count = '0;
     rpt_snoop_valid = 1'b0;
     rpt_snoop_beat = '0;
+    arrive = 1'b0;
+    depart = 1'b0;
+    go_written = 1'b0;
+    go_cycle = -1;
+    sent_cycle = -1;
+    same_cycle_hits = 0;
+    order_trials = 0;
+    reanchor_always_ready = 1'b0;
     oid_ecc.valid = 1'b0;
     level_ecc.valid = 1'b0;
     bucket_ecc.valid = 1'b0;
@@ -938,6 +1263,8 @@ module tb_ldw_cfg #(
       end
       "cfg_access": test_access();
       "cfg_reanchor": test_reanchor();
+      "cfg_reanchor_order": test_reanchor_order();
+      "cfg_reanchor_held": test_reanchor_held();
       "cfg_timing": test_timing();
       "cfg_loss_counters": test_loss_counters();
       "cfg_random": begin
