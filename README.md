@@ -133,7 +133,7 @@ more port bits than cells, and the clock pin gets 2 µm of edge to itself.
 
 | Partition | Instance | Cells after synthesis | WC setup slack before placement | Layout (`make pnr`) |
 |---|---|---|---|---|
-| `ingress` | `u_ingress` | 11,306 | +167.5 ps | PASS: setup +104.3 / +167.2 ps, hold +37.6 / +28.0 ps, 30,555 instances, 1,755 µm² |
+| `ingress` | `u_ingress` | 11,306 | +167.5 ps | Laid out before the held-message count for the re-anchor order was added: PASS then (70e2303, setup +104.3 / +167.2 ps, hold +37.6 / +28.0 ps, 30,555 instances, 1,755 µm²). To be laid out again on the current RTL |
 | `dispatch` | `u_dispatch` | 19,917 | +203.6 ps | PASS on the second attempt: setup +37.1 / +140.3 ps, hold +56.7 / +0.6 ps, 54,563 instances, 3,495 µm² (the first failed, see below) |
 | `cfg` | `u_cfg` | 34,380 | +128.0 ps | Laid out before the loss counters were added: PASS then (setup +78.3 / +170.1 ps, hold +44.8 / +15.1 ps, 86,542 instances, 4,627 µm²). To be laid out again on the current RTL |
 | `report` | `u_report` | 10,315 | +197.9 ps | PASS: setup +94.2 / +162.0 ps, hold +21.7 / +22.5 ps, 34,162 instances, 2,049 µm² |
@@ -153,10 +153,11 @@ current RTL under the final SDC, except `ingress`, `dispatch`, `report` and
 the current (the record that a faulted level delete leaves), 3387d53
 for `level` and 3b22f83 for `walk_context`. The layout
 figures are the sign-off check of `make pnr` (`syn/pnr_check.tcl`, slow / fast
-corner), repeated on every routed result against the final SDC. The six
+corner), repeated on every routed result against the final SDC. The five
 layouts that still stand were built from RTL that has not changed since:
-`ingress` at 70e2303, `dispatch` at a2c7419, `report` at 368653d,
-`update_start` at d004689, `update_engine` at dd1beea and `purge` at d185e9d. `ingress` and `report` were built before the
+`dispatch` at a2c7419, `report` at 368653d, `update_start` at d004689,
+`update_engine` at dd1beea and `purge` at d185e9d. `ingress` (70e2303) and
+`cfg` passed on RTL from before the re-anchor order count. `ingress` and `report` were built before the
 clock pin got its own stretch of edge and before hold repair aimed 10 ps past
 zero, and `report` with an earlier version of the SDC, under which it passed
 with +31.3 ps. The first `dispatch` layout failed under the old table shares:
@@ -205,7 +206,7 @@ without a PASS. The same target works on any partition.
 | `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 139,518 (cee899b, before the chain-free change in `ldw_update`), 19,917 and 45,179 (3b22f83) cells | `make pnr-synth PART=update SYN_CELL_LIMIT=150000`, `PART=dispatch`, `PART=walk_context` |
 | Full-size synthesis, slow corner, before placement | positive setup slack | 729,779 cells, 524 macros, setup slack +493.3 ps at the slow and +962.7 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +1,060 ps or better (9d2e5ef, before the purge request register) | `make synth` |
 | Gate-level simulation of the `make pnr` sizes from X | one top-level test passes and control outputs are known after reset | PASS (9d2e5ef, before the purge request register) | `make gls` |
-| Partitions laid out | every partition | 6 of 12 on the current RTL (`ingress`, `dispatch`, `report`, `update_start`, `purge` and `update_engine`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC). `cfg` passed on its RTL before the loss counters | `make pnr PART=<name>`, `make pnr-table` |
+| Partitions laid out | every partition | 5 of 12 on the current RTL (`dispatch`, `report`, `update_start`, `purge` and `update_engine`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC). `ingress` and `cfg` passed on their RTL before the re-anchor order count | `make pnr PART=<name>`, `make pnr-table` |
 
 `make test` (250 passed, 3 known failures), `make formal`, `make coverage` and
 `make mutants` ran through `.ci/run` at 9511cac, and so did the add latency,
@@ -221,7 +222,7 @@ register, and were not run again.
 
 | Item | Reason |
 |---|---|
-| Layout is not complete | `ingress`, `dispatch`, `report`, `update_start`, `purge` and `update_engine` are laid out on RTL that has not changed since and pass every check. `oid` failed its first attempt on the current RTL at clock tree synthesis (hold and DPL-0036, see the table), and its second attempt, with the wider placement reach, has not run. `level` failed its first attempt (7e05bef) at clock tree synthesis, and its second, with the wider reach, has not run on the current RTL. `bucket` has no finished attempt, and its clock insertion needs the fix described below before one can pass. `update_context` now routes globally with no overflow, but its detailed routing has not been taken to the sign-off check. `cfg` passed before the loss counters and `walk_context` has never finished, and neither has run on the current RTL. The whole `ldw_update` through global routing (`make pnr-grt PART=update`) was not run. Layouts run one large partition at a time and take one to two hours each, so these did not fit. `make pnr-table` therefore fails, and release 1.0 is not declared |
+| Layout is not complete | `dispatch`, `report`, `update_start`, `purge` and `update_engine` are laid out on RTL that has not changed since and pass every check. `ingress` and `cfg` passed on their RTL before the re-anchor order count and have not been laid out again. `oid` failed its first attempt on the current RTL at clock tree synthesis (hold and DPL-0036, see the table), and its second attempt, with the wider placement reach, has not run. `level` failed both attempts, at clock tree synthesis and then in global routing, and its continued run with a 10% routing reserve reached -18.8 ps of setup on `prg.req_ready` after global routing before detailed routing was killed for memory (see the table). `bucket` has no finished attempt, and its clock insertion needs the fix described below before one can pass. UPDATE_CONTEXT_TEXT `walk_context` has never finished and has not run on the current RTL. The whole `ldw_update` through global routing (`make pnr-grt PART=update`) was not run. Layouts run one large partition at a time and take one to two hours each, and detailed routing of `level` with 6 threads needs more than the machine's 24 GB, so these did not fit. `make pnr-table` therefore fails, and release 1.0 is not declared |
 | Large partitions have more clock insertion than the port shares leave | The SDC times every input for hold from 50 ps after the edge at the partition's clock port and lets the receiver's own clock tree be made up with hold buffers. In the partitions with many RAMs the clock reaches the flops 370 to 475 ps and the RAM clock pins up to 540 ps after the port at the slow corner (`oid` and `bucket` after clock tree synthesis), against about 225 ps that the shares were sized for. So every port bit captured in such a partition needs 150 to 350 ps of hold buffers. Where the capture is a RAM pin at a crowded edge (`oid`) the buffers find no site, and where the path has no setup room (`bucket`, whose readies depend on the same cycle's requests) the repair cannot close. A register ahead of the `oid` delete-queue RAMs would move its buffers to flop inputs, but the one tried broke a top-level test (below). The general fix is to time the ports against a virtual clock that carries the expected insertion of the other side, which changes the constraints of every partition and so needs every layout again |
 | A delete-row register in `oid` was withdrawn | A register between the walk and purge delete ports and the delete-queue FIFO (rows encoded and pushed a cycle after they are taken, markers still set at the take) passed every `oid` unit test, six `oid` top-level tests and a review that ran the `oid` unit tests, but `top_long_backpressure` then failed with it in `.ci/run`: at cycle 125,795 the bucket store checker saw a write to a free bucket (`a_write_live`), so the RTL went back. The cause was in `ldw_update`, not in `oid`. A level's chain free could overtake the bucket write of the same phase while that write still waited in its context for a busy store, because the free queue held a free back only while a request of its tag was at the store. The register shifted the timing by a cycle and exposed it. The free now waits until its phase's write has left the context. With that change the failing run passes. Three update unit tests (`update_free_write_order`, `update_free_write_requeue`, `update_free_write_reset`) hold the write while the free is ready and fail without the change, as do nine older update tests under the store model's new free checks. The register was tried again on top of the delete-queue address fix (branch `oid-register`). There every `oid` unit test, `make lint`, `make elab`, `top_long_backpressure`, `top_random_all_seed2` and `3` and every `top_oid_`, `top_delete_` and `top_purge_` test pass, but `top_random_all_seed1` fails with a re-anchor refused as out of band (`re-anchor i7 side 1 to 1100: result 3, expected 1` at 570,850) and passes without the register, so the register stays out. The cause has not been looked for. The unit tests written for the register treat a row waiting at a port in front of a full queue as the held row |
 | The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port. With the free queue ahead of the contexts that run has only +53.0 ps left, on the path from `bucket.req_ready` into the request slice (`bkt_slice_cmd`), against +191.0 ps before |
@@ -249,4 +250,6 @@ register, and were not run again.
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (Top-level testbench, Random stimulus) |
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
 | The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. Beside the tests in the two-core CI run at 9511cac the walk proof took 1,640 s. Its limit of 3,600 s is 2.2 times that, less than the three times that the limits are set to |
+| A commit written after a re-anchor's `GO` can land before the re-anchor | A re-anchor now waits in cfg until the messages held in the ingress at its `GO` write have left it, while `CTRL.COMMIT` takes effect at the next message boundary. If software writes `GO` and then a commit that opens the instrument, the commit can land first and the re-anchor is refused as not halted. The specification does not yet tell software to wait for `REANCHOR_CTRL.DONE` before a commit (design review, re-anchor ordering review) |
+| The held-message count adds a path through cfg | `held_left` comes from a register in `ingress`, passes through a decrement and compare in `cfg` and reaches dispatch as `reanchor.cmd_valid` in the same cycle. The path sits in the SDC's pass-through share, but `make pnr-synth PART=cfg` and `PART=ingress` were not run on the new RTL |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
