@@ -1,8 +1,9 @@
 // Delete queue. Rows of up to four deletes from the walk and the purge are
-// stored with SECDED per delete in a banked FIFO and drained one delete at a
-// time into the table pipeline. A marker per instrument remembers the last
-// queued row that holds one of its deletes, so the instrument reads as busy
-// until that row has been drained even if the row itself comes back damaged.
+// registered, stored with SECDED per delete in a banked FIFO and drained one
+// delete at a time into the table pipeline. A marker per instrument remembers
+// the last queued row that holds one of its deletes, so the instrument reads
+// as busy until that row has been drained even if the row itself comes back
+// damaged.
 module ldw_oid_delq
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
@@ -48,9 +49,12 @@ module ldw_oid_delq
 
   logic                                                 owner_prg;
   logic                                                 queue_ready;
+  logic                                                 accept_ready;
   logic                                                 push;
   oid_delete_row_t                                      push_row;
-  logic            [ SLOT_COUNT-1:0][DELETE_CODE_W-1:0] push_code;
+  logic                                                 held_valid;
+  oid_delete_row_t                                      held_row;
+  logic            [ SLOT_COUNT-1:0][DELETE_CODE_W-1:0] held_code;
   logic            [ ROW_CODE_W-1:0]                    pop_code;
   queue_address_t                                       pop_address;
   logic                                                 pop_valid;
@@ -97,17 +101,38 @@ module ldw_oid_delq
     end
   end
 
-  assign walk_del.ready = queue_ready && clear_done && !owner_prg;
-  assign prg_del.ready = queue_ready && clear_done && owner_prg;
+  assign accept_ready = (!held_valid || queue_ready) && clear_done && rst_n;
+  assign walk_del.ready = accept_ready && !owner_prg;
+  assign prg_del.ready = accept_ready && owner_prg;
   assign push = (walk_del.valid && walk_del.ready) || (prg_del.valid && prg_del.ready);
   assign push_row = owner_prg ? prg_del.row : walk_del.row;
+
+  // Push register. A row arrives from the ports, which may change 50 ps after
+  // the edge, and the queue RAMs have a late clock, so we register it to keep
+  // its hold buffers off the RAM pins. Markers and sequence numbers still
+  // count a row from the cycle it is taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (push) begin
+      held_valid <= 1'b1;
+    end else if (queue_ready) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      held_row <= push_row;
+    end
+  end
 
   for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_encode
     ldw_secded_enc #(
         .DATA_WIDTH(DELETE_W)
     ) u_encoder (
-        .data    (push_row[s]),
-        .codeword(push_code[s])
+        .data    (held_row[s]),
+        .codeword(held_code[s])
     );
   end
 
@@ -118,9 +143,9 @@ module ldw_oid_delq
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .s_valid  (push),
+      .s_valid  (held_valid),
       .s_ready  (queue_ready),
-      .s_data   (push_code),
+      .s_data   (held_code),
       .m_valid  (pop_valid),
       .m_ready  (pop),
       .m_data   (pop_code),

@@ -240,7 +240,7 @@ module tb_oid;
     end
     // Let queued deletes and kicks settle
     cycles_wait(64);
-    while (u_dut.u_delq.head_valid || u_dut.u_delq.a_valid ||
+    while (u_dut.u_delq.held_valid || u_dut.u_delq.head_valid || u_dut.u_delq.a_valid ||
            u_dut.u_delq.pop_valid || u_dut.victim.valid || u_dut.r_valid || u_dut.c_valid ||
            u_dut.d_valid) begin
       @(posedge clk);
@@ -1193,7 +1193,8 @@ module tb_oid;
     if (flipped != 64) env.error($sformatf("only %0d damaged deletes still queued", flipped));
 
     held = 0;
-    while (u_dut.u_delq.pop_valid || u_dut.u_delq.a_valid || u_dut.u_delq.head_valid) begin
+    while (u_dut.u_delq.held_valid || u_dut.u_delq.pop_valid || u_dut.u_delq.a_valid ||
+           u_dut.u_delq.head_valid) begin
       @(posedge clk);
       if (u_dut.u_delq.pop_valid && !u_dut.delq_event_room) held++;
     end
