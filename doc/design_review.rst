@@ -846,7 +846,10 @@ pass there, and so do ``top_long_backpressure``, ``top_random_all_seed2`` and
 re-anchor of instrument 7, side 1, to 1,100 that is refused as out of band
 (result 3) where the model expects it applied, at 570,850, and the scoreboard
 errors after it follow from the band. Without the register the same test
-passes, so the register is not on main. The cause has not been looked for.
+passes. The cause was a re-anchor that could overtake messages still held
+in the ingress, which the register exposed by slowing the book (section
+"Re-anchor ordering review"). With that fixed, the register went back in, and
+``make test`` passed on the combined RTL with no unexpected failure.
 
 Update chain-free review
 ------------------------
