@@ -722,7 +722,7 @@ before it, and runs when those on its instrument have finished. A message
 arrives in the cycle in which its last beat is taken on ``s_axis_msg``, and
 the ``GO`` write takes effect in the cycle before ``s_axil_bvalid`` is
 asserted for it. A message whose last beat is taken in that same cycle
-arrives after the command and is sequenced behind it. It is applied
+arrives after the command and is sequenced behind it. The command is applied
 only when the instrument's effective state at that point is halted and every
 resting order of that side lies within the new band. Otherwise it is refused
 with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes. Orders
