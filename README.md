@@ -141,7 +141,7 @@ more port bits than cells, and the clock pin gets 2 µm of edge to itself.
 | `level` | `u_level` | 59,076 | +316.4 ps | FAIL on both attempts. The first (7e05bef, before the delete changes) stopped in clock tree synthesis at DPL-0036: the leaf buffer placed between the records RAMs was 47 µm from the nearest row that could take it, past the detailed placer's default reach of 27 µm. The second (7f04256, RTL unchanged since), with a placement reach of 100 µm (`syn/reach_hook.tcl`), passed clock tree synthesis (hold repaired from -342.6 ps at the input FIFO of the issue ports to +10.0 ps with 94 buffers in 12 minutes, 74,447 cells placed) and stopped in global routing with 499 units of overflow (GRT-0116), at most 4 in a gcell, in the first gcells inside the pin edge. The platform's routing script reserves 25% of every layer whatever `ROUTING_LAYER_ADJUSTMENT` says, so the partition now sources `syn/fastroute.tcl` with a reserve of 10%, again before global routing (`syn/route_hook.tcl`). Continued from the second attempt's clock tree result at 262a590, global routing then finished with no overflow (14.8% use), and after its repair the slow corner had -18.8 ps of setup on `prg.req_ready` and no hold violation. Detailed routing with 6 threads was killed by the kernel at 24.3 GB, 70% through its first pass, so that run is not an attempt and there is no sign-off figure. The best figure is therefore the -18.8 ps after global routing. Next steps are a shorter path to `prg.req_ready` and detailed routing with fewer threads |
 | `bucket` | `u_bucket` | 44,798 | +176.4 ps | Stopped in global routing for lack of time (7e05bef, RTL unchanged since). After clock tree synthesis: setup -171.5 ps at the slow corner and hold -205.2 ps at the slow corner on `stage[41]` (worst at the fast corner -195.2 ps), which the repair could not fix. Every failing path starts or ends at a port. The clock reaches the flops 404 to 474 ps and the RAM clock pins 330 to 511 ps after the clock port at the slow corner, while the SDC shares leave room for about 225 ps. So about 2,800 request inputs need 150 to 330 ps of hold delay on nets whose request-to-ready and request-to-address paths have no setup room. `syn/bucket_cts_hook.tcl` buffers clock wires over 80 µm, which takes the RAM clock to 297 to 438 ps and the worst setup after repair from -171.5 to -114.6 ps in a clock tree step on the same placement, not enough to pass. A floorplan with every RAM within about 100 µm of the clock port, clock pins facing inwards, is the next step |
 | `purge` | `u_purge` | 32,419 | +188.6 ps | PASS (d185e9d, the RTL whose bucket request leaves from a register): setup +105.2 / +306.9 ps, hold +64.4 / +27.1 ps, 91,643 instances, 5,105 µm². The attempt before, on the RTL before the damage rules, reached -9.0 ps at the slow corner after the repair at global routing, and one on 9d2e5ef, still without the register, had -24.3 ps on `u_level.plan[42]` to `bkt.req[339]` after that repair before it was cut off in detailed routing when the machine went down |
-| `update_context` | `u_update.g_context[0].u_context` | 8,928 | +167.6 ps | Not finished on the fourth attempt (7f04256, RTL unchanged since dd1beea). Global routing ended with no overflow, and after its repair the partition had +176.8 ps of setup at the slow corner, +12.3 ps of hold at the fast corner, 10,431 hold buffers and 2,702 µm². Detailed routing, at 5.3 GB, left 5,854 violations after its first pass (14 minutes) and 2,320 after its second, and was then stopped to leave memory for a larger layout, so there is no sign-off figure. The first two attempts (9d2e5ef and dd1beea) stopped in global routing with 22 units of overflow (GRT-0116), 10 on M2, 7 on M4 and 5 on M6. Every unit was one track in the column of gcells just inside the left edge, where a pin sits on every M4 and M6 track. The 0.18 layer adjustment of the second attempt never took effect, because the platform's routing script sets 0.25 itself. The third attempt, at 15% utilisation with pins two tracks apart, had no room left for overflow but stopped in clock tree synthesis. The 103 µm die took the average clock wire from 83 to 135 µm and the worst hold before repair from -106.9 to -182.2 ps, and the repair reached its buffer limit (RSZ-0060) at -51.7 ps. The partition now keeps the common floorplan and pin placement and reserves 10% of each routing layer instead of 25% (`syn/fastroute.tcl` with `ROUTING_LAYER_ADJUSTMENT = 0.10`, the same as `level`), which leaves no overflow |
+| `update_context` | `u_update.g_context[0].u_context` | 8,928 | +167.6 ps | Not finished. A run at 3818432 (RTL unchanged since dd1beea) with the 10% routing reserve had no setup or hold violation after the repair at global routing, and detailed routing brought its violations down from 5,854 after the first pass to 83 after the 17th, at 5.1 GB, before it was stopped 54 minutes in to make way for the CI run. So there is still no sign-off figure. The fourth attempt (7f04256) was the same flow, stopped after the second pass. Global routing ended with no overflow, and after its repair the partition had +176.8 ps of setup at the slow corner, +12.3 ps of hold at the fast corner, 10,431 hold buffers and 2,702 µm². Detailed routing, at 5.3 GB, left 5,854 violations after its first pass (14 minutes) and 2,320 after its second, and was then stopped to leave memory for a larger layout, so there is no sign-off figure. The first two attempts (9d2e5ef and dd1beea) stopped in global routing with 22 units of overflow (GRT-0116), 10 on M2, 7 on M4 and 5 on M6. Every unit was one track in the column of gcells just inside the left edge, where a pin sits on every M4 and M6 track. The 0.18 layer adjustment of the second attempt never took effect, because the platform's routing script sets 0.25 itself. The third attempt, at 15% utilisation with pins two tracks apart, had no room left for overflow but stopped in clock tree synthesis. The 103 µm die took the average clock wire from 83 to 135 µm and the worst hold before repair from -106.9 to -182.2 ps, and the repair reached its buffer limit (RSZ-0060) at -51.7 ps. The partition now keeps the common floorplan and pin placement and reserves 10% of each routing layer instead of 25% (`syn/fastroute.tcl` with `ROUTING_LAYER_ADJUSTMENT = 0.10`, the same as `level`), which leaves no overflow |
 | `update_engine` | `u_update.u_engine` | 27,183 | +457.4 ps | PASS (dd1beea, RTL unchanged since): setup +17.7 / +702.5 ps, hold +50.8 / +33.5 ps, 80,564 instances, 4,348 µm². The earlier runs were stopped in global routing (memory) and, on 9d2e5ef, in the repair after it when the machine went down, so neither was an attempt |
 | `update_start` | `u_update.u_start` | 2,186 | +1,208.1 ps | PASS: setup +908.0 / +1,190.3 ps, hold +19.1 / +29.5 ps, 8,879 instances, 538 µm² |
 | `walk_context` | `u_walk.u_context0` | 45,179 | +300.1 ps | Not laid out. The last attempt, on the RTL before the held chain frees and the SDC before the bucket shares, stopped in detailed routing (memory) |
@@ -222,7 +222,7 @@ register, and were not run again.
 
 | Item | Reason |
 |---|---|
-| Layout is not complete | `dispatch`, `report`, `update_start`, `purge` and `update_engine` are laid out on RTL that has not changed since and pass every check. `ingress` and `cfg` passed on their RTL before the re-anchor order count and have not been laid out again. `oid` failed its first attempt on the current RTL at clock tree synthesis (hold and DPL-0036, see the table), and its second attempt, with the wider placement reach, has not run. `level` failed both attempts, at clock tree synthesis and then in global routing, and its continued run with a 10% routing reserve reached -18.8 ps of setup on `prg.req_ready` after global routing before detailed routing was killed for memory (see the table). `bucket` has no finished attempt, and its clock insertion needs the fix described below before one can pass. UPDATE_CONTEXT_TEXT `walk_context` has never finished and has not run on the current RTL. The whole `ldw_update` through global routing (`make pnr-grt PART=update`) was not run. Layouts run one large partition at a time and take one to two hours each, and detailed routing of `level` with 6 threads needs more than the machine's 24 GB, so these did not fit. `make pnr-table` therefore fails, and release 1.0 is not declared |
+| Layout is not complete | `dispatch`, `report`, `update_start`, `purge` and `update_engine` are laid out on RTL that has not changed since and pass every check. `ingress` and `cfg` passed on their RTL before the re-anchor order count and have not been laid out again. `oid` failed its first attempt on the current RTL at clock tree synthesis (hold and DPL-0036, see the table), and its second attempt, with the wider placement reach, has not run. `level` failed both attempts, at clock tree synthesis and then in global routing, and its continued run with a 10% routing reserve reached -18.8 ps of setup on `prg.req_ready` after global routing before detailed routing was killed for memory (see the table). `bucket` has no finished attempt, and its clock insertion needs the fix described below before one can pass. `update_context` routes globally with no overflow, but its detailed routing, at 83 violations when last stopped, has not reached the sign-off check. `walk_context` has never finished and has not run on the current RTL. The whole `ldw_update` through global routing (`make pnr-grt PART=update`) was not run. Layouts run one large partition at a time and take one to two hours each, and detailed routing of `level` with 6 threads needs more than the machine's 24 GB, so these did not fit. `make pnr-table` therefore fails, and release 1.0 is not declared |
 | Large partitions have more clock insertion than the port shares leave | The SDC times every input for hold from 50 ps after the edge at the partition's clock port and lets the receiver's own clock tree be made up with hold buffers. In the partitions with many RAMs the clock reaches the flops 370 to 475 ps and the RAM clock pins up to 540 ps after the port at the slow corner (`oid` and `bucket` after clock tree synthesis), against about 225 ps that the shares were sized for. So every port bit captured in such a partition needs 150 to 350 ps of hold buffers. Where the capture is a RAM pin at a crowded edge (`oid`) the buffers find no site, and where the path has no setup room (`bucket`, whose readies depend on the same cycle's requests) the repair cannot close. A register ahead of the `oid` delete-queue RAMs would move its buffers to flop inputs, but the one tried broke a top-level test (below). The general fix is to time the ports against a virtual clock that carries the expected insertion of the other side, which changes the constraints of every partition and so needs every layout again |
 | The delete-row register in `oid` was withdrawn once | A register between the walk and purge delete ports and the delete-queue FIFO (rows encoded and pushed a cycle after they are taken, markers still set at the take) makes the hold buffers that the late RAM clock needs sit on flop inputs rather than on the crowded RAM pins. It was withdrawn twice after a top-level test failed with it, and both times the register only shifted timing onto a latent fault elsewhere. The first, `top_long_backpressure` (a write to a free bucket), was a chain free in `ldw_update` that could overtake its phase's bucket write, now fixed and covered by `update_free_write_order`, `update_free_write_requeue` and `update_free_write_reset`. The second, `top_random_all_seed1` (a re-anchor refused as out of band), was a re-anchor that could overtake messages still in the ingress, now fixed and covered by `top_reanchor_behind_ingress` and the `top_reanchor_order_*` tests. With both fixes the register is back, and `make test` passed on that RTL (267 passed, 3 known failures, one of them `top_reanchor_behind_ingress` before its poll limit was raised). The `oid` layout has not run with it |
 | The update glue's part of the bucket ready is checked before placement only | The store's readies depend on the requests of the same cycle, so the bucket ports have shares of their own in the SDC. In update the ready passes the unit's glue before it reaches the context entries. The glue is not laid out, so its part is checked only by `make pnr-synth PART=update` on the whole unit, and the `update_context` layout sees the rest of the share at its `bkt_accept` port. With the free queue ahead of the contexts that run has only +53.0 ps left, on the path from `bucket.req_ready` into the request slice (`bkt_slice_cmd`), against +191.0 ps before |
