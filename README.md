@@ -253,5 +253,5 @@ register, and were not run again.
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
 | The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. Beside the tests in the two-core CI run at 9511cac the walk proof took 1,640 s. Its limit of 3,600 s is 2.2 times that, less than the three times that the limits are set to |
 | A commit written after a re-anchor's `GO` can land before the re-anchor | A re-anchor now waits in cfg until the messages held in the ingress at its `GO` write have left it, while `CTRL.COMMIT` takes effect at the next message boundary. If software writes `GO` and then a commit that opens the instrument, the commit can land first and the re-anchor is refused as not halted. The specification does not yet tell software to wait for `REANCHOR_CTRL.DONE` before a commit (design review, re-anchor ordering review) |
-| The held-message count adds a path through cfg | `held_left` comes from a register in `ingress`, passes through a decrement and compare in `cfg` and reaches dispatch as `reanchor.cmd_valid` in the same cycle. The path sits in the SDC's pass-through share, but `make pnr-synth PART=cfg` and `PART=ingress` were not run on the new RTL |
+| The held-message count adds a path through cfg | `held_left` comes from a register in `ingress`, passes through a decrement and compare in `cfg` and reaches dispatch as `reanchor.cmd_valid` in the same cycle. The path sits in the SDC's pass-through share. `make pnr-synth PART=cfg` at 607969c has +76.4 ps at its worst path, which runs elsewhere (report snoop into the counters), so the new path has at least that much before placement, and neither `cfg` nor `ingress` has been laid out with it |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
