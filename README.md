@@ -137,7 +137,7 @@ more port bits than cells, and the clock pin gets 2 µm of edge to itself.
 | `dispatch` | `u_dispatch` | 19,917 | +203.6 ps | PASS on the second attempt: setup +37.1 / +140.3 ps, hold +56.7 / +0.6 ps, 54,563 instances, 3,495 µm² (the first failed, see below) |
 | `cfg` | `u_cfg` | 34,330 | +76.4 ps | Laid out before the loss counters and the re-anchor order count were added: PASS then (setup +78.3 / +170.1 ps, hold +44.8 / +15.1 ps, 86,542 instances, 4,627 µm²). To be laid out again on the current RTL |
 | `report` | `u_report` | 10,315 | +197.9 ps | PASS: setup +94.2 / +162.0 ps, hold +21.7 / +22.5 ps, 34,162 instances, 2,049 µm² |
-| `oid` | `u_oid` | 51,199 | +588.8 ps | FAIL on the first attempt on the RTL with the registered ECC event output (dd1beea): clock tree synthesis stopped at DPL-0036. After the clock tree 3,707 endpoints had hold violations, worst -386.8 ps at the write data of the delete-queue RAMs (`u_delq`), with no setup violation. Hold repair added buffers for 15 minutes and left -187.3 ps (at `u_prg.u_rsp_fifo.write_pointer[2]`), and 137 cells, most of them hold buffers, found no legal site. The macro clock is three buffers deep with 276 µm of wire on average to its 30 sinks, against six for the 6,718 register sinks. The earlier run, before the ECC event output was registered, stopped in detailed routing (memory) with -365.0 ps on that output, which now has +1,302.0 ps before placement. The second attempt lets detailed placement search 100 µm (`syn/reach_hook.tcl`). A register between the delete ports and the delete-queue RAMs, which puts those hold buffers on flop inputs, is now in the RTL, and neither attempt has run with it (see the known issues) |
+| `oid` | `u_oid` | 52,180 | +925.3 ps | FAIL on the first attempt on the RTL with the registered ECC event output (dd1beea): clock tree synthesis stopped at DPL-0036. After the clock tree 3,707 endpoints had hold violations, worst -386.8 ps at the write data of the delete-queue RAMs (`u_delq`), with no setup violation. Hold repair added buffers for 15 minutes and left -187.3 ps (at `u_prg.u_rsp_fifo.write_pointer[2]`), and 137 cells, most of them hold buffers, found no legal site. The macro clock is three buffers deep with 276 µm of wire on average to its 30 sinks, against six for the 6,718 register sinks. The earlier run, before the ECC event output was registered, stopped in detailed routing (memory) with -365.0 ps on that output, which now has +1,302.0 ps before placement. The second attempt lets detailed placement search 100 µm (`syn/reach_hook.tcl`). A register between the delete ports and the delete-queue RAMs, which puts those hold buffers on flop inputs, is now in the RTL, and neither attempt has run with it (see the known issues) |
 | `level` | `u_level` | 59,076 | +316.4 ps | FAIL on both attempts. The first (7e05bef, before the delete changes) stopped in clock tree synthesis at DPL-0036: the leaf buffer placed between the records RAMs was 47 µm from the nearest row that could take it, past the detailed placer's default reach of 27 µm. The second (7f04256, RTL unchanged since), with a placement reach of 100 µm (`syn/reach_hook.tcl`), passed clock tree synthesis (hold repaired from -342.6 ps at the input FIFO of the issue ports to +10.0 ps with 94 buffers in 12 minutes, 74,447 cells placed) and stopped in global routing with 499 units of overflow (GRT-0116), at most 4 in a gcell, in the first gcells inside the pin edge. The platform's routing script reserves 25% of every layer whatever `ROUTING_LAYER_ADJUSTMENT` says, so the partition now sources `syn/fastroute.tcl` with a reserve of 10%, again before global routing (`syn/route_hook.tcl`). Continued from the second attempt's clock tree result at 262a590, global routing then finished with no overflow (14.8% use), and after its repair the slow corner had -18.8 ps of setup on `prg.req_ready` and no hold violation. Detailed routing with 6 threads was killed by the kernel at 24.3 GB, 70% through its first pass, so that run is not an attempt and there is no sign-off figure. The best figure is therefore the -18.8 ps after global routing. Next steps are a shorter path to `prg.req_ready` and detailed routing with fewer threads |
 | `bucket` | `u_bucket` | 44,798 | +176.4 ps | Stopped in global routing for lack of time (7e05bef, RTL unchanged since). After clock tree synthesis: setup -171.5 ps at the slow corner and hold -205.2 ps at the slow corner on `stage[41]` (worst at the fast corner -195.2 ps), which the repair could not fix. Every failing path starts or ends at a port. The clock reaches the flops 404 to 474 ps and the RAM clock pins 330 to 511 ps after the clock port at the slow corner, while the SDC shares leave room for about 225 ps. So about 2,800 request inputs need 150 to 330 ps of hold delay on nets whose request-to-ready and request-to-address paths have no setup room. `syn/bucket_cts_hook.tcl` buffers clock wires over 80 µm, which takes the RAM clock to 297 to 438 ps and the worst setup after repair from -171.5 to -114.6 ps in a clock tree step on the same placement, not enough to pass. A floorplan with every RAM within about 100 µm of the clock port, clock pins facing inwards, is the next step |
 | `purge` | `u_purge` | 32,419 | +188.6 ps | PASS (d185e9d, the RTL whose bucket request leaves from a register): setup +105.2 / +306.9 ps, hold +64.4 / +27.1 ps, 91,643 instances, 5,105 µm². The attempt before, on the RTL before the damage rules, reached -9.0 ps at the slow corner after the repair at global routing, and one on 9d2e5ef, still without the register, had -24.3 ps on `u_level.plan[42]` to `bkt.req[339]` after that repair before it was cut off in detailed routing when the machine went down |
@@ -147,7 +147,7 @@ more port bits than cells, and the clock pin gets 2 µm of edge to itself.
 | `walk_context` | `u_walk.u_context0` | 45,179 | +300.1 ps | Not laid out. The last attempt, on the RTL before the held chain frees and the SDC before the bucket shares, stopped in detailed routing (memory) |
 
 The cell counts and slacks come from `make pnr-synth PART=<name>` on the
-current RTL under the final SDC (`ingress` and `cfg` at 607969c, where the
+current RTL under the final SDC (`ingress`, `cfg` and `oid` at 607969c, where the
 worst `cfg` path runs from the report snoop into the counters), except
 `dispatch`, `report` and `update_start`, whose figures are from the same RTL
 as their layouts, and
