@@ -447,8 +447,8 @@ each limit is at least three times the longest time measured with
 ``taskset -c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The table gives two such
 runs, made before f7038e0. ``formal/run.sh`` starts the proofs longest limit first, and CI runs
 them beside lint, the tests and elaboration, because the walk proof alone
-keeps one core busy for most of the run. In the two-core CI run at 9511cac
-the walk proof took 1,640 s.
+keeps one core busy for most of the run. In the two-core CI runs at 9511cac
+and 607969c the walk proof took 1,640 s and 1,047 s.
 Other builds kept the machine's load average between 7 and 20 during the
 first and near 10 during the second, so a proof had a fifth of a core to a
 whole one. The walk proof has more room than the others because it once took
@@ -589,7 +589,7 @@ stands for every later one. The proven bound is 110 cycles. The context
 answers only once every level answer is back, so the bound already includes
 the answer of the last level delete. The chain of a deleted level is freed
 only after that answer, so the free follows it on the bucket port. The proof
-passed in the two-core CI run at 9511cac, so the free fits in the 110
+passed in the two-core CI run at 607969c, so the free fits in the 110
 cycles.
 
 ``a_response_time`` checks every command in every simulation. The check

@@ -76,11 +76,13 @@ keeps one core busy for most of that time. The mutant copies start as soon as
 a core is free, the slowest units first. The constrained randomization of the
 top-level stimulus goes to Yices.
 
-On a fresh clone at 9511cac under `taskset -c 0,1`, with an empty HOME and
-CI=true, `.ci/run` passed in 65 minutes 27 seconds, of which the walk proof
-took 1,640 s beside the tests. The other six cores ran test and debug
-simulations for part of that time. An earlier run at b583334, before 45
-top-level and 16 unit tests were added, took 62 minutes 54 seconds.
+On a fresh clone at 607969c under `taskset -c 0,1`, with an empty HOME and
+CI=true, `.ci/run` passed in 47 minutes 12 seconds, of which the walk proof
+took 1,047 s beside the tests. The other six cores ran partition syntheses
+(`make pnr-synth`) for part of that time. Earlier runs took 65 minutes 27
+seconds at 9511cac, while the other cores ran test and debug simulations, and
+62 minutes 54 seconds at b583334, before 45 top-level and 16 unit tests were
+added.
 
 The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
 SymbiYosys and eqy with Bitwuzla, Yices (the solver behind the testbench's
@@ -193,32 +195,31 @@ without a PASS. The same target works on any partition.
 |---|---|---|---|
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
 | 200,000 messages, one per 8 cycles, 256 instruments, full storage sizes | no ingress backpressure | 0 cycles of backpressure in 1,617,044 cycles (69ebbcb, stimulus drawn by Yices) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
-| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles of backpressure in 161,718 cycles | `make test-top_sustained_rate` |
+| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles of backpressure in 161,687 cycles | `make test-top_sustained_rate` |
 | Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles | `make test-top_sweep_target` |
 | FOK version of the same sweep | no requirement | 1,076 cycles | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Line coverage of `rtl/` | 90% | 99.2% (953 of 961 points) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.7% (1,265 of 1,282 points) | `make coverage` |
+| Line coverage of `rtl/` | 90% | 99.2% (962 of 970 points) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.8% (1,274 of 1,290 points) | `make coverage` |
 | Test plan cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 stimulus bins | `make coverage` |
 | Formal proofs | all pass | 8 of 8 | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages in 1,005,703 cycles, 52,051 records and 25,030 deltas checked, storage audit clean (69ebbcb, stimulus drawn by Yices) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
-| `.ci/run` under `taskset -c 0,1` | at most 75 minutes | 65 minutes 27 seconds at 9511cac, on a fresh clone with an empty HOME and `CI=true` | `.ci/run` (the CI script, not a make target) |
+| `.ci/run` under `taskset -c 0,1` | at most 75 minutes | 47 minutes 12 seconds at 607969c, on a fresh clone with an empty HOME and `CI=true` | `.ci/run` (the CI script, not a make target) |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 cells (9d2e5ef, before the purge request register) | `make gls` (synthesis step) |
 | `ldw_update`, `ldw_dispatch`, one walk context at the `make pnr` sizes | at most 150,000, 25,000 and 50,000 cells | 139,518 (cee899b, before the chain-free change in `ldw_update`), 19,917 and 45,179 (3b22f83) cells | `make pnr-synth PART=update SYN_CELL_LIMIT=150000`, `PART=dispatch`, `PART=walk_context` |
 | Full-size synthesis, slow corner, before placement | positive setup slack | 729,779 cells, 524 macros, setup slack +493.3 ps at the slow and +962.7 ps at the fast corner, worst from `m_axis_rpt_tready` into the report counters of cfg; every path between two units +1,060 ps or better (9d2e5ef, before the purge request register) | `make synth` |
 | Gate-level simulation of the `make pnr` sizes from X | one top-level test passes and control outputs are known after reset | PASS (9d2e5ef, before the purge request register) | `make gls` |
 | Partitions laid out | every partition | 5 of 12 on the current RTL (`dispatch`, `report`, `update_start`, `purge` and `update_engine`: every net routed, no DRC violation, no negative setup or hold slack at either corner against the final SDC). `ingress` and `cfg` passed on their RTL before the re-anchor order count | `make pnr PART=<name>`, `make pnr-table` |
 
-`make test` (250 passed, 3 known failures), `make formal`, `make coverage` and
-`make mutants` ran through `.ci/run` at 9511cac, and so did the add latency,
-sweep, commit and 20,000-message rate figures. The one change to the RTL since
-then, the chain free in `ldw_update` that now waits for its phase's bucket
-write, was run through every update unit test, every top-level test, `make
-lint` and `make elab`, but not through `.ci/run`. `top_sustained_rate_full`
-and the long random run ran at 69ebbcb, which differs from 9511cac only in
-tests. `make synth` and `make gls` ran at 9d2e5ef, before the purge request
-register, and were not run again.
+`make test` (272 passed, 2 known failures), `make formal`, `make coverage` and
+`make mutants` ran through `.ci/run` at 607969c, and so did the add latency,
+sweep, commit and 20,000-message rate figures. The commits after 607969c
+change only this README. `top_sustained_rate_full` and the long random run
+ran at 69ebbcb, before the update chain-free change, the delete-queue address,
+the delete-row register and the re-anchor count, and were not run again. `make
+synth` and `make gls` ran at 9d2e5ef, before the purge request register, and
+were not run again either.
 
 ## Known issues
 
@@ -251,7 +252,7 @@ register, and were not run again.
 | Two packages define the same chain record | `chain_t` of the executor's package and `walk_chain_t` of the walk's package hold the same head, tail and count, and the executor's rest step repeats the decision of `place_request` whether a new bucket is needed. One record in `ldw_pkg` and one decision would serve both |
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (Top-level testbench, Random stimulus) |
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
-| The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. Beside the tests in the two-core CI run at 9511cac the walk proof took 1,640 s. Its limit of 3,600 s is 2.2 times that, less than the three times that the limits are set to |
+| The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. Beside the tests in the two-core CI runs the walk proof took 1,640 s at 9511cac and 1,047 s at 607969c. Its limit of 3,600 s is 2.2 times the longer of these, less than the three times that the limits are set to |
 | A commit written after a re-anchor's `GO` can land before the re-anchor | A re-anchor now waits in cfg until the messages held in the ingress at its `GO` write have left it, while `CTRL.COMMIT` takes effect at the next message boundary. If software writes `GO` and then a commit that opens the instrument, the commit can land first and the re-anchor is refused as not halted. The specification does not yet tell software to wait for `REANCHOR_CTRL.DONE` before a commit (design review, re-anchor ordering review) |
 | The held-message count adds a path through cfg | `held_left` comes from a register in `ingress`, passes through a decrement and compare in `cfg` and reaches dispatch as `reanchor.cmd_valid` in the same cycle. The path sits in the SDC's pass-through share. `make pnr-synth PART=cfg` at 607969c has +76.4 ps at its worst path, which runs elsewhere (report snoop into the counters), so the new path has at least that much before placement, and neither `cfg` nor `ingress` has been laid out with it |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
