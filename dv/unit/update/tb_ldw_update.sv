@@ -1993,6 +1993,22 @@ module tb_ldw_update;
     issue_abort = 1'b0;
   endtask
 
+  // Reset with frees queued and held, releasing the holds while in reset. No
+  // free may reach the store afterwards.
+  task automatic reset_drops_frees();
+    no_free_expected = 1'b1;
+    reset_enter();
+    bucket_hold = 1'b0;
+    write_hold_armed = 1'b0;
+    reset_leave();
+    repeat (40) @(posedge clk);
+    if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
+      $display("ERROR frees survived the reset");
+      errors++;
+    end
+    no_free_expected = 1'b0;
+  endtask
+
   // Random traffic cut by a reset after a random number of cycles
   task automatic reset_round();
     int cut;
@@ -2829,16 +2845,7 @@ module tb_ldw_update;
                  dut.free_count);
         errors++;
       end
-      no_free_expected = 1'b1;
-      reset_enter();
-      bucket_hold = 1'b0;
-      reset_leave();
-      repeat (40) @(posedge clk);
-      if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
-        $display("ERROR frees survived the reset");
-        errors++;
-      end
-      no_free_expected = 1'b0;
+      reset_drops_frees();
     end
 
     // Chain frees whose level delete is answered while the bucket write of
@@ -2940,16 +2947,7 @@ module tb_ldw_update;
         $display("ERROR fewer than three contexts held a free and a write before the reset");
         errors++;
       end
-      no_free_expected = 1'b1;
-      reset_enter();
-      write_hold_armed = 1'b0;
-      reset_leave();
-      repeat (40) @(posedge clk);
-      if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
-        $display("ERROR frees survived the reset");
-        errors++;
-      end
-      no_free_expected = 1'b0;
+      reset_drops_frees();
     end
 
     // Capacity: no level record, no bucket, and a remainder that cannot rest
