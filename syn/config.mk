@@ -4,6 +4,7 @@ export PLATFORM = asap7
 
 LDW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export SDC_FILE = $(LDW_ROOT)/syn/constraint.sdc
+export LDW_SYN_DIR = $(LDW_ROOT)/syn
 
 ifeq ($(LDW_PART_FILE),)
 export DESIGN_NAME = ldw_top

@@ -3,6 +3,8 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_1_grt.odb 5_1_grt.sdc
 set_propagated_clock [all_clocks]
 
+source $::env(LDW_SYN_DIR)/insertion.tcl
+
 set failures {}
 set block [ord::get_db_block]
 
@@ -36,6 +38,7 @@ set summary [open $::env(REPORTS_DIR)/grt_summary.txt w]
 puts $summary [format "cells %d" [llength [$block getInsts]]]
 puts $summary [format "area_um2 %.1f" [expr { [rsz::design_area] * 1e12 }]]
 puts $summary "overflow [expr { $overflow eq {} ? {missing} : $overflow }]"
+ldw_report_insertion $summary
 
 # Slack, total negative slack and failing endpoints per corner
 foreach corner {WC BC} {

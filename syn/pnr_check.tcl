@@ -4,6 +4,13 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# A standing layout is checked again against the current constraints
+if { [env_var_equals LDW_RECHECK 1] } {
+  read_sdc $::env(SDC_FILE)
+}
+
+source $::env(LDW_SYN_DIR)/insertion.tcl
+
 set failures {}
 
 # Routing
@@ -39,6 +46,7 @@ puts $summary [format "cells %d" [llength [[ord::get_db_block] getInsts]]]
 puts $summary [format "area_um2 %.1f" [expr { [rsz::design_area] * 1e12 }]]
 puts $summary [format "unrouted_nets %d" $unrouted]
 puts $summary [format "drc_violations %d" $drc_count]
+ldw_report_insertion $summary
 foreach corner {WC BC} {
   foreach {check min_max} {setup max hold min} {
     set slack [worst_slack -$min_max -corner $corner]

@@ -46,7 +46,7 @@ GLS_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
   $(shell sed -e 's,//.*,,' -e 's,\#.*,,' rtl/common/fakeram/fakeram_models.f)
 
-.PHONY: synth pnr pnr-synth pnr-grt pnr-table gls
+.PHONY: synth pnr pnr-synth pnr-recheck pnr-grt pnr-table gls
 
 # A summary without PASS means a step did not run to the end
 synth:
@@ -79,6 +79,13 @@ pnr: pnr-synth
 	@rm -f $(PART_REPORTS)/pnr_summary.txt
 	$(ORFS_PART) finish
 	$(ORFS_PART) run RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+	@cat $(PART_REPORTS)/pnr_summary.txt
+	@grep -qx PASS $(PART_REPORTS)/pnr_summary.txt
+
+# The sign-off of a standing layout again, against the current SDC
+pnr-recheck:
+	@rm -f $(PART_REPORTS)/pnr_summary.txt
+	LDW_RECHECK=1 $(ORFS_PART) run RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_recheck
 	@cat $(PART_REPORTS)/pnr_summary.txt
 	@grep -qx PASS $(PART_REPORTS)/pnr_summary.txt
 
