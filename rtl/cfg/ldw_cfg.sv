@@ -61,7 +61,12 @@ module ldw_cfg
     input  logic               [              3:0] msg_count,
     input  seq_t                                   last_sequence,
     input  logic               [       HELD_W-1:0] held_count,
+    // Only the checker reads this, because msg_watch shows each departure a
+    // cycle earlier
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                   held_left,
+    /* verilator lint_on UNUSEDSIGNAL */
+           ldw_msg_if.monitor                      msg_watch,
     input  logic                                   rpt_snoop_valid,
     input  rec_beat_t                              rpt_snoop_beat
 );
@@ -218,6 +223,9 @@ module ldw_cfg
   // Control registers
   logic                               commit_request;
   logic                               commit_pending;
+  logic                               commit_write;
+  logic                               commit_behind;
+  logic                               commit_blocked;
   epoch_t                             epoch;
   logic                               counter_clear;
   logic             [   INT_BITS-1:0] int_status;
@@ -278,6 +286,7 @@ module ldw_cfg
   endfunction
 
   assign counter_clear = write_to(ADDR_CTRL) && strobed[1];
+  assign commit_write  = write_to(ADDR_CTRL) && strobed[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,7 +296,7 @@ module ldw_cfg
       target_side <= SIDE_BUY;
       target_price <= '0;
     end else begin
-      if (write_to(ADDR_CTRL) && strobed[0]) begin
+      if ((commit_write || commit_behind) && !commit_blocked) begin
         commit_request <= 1'b1;
       end else if (tables.commit_apply) begin
         commit_request <= 1'b0;
@@ -388,22 +397,72 @@ module ldw_cfg
   // GO write must enter dispatch first, so we load the ingress count at the
   // write and send the command once that many have left. Messages taken
   // later are not counted and cannot hold the command back.
+  //
+  // cmd_valid leaves from a register, so we count each departure in the
+  // cycle of its handshake rather than on held_left a cycle later. The
+  // command is then offered in the cycle after the last counted message
+  // went, as with the count taken from held_left, and no later message can
+  // get ahead of it.
+  logic              held_pop;
+  logic              reanchor_go;
+  logic              command_next;
+  logic              commit_before_go;
   logic [HELD_W-1:0] ahead;
-  logic [HELD_W-1:0] ahead_now;
+  logic [HELD_W-1:0] ahead_start;
+  logic [HELD_W-1:0] ahead_next;
+  logic              command_valid;
 
-  assign ahead_now = ahead - HELD_W'(held_left && ahead != '0);
+  assign held_pop = msg_watch.valid && msg_watch.ready;
+  assign reanchor_go = write_to(ADDR_REANCHOR_CTRL) && go;
+  assign ahead_start = reanchor_go ? held_count : ahead;
+  assign ahead_next = ahead_start - HELD_W'(held_pop && ahead_start != '0);
+  assign command_next = reanchor_go || (reanchor_busy && !reanchor_sent
+      && !(reanchor.cmd_valid && reanchor.cmd_ready) && !reanchor.result_valid);
+
+  // A commit written before GO lands ahead of the command
+  assign commit_before_go = commit_request && !tables.commit_apply;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ahead <= '0;
-    end else if (write_to(ADDR_REANCHOR_CTRL) && go) begin
-      ahead <= held_count;
+      command_valid <= 1'b0;
     end else begin
-      ahead <= ahead_now;
+      ahead <= ahead_next;
+      command_valid <= command_next && clear_done && ahead_next == '0 && !commit_before_go;
     end
   end
 
-  assign reanchor.cmd_valid = reanchor_busy && !reanchor_sent && clear_done && ahead_now == '0;
+  assign reanchor.cmd_valid = command_valid;
+
+  // Commits behind the re-anchor. A commit written after GO waits until the
+  // command is past its snapshot. Taking the command is not enough, because
+  // it can wait in the dispatch input register or skid and snapshots only
+  // when it enters the queue. Dispatch keeps cmd_ready low from the cycle
+  // after the take until the re-anchor has issued, so we release the commit
+  // once cmd_ready is back, or at the result.
+  logic reanchor_passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reanchor_passed <= 1'b0;
+    end else if (reanchor_go) begin
+      reanchor_passed <= 1'b0;
+    end else if (reanchor_sent && reanchor.cmd_ready) begin
+      reanchor_passed <= 1'b1;
+    end
+  end
+
+  assign commit_blocked = reanchor_busy && !reanchor_passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_behind <= 1'b0;
+    end else if (commit_write && commit_blocked) begin
+      commit_behind <= 1'b1;
+    end else if (!commit_blocked) begin
+      commit_behind <= 1'b0;
+    end
+  end
 
   // Storage loss counters. They saturate rather than wrap, and COUNTER_CLEAR
   // leaves them alone.
@@ -448,9 +507,11 @@ module ldw_cfg
     misc_read_data = '0;
     case (ar_address[AXIL_ADDR_W-1:2])
       ADDR_ID[AXIL_ADDR_W-1:2]: misc_read_data = BLOCK_ID;
-      ADDR_CTRL[AXIL_ADDR_W-1:2]: misc_read_data[0] = commit_request;
+      ADDR_CTRL[AXIL_ADDR_W-1:2]: misc_read_data[0] = commit_request || commit_behind;
       ADDR_STATUS[AXIL_ADDR_W-1:2]: begin
-        misc_read_data[3:0] = {overflow_sticky, oid_lost_sticky, commit_pending, clear_done};
+        misc_read_data[3:0] = {
+          overflow_sticky, oid_lost_sticky, commit_pending || commit_behind, clear_done
+        };
       end
       ADDR_EPOCH[AXIL_ADDR_W-1:2]: misc_read_data[EPOCH_W-1:0] = epoch;
       ADDR_INT_STATUS[AXIL_ADDR_W-1:2]: misc_read_data[INT_BITS-1:0] = int_status;

@@ -24,6 +24,12 @@ module ldw_cfg_checker
     input reanchor_cmd_t                   cmd,
     input logic                            result_valid,
     input logic                            reanchor_busy,
+    input logic                            reanchor_sent,
+    input logic                            commit_request,
+    input logic                            commit_behind,
+    input logic                            commit_blocked,
+    input logic                            held_pop,
+    input logic                            held_left,
     input int                              ahead,
     input int                              held_count,
     input logic          [            4:0] errlog_count
@@ -60,6 +66,27 @@ module ldw_cfg_checker
   // Messages counted ahead are still in the ingress
   assert property (@(posedge clk) disable iff (!rst_n) ahead <= held_count);
   assert property (@(posedge clk) disable iff (!rst_n) ahead != 0 |-> reanchor_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> ahead == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 held_left == $past(held_pop));
+
+  // Commit order against the re-anchor. A commit written before GO has
+  // applied by the time the command is offered, and none applies from the
+  // take until dispatch shows the re-anchor past its snapshot.
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !commit_request);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_apply |-> !(commit_blocked && reanchor_sent));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      commit_request
+  ) |-> !$past(
+      commit_blocked
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_behind && !commit_blocked |=> commit_request && !commit_behind);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_request && commit_blocked |-> !reanchor_sent);
+
+  // Dispatch holds the next command back for at least the cycle after a take
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |=> !cmd_ready);
 
   // Error log bound
   assert property (@(posedge clk) disable iff (!rst_n) errlog_count <= 5'd16);
@@ -89,7 +116,13 @@ bind ldw_cfg ldw_cfg_checker u_cfg_checker (
     .cmd           (reanchor.cmd),
     .result_valid  (reanchor.result_valid),
     .reanchor_busy (reanchor_busy),
-    .ahead         (int'(ahead_now)),
+    .reanchor_sent (reanchor_sent),
+    .commit_request(commit_request),
+    .commit_behind (commit_behind),
+    .commit_blocked(commit_blocked),
+    .held_pop      (held_pop),
+    .held_left     (held_left),
+    .ahead         (int'(ahead)),
     .held_count    (int'(held_count)),
     .errlog_count  (u_errlog.count)
 );

@@ -8,4 +8,5 @@ interface ldw_msg_if;
 
   modport source(output valid, output msg, input ready);
   modport sink(input valid, input msg, output ready);
+  modport monitor(input valid, input ready);
 endinterface

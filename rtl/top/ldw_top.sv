@@ -203,6 +203,7 @@ module ldw_top
       .last_sequence  (last_sequence),
       .held_count     (ingress_held),
       .held_left      (ingress_left),
+      .msg_watch      (msg_path),
       .rpt_snoop_valid(rpt_snoop_valid),
       .rpt_snoop_beat (rpt_snoop_beat)
   );

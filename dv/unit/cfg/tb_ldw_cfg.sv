@@ -49,6 +49,7 @@ module tb_ldw_cfg #(
 
   ldw_table_if table_bus ();
   ldw_reanchor_if reanchor_bus ();
+  ldw_msg_if ingress_bus ();
   ldw_ecc_if oid_ecc ();
   ldw_ecc_if level_ecc ();
   ldw_ecc_if bucket_ecc ();
@@ -99,6 +100,7 @@ module tb_ldw_cfg #(
       .last_sequence  (last_sequence),
       .held_count     (held_count),
       .held_left      (held_left),
+      .msg_watch      (ingress_bus.monitor),
       .rpt_snoop_valid(rpt_snoop_valid),
       .rpt_snoop_beat (rpt_snoop_beat)
   );
@@ -251,18 +253,43 @@ module tb_ldw_cfg #(
   reanchor_result_e reanchor_answer;
   int               reanchor_answer_delay;
 
-  // The command is taken at a rising edge with both valid and ready high
+  // The command is taken at a rising edge with both valid and ready high.
+  // Like dispatch, the model keeps cmd_ready low from the next cycle until
+  // the command has issued. The command takes its snapshot in one of those
+  // cycles (reanchor_hold_max of them at most), and the snapshot sees the
+  // epoch from before any commit applied in the same cycle.
   logic             reanchor_fire;
+  int               reanchor_hold_max;
+  int               reanchor_hold;
+  int               reanchor_snap_left;
+  int               take_cycle;
+  int               snap_cycle;
+  epoch_t           snap_epoch;
+  int               applies_in_hold;
 
-  always @(posedge clk) reanchor_fire <= rst_n && reanchor_bus.cmd_valid && reanchor_bus.cmd_ready;
+  always @(posedge clk) begin
+    reanchor_fire <= rst_n && reanchor_bus.cmd_valid && reanchor_bus.cmd_ready;
+    if (rst_n && reanchor_bus.cmd_valid && reanchor_bus.cmd_ready) take_cycle = cycle;
+    if (rst_n && reanchor_snap_left == 0) begin
+      snap_cycle = cycle;
+      snap_epoch = table_bus.epoch;
+    end
+    if (rst_n && table_bus.commit_apply && take_cycle >= 0 && cycle > take_cycle
+        && (snap_cycle < take_cycle || cycle < snap_cycle)) begin
+      applies_in_hold++;
+    end
+  end
 
   always @(negedge clk) begin
     reanchor_bus.result_valid = 1'b0;
+    if (reanchor_snap_left >= 0) reanchor_snap_left--;
     if (!rst_n) begin
       reanchor_taken = 1'b0;
+      reanchor_hold = 0;
+      reanchor_snap_left = -1;
       reanchor_bus.cmd_ready = 1'b0;
     end else begin
-      if (reanchor_taken) begin
+      if (reanchor_taken && reanchor_hold == 0) begin
         if (reanchor_answer_delay == 0) begin
           reanchor_bus.result_valid = 1'b1;
           reanchor_bus.result = reanchor_answer;
@@ -271,13 +298,17 @@ module tb_ldw_cfg #(
           reanchor_answer_delay--;
         end
       end
+      if (reanchor_hold > 0) reanchor_hold--;
       if (reanchor_fire) begin
         reanchor_seen = reanchor_bus.cmd;
         reanchor_seen_instrument = reanchor_bus.cmd_instrument;
         reanchor_taken = 1'b1;
-        reanchor_answer_delay = 6;
+        reanchor_answer_delay = 4;
+        reanchor_hold = $urandom_range(1, reanchor_hold_max);
+        reanchor_snap_left = $urandom_range(0, reanchor_hold - 1);
       end
-      reanchor_bus.cmd_ready = reanchor_always_ready || $urandom_range(0, 1);
+      reanchor_bus.cmd_ready = reanchor_hold == 0 &&
+          (reanchor_always_ready || $urandom_range(0, 1));
     end
   end
 
@@ -783,18 +814,26 @@ module tb_ldw_cfg #(
     int left;
   } held_msg_t;
 
-  held_msg_t ingress         [$];
-  int        ingress_head;
-  logic      arrive;
-  logic      depart;
-  int        go_cycle;
-  int        sent_cycle;
-  logic      go_written;
-  logic      bvalid_q;
-  int        same_cycle_hits;
-  int        order_trials;
-  int        trial_start;
-  int        release_cycle;
+  held_msg_t ingress        [$];
+  logic      ingress_wiggle;
+
+  // The handshake that cfg watches is exactly a departure
+  assign ingress_bus.valid = depart;
+  assign ingress_bus.ready = depart || ingress_wiggle;
+
+  always @(negedge clk) ingress_wiggle = $urandom_range(0, 1);
+
+  int   ingress_head;
+  logic arrive;
+  logic depart;
+  int   go_cycle;
+  int   sent_cycle;
+  logic go_written;
+  logic bvalid_q;
+  int   same_cycle_hits;
+  int   order_trials;
+  int   trial_start;
+  int   release_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1235,6 +1274,12 @@ module tb_ldw_cfg #(
     same_cycle_hits = 0;
     order_trials = 0;
     reanchor_always_ready = 1'b0;
+    reanchor_hold_max = 2;
+    reanchor_snap_left = -1;
+    take_cycle = -1;
+    snap_cycle = -1;
+    applies_in_hold = 0;
+    ingress_wiggle = 1'b0;
     oid_ecc.valid = 1'b0;
     level_ecc.valid = 1'b0;
     bucket_ecc.valid = 1'b0;

@@ -7,6 +7,7 @@ CFG_UNIT_FILES := \
   rtl/common/ldw_pkg.sv \
   rtl/common/ldw_table_if.sv \
   rtl/common/ldw_reanchor_if.sv \
+  rtl/common/ldw_msg_if.sv \
   rtl/common/ldw_ecc_if.sv \
   rtl/cfg/ldw_cfg_tables.sv \
   rtl/cfg/ldw_cfg_counters.sv \
