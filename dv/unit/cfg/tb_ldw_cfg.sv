@@ -259,6 +259,7 @@ module tb_ldw_cfg #(
   // cycles (reanchor_hold_max of them at most), and the snapshot sees the
   // epoch from before any commit applied in the same cycle.
   logic             reanchor_fire;
+  int               reanchor_hold_min;
   int               reanchor_hold_max;
   int               reanchor_hold;
   int               reanchor_snap_left;
@@ -274,7 +275,7 @@ module tb_ldw_cfg #(
       snap_cycle = cycle;
       snap_epoch = table_bus.epoch;
     end
-    if (rst_n && table_bus.commit_apply && take_cycle >= 0 && cycle > take_cycle
+    if (rst_n && table_bus.commit_apply && take_cycle >= 0 && cycle >= take_cycle
         && (snap_cycle < take_cycle || cycle < snap_cycle)) begin
       applies_in_hold++;
     end
@@ -304,7 +305,7 @@ module tb_ldw_cfg #(
         reanchor_seen_instrument = reanchor_bus.cmd_instrument;
         reanchor_taken = 1'b1;
         reanchor_answer_delay = 4;
-        reanchor_hold = $urandom_range(1, reanchor_hold_max);
+        reanchor_hold = $urandom_range(reanchor_hold_min, reanchor_hold_max);
         reanchor_snap_left = $urandom_range(0, reanchor_hold - 1);
       end
       reanchor_bus.cmd_ready = reanchor_hold == 0 &&
@@ -1125,6 +1126,256 @@ module tb_ldw_cfg #(
     order_trial(330, 0, 6);
   endtask
 
+  // The command must never change between a falling edge, where the
+  // testbench drives the ingress handshake, and the next rising edge
+  logic cmd_valid_at_fall;
+
+  always @(negedge clk) cmd_valid_at_fall = reanchor_bus.cmd_valid;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle > 0 && reanchor_bus.cmd_valid !== cmd_valid_at_fall) begin
+      $display("ERROR cycle %0d: cmd_valid changed inside the cycle", cycle);
+      errors++;
+    end
+  end
+
+  // Commit order against a re-anchor GO. Expected epochs follow the rule
+  // that a commit written before GO lands ahead of the re-anchor's snapshot
+  // and one written after GO lands behind it.
+  task automatic read_epoch(output int value);
+    logic [31:0] data;
+    read_value(16'h000C, data);
+    value = int'(data[7:0]);
+  endtask
+
+  task automatic write_commit();
+    expect_write(16'h0004, 32'h1, 4'h1, OKAY);
+  endtask
+
+  task automatic write_go();
+    logic [1:0] resp;
+    go_cycle = -1;
+    sent_cycle = -1;
+    take_cycle = -1;
+    snap_cycle = -1;
+    applies_in_hold = 0;
+    go_written = 1'b1;
+    axi_write(16'h0038, 32'h1, 4'h1, resp);
+    if (resp !== OKAY) begin
+      $display("ERROR GO resp %0d", resp);
+      errors++;
+    end
+  endtask
+
+  task automatic hold_messages(input int count);
+    ingress.delete();
+    ingress_head = 0;
+    repeat (count) begin
+      arrive = 1'b1;
+      @(negedge clk);
+      arrive = 1'b0;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic release_one();
+    depart = 1'b1;
+    @(negedge clk);
+    depart = 1'b0;
+  endtask
+
+  // Waits for DONE and a few cycles more, then checks the epoch the
+  // re-anchor saw, the final epoch and that no commit is left pending
+  task automatic finish_order(input string name, input int snap_want, input int final_want);
+    int epoch_now;
+    wait_result();
+    repeat (12) @(negedge clk);
+    if (snap_cycle < 0 || snap_cycle < take_cycle) begin
+      $display("ERROR %s: no snapshot seen", name);
+      errors++;
+    end else if (int'(snap_epoch) != snap_want) begin
+      $display("ERROR %s: re-anchor saw epoch %0d, expected %0d", name, snap_epoch, snap_want);
+      errors++;
+    end
+    read_epoch(epoch_now);
+    if (epoch_now != final_want) begin
+      $display("ERROR %s: epoch %0d after the re-anchor, expected %0d", name, epoch_now,
+               final_want);
+      errors++;
+    end
+    expect_read(16'h0004, 32'h0);
+    expect_read(16'h0008, 32'h1);
+    if (applies_in_hold != 0) begin
+      $display("ERROR %s: %0d commits applied between the take and the snapshot", name,
+               applies_in_hold);
+      errors++;
+    end
+    $display("%s: take %0d, snapshot %0d, epoch %0d then %0d", name, take_cycle, snap_cycle,
+             snap_epoch, epoch_now);
+  endtask
+
+  task automatic test_commit_order();
+    int e0;
+    random_timing = 1'b0;
+    reanchor_always_ready = 1'b1;
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd4}, 4'hF, OKAY);
+
+    for (int round = 0; round < 2; round++) begin
+      // A late snapshot in dispatch in the second round
+      reanchor_hold_min = round == 0 ? 1 : 6;
+      reanchor_hold_max = round == 0 ? 2 : 12;
+
+      // Commit after GO with two messages held
+      read_epoch(e0);
+      hold_messages(2);
+      write_go();
+      write_commit();
+      expect_read(16'h0004, 32'h1);
+      expect_read(16'h0008, 32'h3);
+      repeat (2) release_one();
+      finish_order("commit after GO, two held", e0, e0 + 1);
+
+      // Commit written while the count runs down
+      read_epoch(e0);
+      hold_messages(3);
+      write_go();
+      release_one();
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+      write_commit();
+      release_one();
+      expect_read(16'h0004, 32'h1);
+      release_one();
+      finish_order("commit during the count", e0, e0 + 1);
+
+      // Commit before GO, still pending at the GO write
+      read_epoch(e0);
+      hold_messages(1);
+      commit_delay = 12;
+      write_commit();
+      write_go();
+      release_one();
+      finish_order("commit before GO", e0 + 1, e0 + 1);
+
+      // Commit before GO with nothing held, applied at once
+      read_epoch(e0);
+      commit_delay = 0;
+      write_commit();
+      write_go();
+      finish_order("commit before GO, nothing held", e0 + 1, e0 + 1);
+
+      // GO and commit with nothing held
+      read_epoch(e0);
+      write_go();
+      write_commit();
+      finish_order("GO then commit, nothing held", e0, e0 + 1);
+
+      // Commits on both sides of GO take one epoch each, and two after GO
+      // merge
+      read_epoch(e0);
+      hold_messages(2);
+      commit_delay = 12;
+      write_commit();
+      write_go();
+      write_commit();
+      write_commit();
+      repeat (2) release_one();
+      finish_order("commits both sides of GO", e0 + 1, e0 + 2);
+    end
+
+    // The storage clear holds both, and the commit from before GO still
+    // lands first
+    reanchor_hold_min = 1;
+    reanchor_hold_max = 4;
+    read_epoch(e0);
+    clear_done   = 1'b0;
+    commit_delay = 0;
+    write_commit();
+    write_go();
+    write_commit();
+    repeat (6) @(negedge clk);
+    expect_read(16'h0004, 32'h1);
+    if (sent_cycle >= 0) begin
+      $display("ERROR re-anchor sent during the clear");
+      errors++;
+    end
+    clear_done = 1'b1;
+    finish_order("commits both sides of GO in the clear", e0 + 1, e0 + 2);
+
+    // A commit that waits for dispatch shows in CTRL and STATUS
+    reanchor_hold_min = 30;
+    reanchor_hold_max = 30;
+    read_epoch(e0);
+    write_go();
+    write_commit();
+    repeat (8) @(negedge clk);
+    if (take_cycle < 0) begin
+      $display("ERROR re-anchor not taken");
+      errors++;
+    end
+    expect_read(16'h0004, 32'h1);
+    expect_read(16'h0008, 32'h3);
+    finish_order("commit behind a held command", e0, e0 + 1);
+
+    // Reset while a commit waits behind the command
+    reanchor_hold_min = 1;
+    reanchor_hold_max = 2;
+    hold_messages(2);
+    write_go();
+    write_commit();
+    expect_read(16'h0004, 32'h1);
+    do_reset(2);
+    ingress.delete();
+    ingress_head = 0;
+    expect_read(16'h0004, 32'h0);
+    expect_read(16'h0008, 32'h1);
+    expect_read(16'h0038, 32'h0);
+    repeat (10) @(negedge clk);
+    expect_read(16'h000C, 32'h0);
+    if (reanchor_bus.cmd_valid) begin
+      $display("ERROR re-anchor offered after reset");
+      errors++;
+    end
+    write_commit();
+    repeat (10) @(negedge clk);
+    expect_read(16'h000C, 32'h1);
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd4}, 4'hF, OKAY);
+    write_go();
+    write_commit();
+    finish_order("GO then commit after reset", 1, 2);
+  endtask
+
+  // The registered command follows the last counted departure by exactly
+  // one cycle when dispatch is ready, as it did when it was decoded from
+  // held_left
+  task automatic test_reanchor_registered();
+    random_timing = 1'b0;
+    reanchor_always_ready = 1'b1;
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd2}, 4'hF, OKAY);
+    for (int trial = 0; trial < 30; trial++) begin
+      int ahead;
+      int last_left;
+      ahead = 1 + trial % INGRESS_DEPTH;
+      hold_messages(ahead);
+      write_go();
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+      for (int n = 0; n < ahead; n++) begin
+        release_one();
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
+      repeat (4) @(negedge clk);
+      last_left = -1;
+      foreach (ingress[m]) if (ingress[m].left > last_left) last_left = ingress[m].left;
+      if (sent_cycle != last_left + 1 && !(sent_cycle == go_cycle + 1 && last_left < go_cycle)) begin
+        $display("ERROR trial %0d: sent in cycle %0d, last departure in %0d, GO in %0d", trial,
+                 sent_cycle, last_left, go_cycle);
+        errors++;
+      end
+      wait_result();
+    end
+  endtask
+
   // Random register traffic against a model of the read-write registers
   logic [31:0] model_value[logic [AXIL_ADDR_W-1:0]];
 
@@ -1274,6 +1525,7 @@ module tb_ldw_cfg #(
     same_cycle_hits = 0;
     order_trials = 0;
     reanchor_always_ready = 1'b0;
+    reanchor_hold_min = 1;
     reanchor_hold_max = 2;
     reanchor_snap_left = -1;
     take_cycle = -1;
@@ -1310,6 +1562,8 @@ module tb_ldw_cfg #(
       "cfg_reanchor": test_reanchor();
       "cfg_reanchor_order": test_reanchor_order();
       "cfg_reanchor_held": test_reanchor_held();
+      "cfg_commit_order": test_commit_order();
+      "cfg_reanchor_registered": test_reanchor_registered();
       "cfg_timing": test_timing();
       "cfg_loss_counters": test_loss_counters();
       "cfg_random": begin
