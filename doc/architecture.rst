@@ -75,7 +75,8 @@ Units
      - Per-cycle arbitration of producers into the report and delta FIFOs
      - Two FIFOs of two entries in flops
    * - ``ldw_cfg``
-     - AXI4-Lite, shadow and active tables, epoch, fault halts, error log,
+     - AXI4-Lite, shadow and active tables, epoch, re-anchor command and
+       its order against messages and commits, fault halts, error log,
        counters, interrupt
      - Flops
 
@@ -107,17 +108,47 @@ band, and the later messages of its instrument wait behind it.
 
 The command reaches dispatch from ``ldw_cfg``, not through the ingress, so
 cfg has to hold it until the messages that arrived before the ``GO`` write
-have left the ingress. The ingress gives cfg two registered signals:
-``held_count``, the complete messages it holds (last beat taken, not yet
-passed to dispatch), and ``held_left``, set for one cycle after a message
-went to dispatch. cfg loads ``held_count`` at the ``GO`` write and counts it
-down on ``held_left``, and ``reanchor.cmd_valid`` stays low until the count
-reaches zero. Messages leave the ingress in arrival order, so every message
-still in the ingress at that point arrived after the write. For example, with
-three messages held behind a backed-up dispatch at the write, the command is
-offered in the cycle after dispatch takes the third, and a later message
-offered in that cycle enters behind it. Messages taken after the write are never counted, so a
-stream that never pauses cannot hold the command back.
+have left the ingress. The ingress gives cfg ``held_count``, a register with
+the complete messages it holds (last beat taken, not yet passed to dispatch).
+cfg loads it at the ``GO`` write and counts it down on the ingress-to-dispatch
+handshake (``msg_path.valid`` and ``msg_path.ready``, which cfg watches
+through the ``monitor`` modport). ``reanchor.cmd_valid`` is a register in
+cfg, set in the cycle after the count reaches zero. Messages leave the
+ingress in arrival order, so every message still in the ingress at that
+point arrived after the write. For example, with three messages held behind a
+backed-up dispatch at the write, the command is offered in the cycle after
+dispatch takes the third, and a later message offered in that cycle enters
+behind it. Messages taken after the write are never counted, so a stream
+that never pauses cannot hold the command back.
+
+We count on the handshake itself, not on ``held_left`` (the ingress register
+set in the cycle after a departure), because the command leaves cfg from a
+register. Counting on ``held_left`` and then registering would offer the
+command a cycle late, and a message that arrived after ``GO`` could be taken
+in that cycle and get ahead of it. ``held_left`` is still wired to cfg, and
+the checker compares it with the handshake. The two handshake signals come
+from registers in the ingress and dispatch, so cfg's input logic is the only
+logic on that path, and ``reanchor.cmd_valid`` reaches the dispatch input
+muxes straight from a flop. The command comes one cycle later than before
+only when the storage clear ends, when no message can be in flight.
+
+A commit written after ``GO`` must land after the re-anchor's snapshot, so
+that the re-anchor is checked against the tables from before the commit.
+cfg parks such a commit in its own flop (``commit_behind``) instead of in
+the request that dispatch sees. Dispatch taking the command is not enough to
+release it, because the command can wait in the input register or its skid
+(queue full, a reject record waiting, a mass cancel waiting for its filter)
+and takes its snapshot only when it enters the queue. Dispatch keeps
+``reanchor.cmd_ready`` low from the cycle after the take until the re-anchor
+slot has issued, so cfg releases the parked commit once ``cmd_ready`` is high
+again after the take, or at the result. The commit then lands at the next
+message boundary. In the other direction, a commit written before ``GO`` that
+is still pending (only during the clear) holds the command back until it has
+been applied. ``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1 for either
+kind of pending commit. The cfg checker asserts that no commit is applied
+between the take and the release, that the command is never offered with an
+earlier commit pending, and that ``cmd_ready`` is low in the cycle after a
+take. The rest of that dispatch guarantee is not asserted.
 
 Dispatch issues the oldest queued entry whose instrument is free when a tag is
 free. The tag holds the instrument until update has handed every record,

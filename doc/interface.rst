@@ -712,6 +712,15 @@ A sweep in flight when a commit lands finishes under its own epoch. Messages
 are sequenced into the engine in arrival order, so every message before the
 commit point uses the old tables and every message after it the new ones.
 
+A commit written after a ``REANCHOR_CTRL.GO`` write lands after that
+re-anchor has been sequenced, so the re-anchor sees the tables from before
+the commit. Such a commit waits at least until the re-anchor has started to
+run and at most until ``DONE`` is set, and then takes effect at the next
+message boundary within 64 cycles. A commit written before ``GO`` lands ahead
+of the re-anchor as usual, and a commit on each side of ``GO`` gives two epoch
+steps. ``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1 until the commit
+has taken effect, also while it waits for a re-anchor.
+
 Band re-anchor
 --------------
 
@@ -725,7 +734,11 @@ asserted for it. A message whose last beat is taken in that same cycle
 arrives after the command and is sequenced behind it. The command is applied
 only when the instrument's effective state at that point is halted and every
 resting order of that side lies within the new band. Otherwise it is refused
-with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes. Orders
+with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes. A commit
+written after ``GO`` does not change that state, because it lands after the
+command has been sequenced (see Epochs). For example, software can write
+``GO`` for a halted instrument and then a commit that opens it without waiting
+for ``DONE``, and the re-anchor is applied. Orders
 covered by a mass cancel never count, so a re-anchor also waits until every
 filter opened before it was sequenced has closed, by which time those orders
 have left the book. The messages behind it on its instrument wait with it.
