@@ -7,6 +7,7 @@ CFG_UNIT_FILES := \
   rtl/common/ldw_pkg.sv \
   rtl/common/ldw_table_if.sv \
   rtl/common/ldw_reanchor_if.sv \
+  rtl/common/ldw_msg_if.sv \
   rtl/common/ldw_ecc_if.sv \
   rtl/cfg/ldw_cfg_tables.sv \
   rtl/cfg/ldw_cfg_counters.sv \
@@ -24,6 +25,8 @@ $(call add_test,cfg_access,tb_ldw_cfg)
 $(call add_test,cfg_reanchor,tb_ldw_cfg)
 $(call add_test,cfg_reanchor_order,tb_ldw_cfg,+seed=1)
 $(call add_test,cfg_reanchor_held,tb_ldw_cfg,+seed=1)
+$(call add_test,cfg_commit_order,tb_ldw_cfg,+seed=1)
+$(call add_test,cfg_reanchor_registered,tb_ldw_cfg,+seed=1)
 $(call add_test,cfg_timing,tb_ldw_cfg)
 $(call add_test,cfg_random,tb_ldw_cfg,+seed=1)
 $(call add_test,cfg_random_seed2,tb_ldw_cfg,+seed=2 +scenario=cfg_random)
