@@ -10,28 +10,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set input_max 1725
 set output_max 1725
 
-# Hold share. We assume the chip's clock tree balances the partitions' roots,
-# so that the flops of every partition see one clock insertion at each corner.
-# Hold is therefore timed against the clock as it reaches the flops, here at a
-# reference flop (syn/reference_pin.tcl), which the tools follow at both
-# corners. A port changes no earlier than 20 ps after that edge (a fast-corner
-# clock-to-output delay), so inputs are timed for hold from there and every
-# output must hold that long. Setup stays timed from the clock port as below.
-# Before the clock tree the reference sees the ideal edge like every other
-# flop. The sign-off reports the reference insertion and the spread of
-# insertions at both corners, which the chip's tree must balance against.
-#
-# OpenSTA keeps one reference pin per port and clock edge, so the minimum
-# delays are given against the falling edge at the reference, less half a
-# period, which leaves the maximum delays on the rising edge at the port. A
-# path from an input straight to an output then launches and captures on the
-# same falling edge, so its hold check is moved back one period to the edge
-# it stands for.
-set input_min 20
-set output_min -20
-set half_period [expr { $clock_period / 2.0 }]
-source $::env(LDW_SYN_DIR)/reference_pin.tcl
-set reference_pin [ldw_reference_pin]
+# Hold share. A port may change no earlier than 50 ps after the edge (a
+# clock-to-output delay at the fast corner), so inputs are timed for hold from
+# there and every output must hold that long, which a negative minimum output
+# delay asks for. The receiver's own clock tree is not in this share, so its
+# input registers get hold buffers (syn/repair_hook.tcl).
+set input_min 50
+set output_min -50
 
 # Table lookups. The dispatch unit drives the instrument and participant
 # indices straight from registers and cfg returns the active table entry and
@@ -71,7 +56,9 @@ set outputs [all_outputs]
 set plain_inputs [delete_from_list [delete_from_list $inputs $table_inputs] [get_ports rst_n]]
 set plain_outputs [delete_from_list $outputs $table_outputs]
 set_input_delay -max $input_max -clock clk $plain_inputs
+set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk $plain_outputs
+set_output_delay -min $output_min -clock clk $outputs
 
 # The reset comes from the system's reset synchronizer through a buffer tree,
 # not from a unit's logic, so it arrives within 1,000 ps of the edge. Its
@@ -178,11 +165,3 @@ if {[llength $bucket_accepts] > 0} {
   set_input_delay -max [expr { $clock_period - $bucket_receiver_max + $bucket_glue_max }] \
     -clock clk $bucket_accepts
 }
-
-# Minimum delays of every port. They come last, because a maximum delay set
-# without -add_delay replaces every delay of its port.
-set_input_delay -min [expr { $input_min - $half_period }] -clock clk -clock_fall \
-  -reference_pin $reference_pin -add_delay $inputs
-set_output_delay -min [expr { $output_min - $half_period }] -clock clk -clock_fall \
-  -reference_pin $reference_pin -add_delay $outputs
-set_multicycle_path -hold 1 -from $inputs -to $outputs
