@@ -1,13 +1,14 @@
 # Sign-off checks of a routed partition
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# A standing layout is checked again against the current constraints, which
+# pnr-recheck copies beside the result
+if { [env_var_equals LDW_RECHECK 1] } {
+  load_design 6_final.odb 6_recheck.sdc
+} else {
+  load_design 6_final.odb 6_final.sdc
+}
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
-
-# A standing layout is checked again against the current constraints
-if { [env_var_equals LDW_RECHECK 1] } {
-  read_sdc $::env(SDC_FILE)
-}
 
 source $::env(LDW_SYN_DIR)/insertion.tcl
 

@@ -38,6 +38,7 @@ SYN_PART_FILE := $(SYN_PNR)/ldw_$(PART).v
 SYN_REPORTS := reports/asap7/ldw_top/base
 SYN_RESULTS := results/asap7/ldw_top/base
 PART_REPORTS := $(SYN_PNR)/reports/asap7/ldw_$(PART)/base
+PART_RESULTS := $(SYN_PNR)/results/asap7/ldw_$(PART)/base
 ORFS_PART = $(ORFS) WORK_HOME=$(SYN_PNR) LDW_PART=$(PART) LDW_PART_FILE=$(SYN_PART_FILE)
 
 GLS_BUILD := $(SYN_BUILD)/gls
@@ -85,6 +86,7 @@ pnr: pnr-synth
 # The sign-off of a standing layout again, against the current SDC
 pnr-recheck:
 	@rm -f $(PART_REPORTS)/pnr_summary.txt
+	cp $(SYN_DIR)/constraint.sdc $(PART_RESULTS)/6_recheck.sdc
 	LDW_RECHECK=1 $(ORFS_PART) run RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_recheck
 	@cat $(PART_REPORTS)/pnr_summary.txt
 	@grep -qx PASS $(PART_REPORTS)/pnr_summary.txt
