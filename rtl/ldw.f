@@ -70,6 +70,7 @@ rtl/bucket/ldw_bucket_client_request.sv
 rtl/bucket/ldw_bucket_respond.sv
 rtl/bucket/ldw_bucket.sv
 rtl/ingress/ldw_ingress.sv
+rtl/dispatch/ldw_dispatch_payload.sv
 rtl/dispatch/ldw_dispatch.sv
 rtl/cfg/ldw_cfg_counters.sv
 rtl/cfg/ldw_cfg_errlog.sv

@@ -27,27 +27,6 @@ module ldw_dispatch
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int PAIRS = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
 
-  // A re-anchor keeps its side and anchor in the side and price fields, which
-  // are zero in its message.
-  typedef struct packed {
-    logic        reanchor;
-    msg_type_e   msg_type;
-    order_type_e order_type;
-    side_e       side;
-    policy_e     policy;
-    mc_scope_e   mc_scope;
-    seq_t        seq_num;
-    order_id_t   order_id;
-    price_t      price;
-    qty_t        quantity;
-    part_t       participant;
-    firm_t       firm;
-    stp_key_t    stp_key;
-    logic [15:0] mc_value;
-    reject_e     reject;
-    snapshot_t   snapshot;
-  } payload_t;
-
   // Input register and skids. Both readies come from registers, and a
   // re-anchor and a message can be taken in the same cycle, so each has a
   // skid of its own. The re-anchor goes first, as it did when it won the
@@ -147,7 +126,6 @@ module ldw_dispatch
   logic                    in_to_queue;
   reject_e                 snap_reject;
   snapshot_t               snap;
-  payload_t                new_payload;
   logic      [COUNT_W-1:0] queue_count;
 
   assign in_unordered = in_kind == TOKEN_MESSAGE && in_msg.unordered;
@@ -231,25 +209,6 @@ module ldw_dispatch
     live_snap.scope = tables.inst_entry.scope;
     live_snap.part_policy = tables.part_entry.policy;
     snap = held_valid ? held_snap : live_snap;
-  end
-
-  always_comb begin
-    new_payload.reanchor = in_kind == TOKEN_REANCHOR;
-    new_payload.msg_type = in_msg.msg_type;
-    new_payload.order_type = in_msg.order_type;
-    new_payload.side = new_payload.reanchor ? in_reanchor.side : in_msg.side;
-    new_payload.policy = in_msg.policy;
-    new_payload.mc_scope = in_msg.mc_scope;
-    new_payload.seq_num = in_msg.seq_num;
-    new_payload.order_id = in_msg.order_id;
-    new_payload.price = new_payload.reanchor ? in_reanchor.anchor : in_msg.price;
-    new_payload.quantity = in_msg.quantity;
-    new_payload.participant = in_msg.participant;
-    new_payload.firm = in_msg.firm;
-    new_payload.stp_key = in_msg.stp_key;
-    new_payload.mc_value = in_msg.mc_value;
-    new_payload.reject = snap_reject;
-    new_payload.snapshot = snap;
   end
 
   always_ff @(posedge clk) begin
@@ -574,82 +533,29 @@ module ldw_dispatch
     end
   end
 
-  // Payload array
-  logic     [$bits(payload_t)-1:0] payload_read;
-  payload_t                        fresh_payload;
-
-  ldw_ram_1p #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(payload_t))
+  // Payload store and token
+  ldw_dispatch_payload #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_payload (
-      .clk  (clk),
-      .en   (in_to_queue || issue),
-      .we   (in_to_queue),
-      .addr (in_to_queue ? insert_index : issue_index),
-      .wdata(new_payload),
-      .rdata(payload_read)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write           (in_to_queue),
+      .write_index     (insert_index),
+      .write_reanchor  (in_kind == TOKEN_REANCHOR),
+      .write_msg       (in_msg),
+      .write_command   (in_reanchor),
+      .write_reject    (snap_reject),
+      .write_snapshot  (snap),
+      .issue           (issue),
+      .issue_index     (issue_index),
+      .issue_tag       (free_tag),
+      .issue_instrument(slot_instrument[issue_index]),
+      .token_ready     (token.ready),
+      .token_valid     (token_valid_q),
+      .token           (token.token)
   );
 
-  assign fresh_payload = payload_t'(payload_read);
-
-  // Token. The payload comes straight from the RAM in the cycle after the
-  // issue and from a copy while update holds the token back.
-  logic     token_fresh;
-  tag_t     token_tag;
-  payload_t held_payload;
-  payload_t token_payload;
-  token_t   token_word;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      token_valid_q <= 1'b0;
-      token_fresh <= 1'b0;
-      token_tag <= '0;
-    end else begin
-      token_fresh <= issue;
-      if (issue) begin
-        token_valid_q <= 1'b1;
-        token_tag <= free_tag;
-      end else if (token.ready) begin
-        token_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (token_fresh) begin
-      held_payload <= fresh_payload;
-    end
-  end
-
-  assign token_payload = token_fresh ? fresh_payload : held_payload;
-
-  always_comb begin
-    token_word.tag = token_tag;
-    token_word.kind = token_payload.reanchor ? TOKEN_REANCHOR : TOKEN_MESSAGE;
-    token_word.msg.msg_type = token_payload.msg_type;
-    token_word.msg.order_type = token_payload.order_type;
-    token_word.msg.side = token_payload.reanchor ? SIDE_BUY : token_payload.side;
-    token_word.msg.policy = token_payload.policy;
-    token_word.msg.instrument = tag_instrument[token_tag];
-    token_word.msg.mc_scope = token_payload.mc_scope;
-    token_word.msg.seq_num = token_payload.seq_num;
-    token_word.msg.order_id = token_payload.order_id;
-    token_word.msg.price = token_payload.reanchor ? '0 : token_payload.price;
-    token_word.msg.quantity = token_payload.quantity;
-    token_word.msg.participant = token_payload.participant;
-    token_word.msg.firm = token_payload.firm;
-    token_word.msg.stp_key = token_payload.stp_key;
-    token_word.msg.mc_value = token_payload.mc_value;
-    token_word.msg.reject = token_payload.reject;
-    token_word.msg.unordered = 1'b0;
-    token_word.snapshot = token_payload.snapshot;
-    token_word.reanchor.side = token_payload.reanchor ? token_payload.side : SIDE_BUY;
-    token_word.reanchor.anchor = token_payload.reanchor ? token_payload.price : '0;
-  end
-
   assign token.valid = token_valid_q;
-  assign token.token = token_word;
 
   // Tag state
   always_ff @(posedge clk) begin

@@ -11,6 +11,7 @@ DISPATCH_TB_FILES := \
   rtl/common/ldw_token_if.sv \
   rtl/common/ldw_rec_if.sv \
   rtl/common/ldw_ram_1p.sv \
+  rtl/dispatch/ldw_dispatch_payload.sv \
   rtl/dispatch/ldw_dispatch.sv \
   rtl/dispatch/ldw_dispatch_checker.sv \
   dv/unit/dispatch/tb_ldw_dispatch.sv
