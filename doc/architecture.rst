@@ -136,7 +136,11 @@ Dispatch
 
 Dispatch holds up to 16 queued messages in slots. When a message enters, its
 payload (the parsed message with its snapshot, 334 bits) is written once into
-a single-port RAM at a free slot, and it never moves after that. The issue
+a single-port RAM at a free slot, and it never moves after that. The RAM word
+holds the payload as one SECDED codeword (344 bits) and a second codeword
+(154 bits) with a copy of the kind, order ID, sequence number, re-anchor flag
+and snapshot epoch, so a message whose payload codeword does not decode can
+still be ended with its ``FAULT`` record. The issue
 choice looks only at small slot headers in flops:
 
 .. list-table::
@@ -178,7 +182,10 @@ watermark.
 The RAM has one port, so a message write takes the port and an issue waits
 for the next cycle. Ingress delivers at most one message in four cycles, so
 this costs at most one issue cycle in four. The read at issue puts the payload
-on the token port in the next cycle, straight from the RAM. If update does not
+on the token port in the next cycle, straight from the RAM through the two
+decoders. When either codeword does not decode, the token carries
+``payload_fault`` and update's first phase ends the message, and the ECC event
+goes to cfg one cycle later. If update does not
 take the token in that cycle, a copy register holds the payload until it
 does. A message written in cycle n is issued in cycle n + 1 at the earliest
 and shown to update in cycle n + 2, as with a shifting queue.

@@ -775,8 +775,7 @@ Storage errors
 --------------
 
 Every word of the order-ID table, the order-ID delete queue, the level server's
-RAMs and the bucket store is protected by SECDED. The dispatch payload store,
-which holds the messages that wait for their instrument, has no check bits.
+RAMs, the bucket store and the dispatch payload store is protected by SECDED.
 A corrected error is logged and counted,
 sets ``INT_STATUS.ECC_CORRECTED``, and the corrected data is used, so nothing
 else is seen. An uncorrectable error is logged and counted, sets
@@ -868,6 +867,25 @@ instrument. After one uncorrectable error in a word that belongs to an
 instrument (a bucket word, a level record, a side row or a bitmap word), that
 mass cancel leaves the instrument with no level and no order, counts what it
 could not reach, and changes no other instrument's book.
+
+The dispatch payload store holds the messages that wait for their instrument,
+one slot each, and a message is read from it once, when it is sequenced into
+the engine. Each slot holds two words: the whole message, and a copy of its
+kind, order ID, sequence number, re-anchor flag and snapshot epoch. One word
+that does not decode therefore never loses what the message needs to end.
+When either word of a message does not decode, the message is not carried out
+and its instrument is fault-halted. It ends with exactly one ``FAULT`` record
+with code ``ENGINE_FAULT``, its order ID, its sequence number in ``other`` and
+its snapshot epoch. ``TERMINAL`` is set for an add, whose order never rests,
+and clear for a cancel, a modify and a mass cancel, because the resting order
+they name stays as it was. A message that carried an ingress reject ends with
+this ``FAULT`` in place of its ``REJECT``. A mass cancel took effect when it
+was sequenced, before it waited in the store, so its filter stays open and its
+removal and ``MASS_DONE`` go ahead as usual. Only its ``MASS_ACK`` is replaced
+by the ``FAULT`` record. A re-anchor that does not decode is not applied.
+``REANCHOR_CTRL.DONE`` is set with ``RESULT`` 4, and a later re-anchor can be
+started as usual. The error log entry names RAM 12, the slot (0 to 15) as the
+address and the message's instrument.
 
 No error event is dropped between a storage unit and the error log. A server
 whose event buffer is full holds back its own operations until the event is
@@ -983,8 +1001,9 @@ map.
      - RW
      - 0
      - Write bit 0 ``GO`` to start (``SLVERR`` while busy). Reads: bit 0
-       ``BUSY``, bit 1 ``DONE`` (cleared by ``GO``), bits 5:4 ``RESULT``
-       (1 applied, 2 refused as not halted, 3 refused as out of band)
+       ``BUSY``, bit 1 ``DONE`` (cleared by ``GO``), bits 6:4 ``RESULT``
+       (1 applied, 2 refused as not halted, 3 refused as out of band, 4 fault
+       in the dispatch payload store)
    * - 0x0040
      - ``ERRLOG_COUNT``
      - RO
@@ -1130,8 +1149,8 @@ clears them.
 RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
 2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
 free list, 7 bucket link, 8 bucket attribute, 9 bucket status, 10 reserved
-(the report FIFOs are flops, so nothing reports it) and 11 level side state
-(summary, best and worst price, anchor). The address
+(the report FIFOs are flops, so nothing reports it), 11 level side state
+(summary, best and worst price, anchor) and 12 dispatch payload. The address
 is the RAM row, except for the order-ID entry RAMs, where bits 15:14 give the
 entry position within the row and bits 13:0 the row (the way is not logged),
 for the order-ID delete queue, where bit 0 gives the bank and the bits above it

@@ -33,6 +33,7 @@ module ldw_dispatch_formal
   ldw_hazard_if hazard_if ();
   ldw_token_if token_if ();
   ldw_rec_if reject_if ();
+  ldw_ecc_if ecc_if ();
   gen_t generation;
 
   assign msg_if.valid = msg_valid;
@@ -66,6 +67,7 @@ module ldw_dispatch_formal
       .filters   (filters),
       .token     (token_if),
       .reject_rec(reject_if),
+      .ecc       (ecc_if),
       .generation(generation)
   );
 

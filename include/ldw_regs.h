@@ -66,10 +66,11 @@
 #define LDW_REANCHOR_BUSY           (1u << 0)
 #define LDW_REANCHOR_DONE           (1u << 1)
 #define LDW_REANCHOR_RESULT_SHIFT   4u
-#define LDW_REANCHOR_RESULT_MASK    (3u << 4)
+#define LDW_REANCHOR_RESULT_MASK    (7u << 4)
 #define LDW_REANCHOR_APPLIED        1u
 #define LDW_REANCHOR_NOT_HALTED     2u
 #define LDW_REANCHOR_OUT_OF_BAND    3u
+#define LDW_REANCHOR_FAULT          4u
 
 /* ERRLOG_DATA0 kinds */
 #define LDW_ERR_ECC_CORRECTED       1u
@@ -77,6 +78,19 @@
 #define LDW_ERR_SEQ_GAP             3u
 #define LDW_ERR_FRAMING             4u
 #define LDW_ERR_BACKGROUND_LOSS     5u
+
+/* ERRLOG_DATA0 RAM IDs and CNT_ECC_* index */
+#define LDW_RAM_OID_ENTRY           1u
+#define LDW_RAM_OID_DELETE          2u
+#define LDW_RAM_LEVEL_HASH          3u
+#define LDW_RAM_LEVEL_POOL          4u
+#define LDW_RAM_LEVEL_BITMAP        5u
+#define LDW_RAM_LEVEL_FREE          6u
+#define LDW_RAM_BUCKET_LINK         7u
+#define LDW_RAM_BUCKET_ATTR         8u
+#define LDW_RAM_BUCKET_STATUS       9u
+#define LDW_RAM_LEVEL_SIDE          11u
+#define LDW_RAM_DISPATCH_PAYLOAD    12u
 
 /* INST_SHADOW fields */
 #define LDW_INST_STATE_OPEN         0u

@@ -47,6 +47,7 @@ module ldw_cfg
            ldw_ecc_if.sink                         oid_ecc,
            ldw_ecc_if.sink                         level_ecc,
            ldw_ecc_if.sink                         bucket_ecc,
+           ldw_ecc_if.sink                         dispatch_ecc,
     input  logic                                   clear_done,
     input  logic                                   oid_lost,
     input  logic                                   background_loss,
@@ -66,7 +67,7 @@ module ldw_cfg
     input  rec_beat_t                              rpt_snoop_beat
 );
 
-  localparam int ECC_PORTS = 3;
+  localparam int ECC_PORTS = 4;
   localparam int INT_BITS = 6;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -111,8 +112,8 @@ module ldw_cfg
   logic       [ECC_PORTS-1:0] ecc_valid;
   ecc_event_t [ECC_PORTS-1:0] ecc_event;
 
-  assign ecc_valid = {bucket_ecc.valid, level_ecc.valid, oid_ecc.valid};
-  assign ecc_event = {bucket_ecc.ecc, level_ecc.ecc, oid_ecc.ecc};
+  assign ecc_valid = {dispatch_ecc.valid, bucket_ecc.valid, level_ecc.valid, oid_ecc.valid};
+  assign ecc_event = {dispatch_ecc.ecc, bucket_ecc.ecc, level_ecc.ecc, oid_ecc.ecc};
 
   // Write channel holding registers
   logic                     aw_full;
@@ -357,7 +358,7 @@ module ldw_cfg
       reanchor_busy   <= 1'b0;
       reanchor_done   <= 1'b0;
       reanchor_sent   <= 1'b0;
-      reanchor_result <= reanchor_result_e'(2'd0);
+      reanchor_result <= reanchor_result_e'(3'd0);
     end else begin
       if (write_to(ADDR_REANCHOR_CTRL) && go) begin
         reanchor_busy <= 1'b1;
@@ -466,7 +467,7 @@ module ldw_cfg
       end
       ADDR_REANCHOR_PRICE[AXIL_ADDR_W-1:2]: misc_read_data = target_price;
       ADDR_REANCHOR_CTRL[AXIL_ADDR_W-1:2]: begin
-        misc_read_data[5:0] = {reanchor_result, 2'b00, reanchor_done, reanchor_busy};
+        misc_read_data[6:0] = {reanchor_result, 2'b00, reanchor_done, reanchor_busy};
       end
       default: misc_read_hit = 1'b0;
     endcase

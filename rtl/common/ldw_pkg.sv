@@ -276,18 +276,22 @@ package ldw_pkg;
     price_t anchor;
   } reanchor_cmd_t;
 
+  // A token with payload_fault set lost its payload in dispatch. Only its
+  // kind, order ID, sequence number and snapshot epoch are good.
   typedef struct packed {
     tag_t          tag;
     token_kind_e   kind;
     parsed_msg_t   msg;
     snapshot_t     snapshot;
     reanchor_cmd_t reanchor;
+    logic          payload_fault;
   } token_t;
 
-  typedef enum logic [1:0] {
-    REANCHOR_APPLIED     = 2'd1,
-    REANCHOR_NOT_HALTED  = 2'd2,
-    REANCHOR_OUT_OF_BAND = 2'd3
+  typedef enum logic [2:0] {
+    REANCHOR_APPLIED     = 3'd1,
+    REANCHOR_NOT_HALTED  = 3'd2,
+    REANCHOR_OUT_OF_BAND = 3'd3,
+    REANCHOR_FAULT       = 3'd4
   } reanchor_result_e;
 
   // Mass-cancel filter
@@ -362,7 +366,8 @@ package ldw_pkg;
     RAM_BUCKET_ATTR  = 8'd8,
     RAM_BUCKET_STAT  = 8'd9,
     RAM_REPORT_FIFO  = 8'd10,
-    RAM_LEVEL_SIDE   = 8'd11
+    RAM_LEVEL_SIDE   = 8'd11,
+    RAM_DISPATCH_PAYLOAD = 8'd12
   } ram_id_e;
 
   // Order-ID server operations

@@ -20,6 +20,7 @@ module ldw_dispatch
     input  filter_t                 filters   [FILTER_COUNT],
            ldw_token_if.source      token,
            ldw_rec_if.producer      reject_rec,
+           ldw_ecc_if.source        ecc,
     output gen_t                    generation
 );
 
@@ -552,7 +553,9 @@ module ldw_dispatch
       .issue_instrument(slot_instrument[issue_index]),
       .token_ready     (token.ready),
       .token_valid     (token_valid_q),
-      .token           (token.token)
+      .token           (token.token),
+      .ecc_valid       (ecc.valid),
+      .ecc             (ecc.ecc)
   );
 
   assign token.valid = token_valid_q;

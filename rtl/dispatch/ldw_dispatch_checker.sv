@@ -4,38 +4,40 @@ module ldw_dispatch_checker
 #(
     parameter int QUEUE_DEPTH = DISPATCH_DEPTH
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          token_valid,
-    input logic                                          token_ready,
-    input token_t                                        token,
-    input logic                                          release_valid,
-    input tag_t                                          release_tag,
-    input logic                                          reject_valid,
-    input logic                                          reject_ready,
-    input rec_beat_t                                     reject_beat,
-    input logic                                          open_valid,
-    input logic                                          open_ready,
-    input filter_t                                       open_filter,
-    input logic                                          grant,
-    input logic                                          grant_req,
-    input instr_t                                        grant_instrument,
-    input logic                                          issue,
-    input logic      [          $clog2(QUEUE_DEPTH)-1:0] issue_index,
-    input logic      [                  QUEUE_DEPTH-1:0] queued,
-    input instr_t    [                  QUEUE_DEPTH-1:0] slot_instrument,
-    input gen_t      [                  QUEUE_DEPTH-1:0] slot_generation,
-    input logic                                          reanchor_queued,
-    input logic      [          $clog2(QUEUE_DEPTH)-1:0] reanchor_index,
-    input filter_t                                       filters         [FILTER_COUNT],
-    input logic      [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
-    input logic      [        $clog2(QUEUE_DEPTH+1)-1:0] queue_count,
-    input logic      [                    TAG_COUNT-1:0] tag_busy,
-    input instr_t    [                    TAG_COUNT-1:0] tag_instrument,
-    input logic                                          purge_hold,
-    input instr_t                                        purge_instrument,
-    input epoch_t                                        epoch,
-    input epoch_t                                        table_epoch
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           token_valid,
+    input logic                                           token_ready,
+    input token_t                                         token,
+    input logic                                           release_valid,
+    input tag_t                                           release_tag,
+    input logic                                           reject_valid,
+    input logic                                           reject_ready,
+    input rec_beat_t                                      reject_beat,
+    input logic                                           open_valid,
+    input logic                                           open_ready,
+    input filter_t                                        open_filter,
+    input logic                                           grant,
+    input logic                                           grant_req,
+    input instr_t                                         grant_instrument,
+    input logic                                           issue,
+    input logic       [          $clog2(QUEUE_DEPTH)-1:0] issue_index,
+    input logic       [                  QUEUE_DEPTH-1:0] queued,
+    input instr_t     [                  QUEUE_DEPTH-1:0] slot_instrument,
+    input gen_t       [                  QUEUE_DEPTH-1:0] slot_generation,
+    input logic                                           reanchor_queued,
+    input logic       [          $clog2(QUEUE_DEPTH)-1:0] reanchor_index,
+    input filter_t                                        filters         [FILTER_COUNT],
+    input logic       [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
+    input logic       [        $clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic       [                    TAG_COUNT-1:0] tag_busy,
+    input instr_t     [                    TAG_COUNT-1:0] tag_instrument,
+    input logic                                           purge_hold,
+    input instr_t                                         purge_instrument,
+    input epoch_t                                         epoch,
+    input epoch_t                                         table_epoch,
+    input logic                                           ecc_valid,
+    input ecc_event_t                                     ecc
 );
 
   // Handshakes hold
@@ -118,6 +120,31 @@ module ldw_dispatch_checker
     end
   end
 
+  // Payload ECC events, one per read that needed the code
+  a_ecc_names_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_valid |-> ecc.ram_id == RAM_DISPATCH_PAYLOAD && ecc.instrument_valid
+      && ecc.address == RAM_ADDR_W'($past(
+      issue_index, 2
+  )) && $past(
+      issue, 2
+  ));
+
+  a_ecc_names_instrument :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_valid |-> ecc.instrument == $past(
+      token.msg.instrument
+  ));
+
+  a_fault_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      issue
+  ) && token.payload_fault |=> ecc_valid && ecc.uncorrectable);
+
+  a_fault_only_when_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_valid && ecc.uncorrectable |-> $past(
+      token_valid && token.payload_fault
+  ));
+
 endmodule
 
 bind ldw_dispatch ldw_dispatch_checker #(
@@ -155,5 +182,7 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .purge_hold      (purge_hold),
     .purge_instrument(purge_instrument),
     .epoch           (epoch),
-    .table_epoch     (tables.epoch)
+    .table_epoch     (tables.epoch),
+    .ecc_valid       (ecc.valid),
+    .ecc             (ecc.ecc)
 );

@@ -1,9 +1,12 @@
 // Dispatch payload store and token register. A message is written once into
 // its slot of a one-port RAM and read by slot index when it issues. The token
-// takes the payload straight from the RAM in the cycle after the issue and
-// from a copy while update holds the token back.
+// takes the decoded payload straight from the RAM in the cycle after the issue
+// and from a copy while update holds the token back. Every RAM word holds two
+// SECDED codewords, the whole payload and a copy of its key fields, so a
+// message whose payload word does not decode can still end with a FAULT.
 module ldw_dispatch_payload
   import ldw_pkg::*;
+  import ldw_secded_pkg::*;
 #(
     parameter  int QUEUE_DEPTH = DISPATCH_DEPTH,
     localparam int INDEX_W     = $clog2(QUEUE_DEPTH)
@@ -26,7 +29,9 @@ module ldw_dispatch_payload
     input  instr_t                      issue_instrument,
     input  logic                        token_ready,
     output logic                        token_valid,
-    output token_t                      token
+    output token_t                      token,
+    output logic                        ecc_valid,
+    output ecc_event_t                  ecc
 );
 
   // A re-anchor keeps its side and anchor in the side and price fields, which
@@ -50,7 +55,22 @@ module ldw_dispatch_payload
     snapshot_t   snapshot;
   } payload_t;
 
+  // Fields a faulted message still needs
+  typedef struct packed {
+    logic      reanchor;
+    msg_type_e msg_type;
+    seq_t      seq_num;
+    order_id_t order_id;
+    epoch_t    epoch;
+  } key_t;
+
+  localparam int PAYLOAD_W = $bits(payload_t);
+  localparam int KEY_W = $bits(key_t);
+  localparam int PAYLOAD_CODE_W = PAYLOAD_W + ldw_secded_check_bits(PAYLOAD_W);
+  localparam int KEY_CODE_W = KEY_W + ldw_secded_check_bits(KEY_W);
+
   payload_t new_payload;
+  key_t     new_key;
 
   always_comb begin
     new_payload.reanchor = write_reanchor;
@@ -71,31 +91,100 @@ module ldw_dispatch_payload
     new_payload.snapshot = write_snapshot;
   end
 
-  // Payload array
-  logic     [$bits(payload_t)-1:0] payload_read;
-  payload_t                        fresh_payload;
+  always_comb begin
+    new_key.reanchor = new_payload.reanchor;
+    new_key.msg_type = new_payload.msg_type;
+    new_key.seq_num  = new_payload.seq_num;
+    new_key.order_id = new_payload.order_id;
+    new_key.epoch    = new_payload.snapshot.epoch;
+  end
+
+  // Payload array, key codeword above the payload codeword
+  logic     [           PAYLOAD_CODE_W-1:0] payload_code;
+  logic     [               KEY_CODE_W-1:0] key_code;
+  logic     [KEY_CODE_W+PAYLOAD_CODE_W-1:0] read_word;
+  logic     [                PAYLOAD_W-1:0] payload_read;
+  logic     [                    KEY_W-1:0] key_read;
+  logic                                     payload_corrected;
+  logic                                     payload_uncorrectable;
+  logic                                     key_corrected;
+  logic                                     key_uncorrectable;
+  payload_t                                 decoded_payload;
+  key_t                                     decoded_key;
+  payload_t                                 fresh_payload;
+  logic                                     fresh_fault;
+
+  ldw_secded_enc #(
+      .DATA_WIDTH(PAYLOAD_W)
+  ) u_payload_encoder (
+      .data    (new_payload),
+      .codeword(payload_code)
+  );
+
+  ldw_secded_enc #(
+      .DATA_WIDTH(KEY_W)
+  ) u_key_encoder (
+      .data    (new_key),
+      .codeword(key_code)
+  );
 
   ldw_ram_1p #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(payload_t))
+      .WIDTH(KEY_CODE_W + PAYLOAD_CODE_W)
   ) u_ram (
       .clk  (clk),
       .en   (write || issue),
       .we   (write),
       .addr (write ? write_index : issue_index),
-      .wdata(new_payload),
-      .rdata(payload_read)
+      .wdata({key_code, payload_code}),
+      .rdata(read_word)
   );
 
-  assign fresh_payload = payload_t'(payload_read);
+  ldw_secded_dec #(
+      .DATA_WIDTH(PAYLOAD_W)
+  ) u_payload_decoder (
+      .codeword     (read_word[PAYLOAD_CODE_W-1:0]),
+      .data         (payload_read),
+      .corrected    (payload_corrected),
+      .uncorrectable(payload_uncorrectable)
+  );
+
+  ldw_secded_dec #(
+      .DATA_WIDTH(KEY_W)
+  ) u_key_decoder (
+      .codeword     (read_word[PAYLOAD_CODE_W+:KEY_CODE_W]),
+      .data         (key_read),
+      .corrected    (key_corrected),
+      .uncorrectable(key_uncorrectable)
+  );
+
+  assign decoded_payload = payload_t'(payload_read);
+  assign decoded_key = key_t'(key_read);
+
+  // A payload word that does not decode gives way to the key copy. A bad key
+  // word alone still faults the message, with the payload's own fields.
+  always_comb begin
+    fresh_payload = decoded_payload;
+    if (payload_uncorrectable) begin
+      fresh_payload.reanchor = decoded_key.reanchor;
+      fresh_payload.msg_type = decoded_key.msg_type;
+      fresh_payload.seq_num = decoded_key.seq_num;
+      fresh_payload.order_id = decoded_key.order_id;
+      fresh_payload.snapshot.epoch = decoded_key.epoch;
+    end
+    fresh_fault = payload_uncorrectable || key_uncorrectable;
+  end
 
   // Token register
-  logic     token_valid_q;
-  logic     token_fresh;
-  tag_t     token_tag;
-  instr_t   token_instrument;
-  payload_t held_payload;
-  payload_t token_payload;
+  logic                   token_valid_q;
+  logic                   token_fresh;
+  tag_t                   token_tag;
+  instr_t                 token_instrument;
+  logic     [INDEX_W-1:0] read_index;
+  payload_t               held_payload;
+  logic                   held_fault;
+  payload_t               token_payload;
+  logic                   token_fault;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,12 +192,14 @@ module ldw_dispatch_payload
       token_fresh <= 1'b0;
       token_tag <= '0;
       token_instrument <= '0;
+      read_index <= '0;
     end else begin
       token_fresh <= issue;
       if (issue) begin
         token_valid_q <= 1'b1;
         token_tag <= issue_tag;
         token_instrument <= issue_instrument;
+        read_index <= issue_index;
       end else if (token_ready) begin
         token_valid_q <= 1'b0;
       end
@@ -118,10 +209,12 @@ module ldw_dispatch_payload
   always_ff @(posedge clk) begin
     if (token_fresh) begin
       held_payload <= fresh_payload;
+      held_fault   <= fresh_fault;
     end
   end
 
   assign token_payload = token_fresh ? fresh_payload : held_payload;
+  assign token_fault   = token_fresh ? fresh_fault : held_fault;
 
   always_comb begin
     token.tag = token_tag;
@@ -145,8 +238,33 @@ module ldw_dispatch_payload
     token.snapshot = token_payload.snapshot;
     token.reanchor.side = token_payload.reanchor ? token_payload.side : SIDE_BUY;
     token.reanchor.anchor = token_payload.reanchor ? token_payload.price : '0;
+    token.payload_fault = token_fault;
   end
 
   assign token_valid = token_valid_q;
+
+  // ECC event, one per read
+  logic ecc_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_valid_q <= 1'b0;
+    end else begin
+      ecc_valid_q <= token_fresh && (payload_corrected || payload_uncorrectable || key_corrected
+          || key_uncorrectable);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_fresh) begin
+      ecc.uncorrectable <= fresh_fault;
+      ecc.ram_id <= RAM_DISPATCH_PAYLOAD;
+      ecc.address <= RAM_ADDR_W'(read_index);
+      ecc.instrument_valid <= 1'b1;
+      ecc.instrument <= token_instrument;
+    end
+  end
+
+  assign ecc_valid = ecc_valid_q;
 
 endmodule

@@ -88,6 +88,7 @@ module ldw_top
   ldw_ecc_if oid_ecc ();
   ldw_ecc_if level_ecc ();
   ldw_ecc_if bucket_ecc ();
+  ldw_ecc_if dispatch_ecc ();
 
   // Side signals
   filter_t                                 filters            [FILTER_COUNT];
@@ -153,6 +154,7 @@ module ldw_top
       .filters   (filters),
       .token     (issue),
       .reject_rec(dispatch_rec),
+      .ecc       (dispatch_ecc),
       .generation(generation)
   );
 
@@ -188,6 +190,7 @@ module ldw_top
       .oid_ecc        (oid_ecc),
       .level_ecc      (level_ecc),
       .bucket_ecc     (bucket_ecc),
+      .dispatch_ecc   (dispatch_ecc),
       .clear_done     (clear_done),
       .oid_lost       (oid_lost),
       .background_loss(background_loss),

@@ -22,7 +22,17 @@ module ldw_update_first
     next.quantity = token.msg.quantity;
     state_next = ST_FINISH;
 
-    if (token.kind == TOKEN_REANCHOR) begin
+    // A payload lost in dispatch ends the message at once. Its resting order,
+    // if any, stays as it was, so only an add is terminal.
+    if (token.payload_fault) begin
+      if (token.kind == TOKEN_REANCHOR) begin
+        phase.reanchor_valid  = 1'b1;
+        phase.reanchor_result = REANCHOR_FAULT;
+      end else begin
+        phase.rec_valid = 1'b1;
+        phase.rec = one_record(fault_record(token, token.msg.msg_type == MSG_ADD));
+      end
+    end else if (token.kind == TOKEN_REANCHOR) begin
       if (token.snapshot.state != INST_HALTED) begin
         phase.reanchor_valid  = 1'b1;
         phase.reanchor_result = REANCHOR_NOT_HALTED;

@@ -52,6 +52,7 @@ module tb_ldw_cfg #(
   ldw_ecc_if oid_ecc ();
   ldw_ecc_if level_ecc ();
   ldw_ecc_if bucket_ecc ();
+  ldw_ecc_if dispatch_ecc ();
 
   ldw_cfg #(
       .INSTR_COUNT(INSTRUMENTS),
@@ -84,6 +85,7 @@ module tb_ldw_cfg #(
       .oid_ecc        (oid_ecc.sink),
       .level_ecc      (level_ecc.sink),
       .bucket_ecc     (bucket_ecc.sink),
+      .dispatch_ecc   (dispatch_ecc.sink),
       .clear_done     (clear_done),
       .oid_lost       (oid_lost),
       .background_loss(background_loss),
@@ -299,6 +301,10 @@ module tb_ldw_cfg #(
         level_ecc.valid = 1'b1;
         level_ecc.ecc   = e;
       end
+      3: begin
+        dispatch_ecc.valid = 1'b1;
+        dispatch_ecc.ecc   = e;
+      end
       default: begin
         bucket_ecc.valid = 1'b1;
         bucket_ecc.ecc   = e;
@@ -311,6 +317,7 @@ module tb_ldw_cfg #(
     oid_ecc.valid = 1'b0;
     level_ecc.valid = 1'b0;
     bucket_ecc.valid = 1'b0;
+    dispatch_ecc.valid = 1'b0;
     framing_error = 1'b0;
     sequence_gap = 1'b0;
     msg_count = '0;
@@ -1238,6 +1245,7 @@ module tb_ldw_cfg #(
     oid_ecc.valid = 1'b0;
     level_ecc.valid = 1'b0;
     bucket_ecc.valid = 1'b0;
+    dispatch_ecc.valid = 1'b0;
     table_bus.inst_index = '0;
     table_bus.part_index = '0;
     table_bus.commit_apply = 1'b0;

@@ -1,6 +1,7 @@
 // Dispatch unit testbench
 module tb_ldw_dispatch;
   import ldw_pkg::*;
+  import ldw_update_pkg::*;
 
   localparam int INSTRUMENTS = 6;
   localparam int PARTICIPANTS = 8;
@@ -17,6 +18,7 @@ module tb_ldw_dispatch;
   ldw_hazard_if hazard_bus ();
   ldw_token_if token_bus ();
   ldw_rec_if rec_bus ();
+  ldw_ecc_if ecc_bus ();
 
   ldw_dispatch dut (
       .clk       (clk),
@@ -28,11 +30,42 @@ module tb_ldw_dispatch;
       .filters   (filters),
       .token     (token_bus.source),
       .reject_rec(rec_bus.producer),
+      .ecc       (ecc_bus.source),
       .generation(generation)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Update's first phase on the token, for the records of faulted messages
+  state_e first_state;
+  order_t first_order;
+  phase_t first_phase;
+
+  ldw_update_first u_first (
+      .token     (token_bus.token),
+      .state_next(first_state),
+      .next      (first_order),
+      .phase     (first_phase)
+  );
+
+  // Payload RAM layout from the specification: the payload codeword in bits
+  // 343:0 (order ID in data bits 246:183) and the key copy above it
+  localparam int WORD0_BITS = 344;
+  localparam int WORD_BITS = 498;
+  localparam int ORDER_ID_LOW = 183;
+  localparam logic [7:0] DISPATCH_RAM_ID = 8'd12;
+
+  typedef struct {
+    logic uncorrectable;
+    int   slot;
+    int   instrument;
+  } ecc_expect_t;
+
+  ecc_expect_t ecc_expected    [           $];
+  logic        fault_expected  [longint];
+  int          ecc_events;
+  int          faults_seen;
 
   // Table model with one saved copy per epoch
   inst_entry_t active_inst     [ INSTRUMENTS];
@@ -198,6 +231,11 @@ module tb_ldw_dispatch;
         k = token_bus.token;
         instrument = int'(k.msg.instrument);
         id = (k.kind == TOKEN_REANCHOR) ? longint'(k.reanchor.anchor) : longint'(k.msg.order_id);
+        // A faulted re-anchor has lost its anchor, so it is named by its place
+        if (k.payload_fault && k.kind == TOKEN_REANCHOR
+            && order_by_instrument[instrument].size() != 0) begin
+          id = order_by_instrument[instrument][0];
+        end
         tokens_seen++;
         token_cycle = cycle;
         token_order.push_back(id);
@@ -229,6 +267,12 @@ module tb_ldw_dispatch;
           reject_e want_reject;
           void'(order_by_instrument[instrument].pop_front());
           s = expected_by_id[id];
+          if (fault_expected.exists(id)) begin
+            check_fault(k, s, id);
+          end else if (k.payload_fault) begin
+            $display("ERROR token %0d faulted without damage", id);
+            errors++;
+          end
           ie = saved_inst[k.snapshot.epoch][instrument];
           pe = saved_part[k.snapshot.epoch][int'(k.msg.participant)%PARTICIPANTS];
           want_reject = s.reject;
@@ -236,13 +280,14 @@ module tb_ldw_dispatch;
               && !(s.reject inside {RJ_SEQUENCE, RJ_MSG_TYPE, RJ_INSTRUMENT})) begin
             want_reject = RJ_PARTICIPANT;
           end
-          if ((k.kind == TOKEN_REANCHOR) != s.is_reanchor
-              || k.snapshot.generation != s.generation
-              || k.snapshot.state != effective_state(
+          if (!fault_expected.exists(
+                  id
+              ) && ((k.kind == TOKEN_REANCHOR) != s.is_reanchor ||
+                    k.snapshot.generation != s.generation || k.snapshot.state != effective_state(
                   ie.state, fault[instrument]
               ) || k.snapshot.scope != ie.scope ||
                   (!s.is_reanchor && k.snapshot.part_policy != pe.policy) ||
-                  k.msg.reject != want_reject || (s.is_reanchor && k.reanchor != s.cmd)) begin
+                  k.msg.reject != want_reject || (s.is_reanchor && k.reanchor != s.cmd))) begin
             $display(
                 "ERROR snapshot of %0d epoch %0d: gen %0d/%0d state %0d/%0d scope %0d/%0d policy %0d/%0d reject %0d/%0d",
                 id, k.snapshot.epoch, k.snapshot.generation, s.generation, k.snapshot.state,
@@ -394,6 +439,64 @@ module tb_ldw_dispatch;
     end
   end
 
+  // A faulted token keeps its key fields, and the first phase ends it with
+  // one FAULT record (TERMINAL only for an add) or a re-anchor fault result
+  function automatic void check_fault(input token_t k, input sent_t s, input longint id);
+    record_t r;
+    faults_seen++;
+    if (!k.payload_fault || (k.kind == TOKEN_REANCHOR) != s.is_reanchor
+        || k.snapshot.epoch != epoch || first_state != ST_FINISH) begin
+      $display("ERROR faulted token %0d: fault %0d kind %0d epoch %0d state %0d", id,
+               k.payload_fault, k.kind, k.snapshot.epoch, first_state);
+      errors++;
+    end
+    if (s.is_reanchor) begin
+      if (!first_phase.reanchor_valid || first_phase.reanchor_result != 3'd4
+          || first_phase.rec_valid) begin
+        $display("ERROR faulted re-anchor %0d: result %0d valid %0d", id,
+                 first_phase.reanchor_result, first_phase.reanchor_valid);
+        errors++;
+      end
+      return;
+    end
+    r = first_phase.rec.records[0];
+    if (k.msg.order_id != s.msg.order_id || k.msg.seq_num != s.msg.seq_num
+        || k.msg.msg_type != s.msg.msg_type || !first_phase.rec_valid
+        || first_phase.rec.count != 2'd1 || first_phase.reanchor_valid || first_phase.oid_valid
+        || first_phase.lvl_valid || r.rec_type != 8'd11 || r.code != 8'd21
+        || r.order_id != s.msg.order_id || r.other != s.msg.seq_num || r.epoch != epoch
+        || r.instrument != s.msg.instrument
+        || r.flags != ((s.msg.msg_type == MSG_ADD) ? 8'h01 : 8'h00)
+        || r.price != '0 || r.quantity != '0) begin
+      $display("ERROR FAULT record for %0d: type %0d code %0d id %0d seq %0d flags %0h", id,
+               r.rec_type, r.code, r.order_id, r.other, r.flags);
+      errors++;
+    end
+  endfunction
+
+  // Payload ECC events, in issue order
+  always @(posedge clk) begin
+    if (rst_n && ecc_bus.valid) begin
+      ecc_events++;
+      if (ecc_expected.size() == 0) begin
+        $display("ERROR unexpected ECC event at slot %0d", ecc_bus.ecc.address);
+        errors++;
+      end else begin
+        ecc_expect_t e;
+        e = ecc_expected.pop_front();
+        if (ecc_bus.ecc.uncorrectable != e.uncorrectable || ecc_bus.ecc.ram_id != DISPATCH_RAM_ID
+            || int'(ecc_bus.ecc.address) != e.slot || !ecc_bus.ecc.instrument_valid
+            || int'(ecc_bus.ecc.instrument) != e.instrument) begin
+          $display(
+              "ERROR ECC event uncorrectable %0d RAM %0d slot %0d instrument %0d, expected %0d 12 %0d %0d",
+              ecc_bus.ecc.uncorrectable, ecc_bus.ecc.ram_id, ecc_bus.ecc.address,
+              ecc_bus.ecc.instrument, e.uncorrectable, e.slot, e.instrument);
+          errors++;
+        end
+      end
+    end
+  end
+
   // Message helpers
   longint serial;
 
@@ -491,6 +594,108 @@ module tb_ldw_dispatch;
     rst_n = 1'b1;
   endtask
 
+  // Damage to queued payloads. Instrument 1 is held by the purge while its
+  // messages and an optional re-anchor enter, then each entry in entry order
+  // gets flips_of[n] flipped bits in word word_of[n] (0 payload, 1 key copy).
+  typedef struct {
+    parsed_msg_t msg;
+    logic        is_reanchor;
+    int          word;
+    int          flips;
+  } damage_t;
+
+  function automatic int slot_of(input longint id, input logic is_reanchor);
+    if (is_reanchor) begin
+      return dut.reanchor_queued ? int'(dut.reanchor_index) : -1;
+    end
+    for (int j = 0; j < DISPATCH_DEPTH; j++) begin
+      logic [WORD_BITS-1:0] word;
+      word = dut.u_payload.u_ram.backdoor_read(j);
+      if (dut.queued[j] && word[ORDER_ID_LOW+:ORDER_ID_W] == order_id_t'(id)) return j;
+    end
+    return -1;
+  endfunction
+
+  task automatic damage_round(input damage_t plan[$]);
+    longint ids[$];
+    if ($bits(dut.u_payload.u_ram.rdata) != WORD_BITS) begin
+      $display("ERROR payload RAM is %0d bits wide, expected %0d",
+               $bits(dut.u_payload.u_ram.rdata), WORD_BITS);
+      errors++;
+      return;
+    end
+    token_ready_percent = 100;
+    hold_max = 2;
+    purge_hold_min = 1000000;
+    purge_hold_max = 1000000;
+    purge_instrument = 1;
+    hazard_bus.grant_instrument = instr_t'(1);
+    hazard_bus.grant_req = 1'b1;
+    wait (purge_busy);
+    foreach (plan[n]) begin
+      if (plan[n].is_reanchor) begin
+        wait (msg_queue.size() == 0 && !msg_bus.valid);
+        repeat (4) @(posedge clk);
+        reanchor_id = serial++;
+        reanchor_instrument = 1;
+        reanchor_cmd = '{side: SIDE_SELL, anchor: 32'(reanchor_id)};
+        reanchor_pending = 1'b1;
+        ids.push_back(reanchor_id);
+        wait (!reanchor_pending);
+      end else begin
+        msg_queue.push_back(plan[n].msg);
+        ids.push_back(longint'(plan[n].msg.order_id));
+      end
+    end
+    wait (msg_queue.size() == 0 && !reanchor_pending);
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    foreach (plan[n]) begin
+      int slot;
+      int low;
+      int span;
+      int first_bit;
+      int second_bit;
+      slot = slot_of(ids[n], plan[n].is_reanchor);
+      if (slot < 0) begin
+        $display("ERROR entry %0d is not queued", ids[n]);
+        errors++;
+        continue;
+      end
+      if (plan[n].flips == 0) continue;
+      low = (plan[n].word == 0) ? 0 : WORD0_BITS;
+      span = (plan[n].word == 0) ? WORD0_BITS : WORD_BITS - WORD0_BITS;
+      first_bit = low + $urandom_range(0, span - 1);
+      second_bit = low + (first_bit - low + $urandom_range(1, span - 1)) % span;
+      dut.u_payload.u_ram.flip_bit(slot, first_bit);
+      if (plan[n].flips > 1) dut.u_payload.u_ram.flip_bit(slot, second_bit);
+      ecc_expected.push_back('{uncorrectable: plan[n].flips > 1, slot: slot, instrument: 1});
+      if (plan[n].flips > 1) fault_expected[ids[n]] = 1'b1;
+    end
+    purge_hold_left = 0;
+    wait_drain();
+    purge_hold_min = 1;
+    purge_hold_max = 30;
+  endtask
+
+  function automatic damage_t damaged(input msg_type_e msg_type, input int word, input int flips);
+    damage_t d;
+    d.msg = make_msg(1, msg_type);
+    d.is_reanchor = 1'b0;
+    d.word = word;
+    d.flips = flips;
+    return d;
+  endfunction
+
+  function automatic damage_t damaged_reanchor(input int word, input int flips);
+    damage_t d;
+    d.msg = '0;
+    d.is_reanchor = 1'b1;
+    d.word = word;
+    d.flips = flips;
+    return d;
+  endfunction
+
   string test_name;
   string scenario;
 
@@ -516,6 +721,8 @@ module tb_ldw_dispatch;
     purge_hold_max = 30;
     drive_in_reset = 1'b0;
     msg_accepts = 0;
+    ecc_events = 0;
+    faults_seen = 0;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "dispatch_random";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
     do_reset();
@@ -778,12 +985,103 @@ module tb_ldw_dispatch;
         for (int n = 0; n < 300; n++) msg_queue.push_back(random_msg());
         wait_drain();
       end
+      "dispatch_ecc_corrected": begin
+        // One flipped bit in either word of every kind is corrected, logged
+        // and leaves the token as it entered
+        damage_t plan[$];
+        for (int word = 0; word < 2; word++) begin
+          plan.delete();
+          plan.push_back(damaged(MSG_ADD, word, 1));
+          plan.push_back(damaged(MSG_CANCEL, word, 1));
+          plan.push_back(damaged(MSG_MODIFY, word, 1));
+          plan.push_back(damaged(MSG_ADD, word, 0));
+          plan.push_back(damaged(MSG_MASS_CANCEL, word, 1));
+          plan.push_back(damaged_reanchor(word, 1));
+          damage_round(plan);
+        end
+        if (ecc_events != 10 || faults_seen != 0) begin
+          $display("ERROR %0d ECC events and %0d faults, expected 10 and 0", ecc_events,
+                   faults_seen);
+          errors++;
+        end
+      end
+      "dispatch_ecc_add": begin
+        // Two flipped bits in either word of an add, one with an ingress
+        // reject, and an undamaged add between them
+        damage_t plan[$];
+        damage_t rejected;
+        for (int word = 0; word < 2; word++) begin
+          plan.delete();
+          plan.push_back(damaged(MSG_ADD, word, 2));
+          plan.push_back(damaged(MSG_ADD, word, 0));
+          rejected = damaged(MSG_ADD, word, 2);
+          rejected.msg.reject = RJ_QUANTITY;
+          plan.push_back(rejected);
+          damage_round(plan);
+        end
+        if (ecc_events != 4 || faults_seen != 4) begin
+          $display("ERROR %0d ECC events and %0d faults, expected 4 and 4", ecc_events,
+                   faults_seen);
+          errors++;
+        end
+      end
+      "dispatch_ecc_cancel": begin
+        damage_t plan[$];
+        for (int word = 0; word < 2; word++) begin
+          plan.delete();
+          plan.push_back(damaged(MSG_CANCEL, word, 2));
+          plan.push_back(damaged(MSG_MODIFY, word, 2));
+          plan.push_back(damaged(MSG_CANCEL, word, 0));
+          damage_round(plan);
+        end
+        if (ecc_events != 4 || faults_seen != 4) begin
+          $display("ERROR %0d ECC events and %0d faults, expected 4 and 4", ecc_events,
+                   faults_seen);
+          errors++;
+        end
+      end
+      "dispatch_ecc_mass_cancel": begin
+        // The filter opened at entry and stays with the purge model
+        damage_t plan[$];
+        for (int word = 0; word < 2; word++) begin
+          plan.delete();
+          plan.push_back(damaged(MSG_MASS_CANCEL, word, 2));
+          plan.push_back(damaged(MSG_ADD, word, 0));
+          damage_round(plan);
+        end
+        if (ecc_events != 2 || faults_seen != 2 || model_generation != 2 || generation != 2) begin
+          $display("ERROR %0d ECC events, %0d faults, generation %0d, expected 2, 2 and 2",
+                   ecc_events, faults_seen, generation);
+          errors++;
+        end
+      end
+      "dispatch_ecc_reanchor": begin
+        // A re-anchor waiting behind a mass-cancel filter and the held
+        // instrument, with the cancel behind it
+        damage_t plan[$];
+        for (int word = 0; word < 2; word++) begin
+          plan.delete();
+          plan.push_back(damaged(MSG_MASS_CANCEL, word, 0));
+          plan.push_back(damaged_reanchor(word, 2));
+          plan.push_back(damaged(MSG_CANCEL, word, 0));
+          damage_round(plan);
+        end
+        if (ecc_events != 2 || faults_seen != 2) begin
+          $display("ERROR %0d ECC events and %0d faults, expected 2 and 2", ecc_events,
+                   faults_seen);
+          errors++;
+        end
+      end
       default: begin
         $display("ERROR unknown scenario %s", scenario);
         errors++;
       end
     endcase
     wait_drain();
+    if (ecc_expected.size() != 0) begin
+      $display("ERROR %0d expected ECC events never came", ecc_expected.size());
+      errors++;
+    end
     $display("%0d tokens, %0d reject records, %0d cycles, longest commit wait %0d", tokens_seen,
              records_seen, cycle, commit_wait_max);
     if (errors == 0) $display("PASS %s", test_name);

@@ -3,6 +3,9 @@
 include dv/unit/common/unit.mk
 
 DISPATCH_TB_FILES := \
+  rtl/common/ldw_secded_pkg.sv \
+  rtl/common/ldw_secded_enc.sv \
+  rtl/common/ldw_secded_dec.sv \
   rtl/common/ldw_pkg.sv \
   rtl/common/ldw_msg_if.sv \
   rtl/common/ldw_table_if.sv \
@@ -10,7 +13,10 @@ DISPATCH_TB_FILES := \
   rtl/common/ldw_hazard_if.sv \
   rtl/common/ldw_token_if.sv \
   rtl/common/ldw_rec_if.sv \
+  rtl/common/ldw_ecc_if.sv \
   rtl/common/ldw_ram_1p.sv \
+  rtl/update/ldw_update_pkg.sv \
+  rtl/update/ldw_update_first.sv \
   rtl/dispatch/ldw_dispatch_payload.sv \
   rtl/dispatch/ldw_dispatch.sv \
   rtl/dispatch/ldw_dispatch_checker.sv \
@@ -28,3 +34,8 @@ $(call add_test,dispatch_oldest,tb_ldw_dispatch)
 $(call add_test,dispatch_commit,tb_ldw_dispatch,+seed=3)
 $(call add_test,dispatch_reset,tb_ldw_dispatch,+seed=4)
 $(call add_test,dispatch_reanchor_filter,tb_ldw_dispatch)
+$(call add_test,dispatch_ecc_corrected,tb_ldw_dispatch,+seed=5)
+$(call add_test,dispatch_ecc_add,tb_ldw_dispatch,+seed=6)
+$(call add_test,dispatch_ecc_cancel,tb_ldw_dispatch,+seed=7)
+$(call add_test,dispatch_ecc_mass_cancel,tb_ldw_dispatch,+seed=8)
+$(call add_test,dispatch_ecc_reanchor,tb_ldw_dispatch,+seed=9)
