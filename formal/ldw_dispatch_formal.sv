@@ -150,11 +150,11 @@ module ldw_dispatch_formal
     if (rst_n) begin
       for (int a = 0; a < TAG_COUNT; a++) begin
         for (int b = a + 1; b < TAG_COUNT; b++) begin
-          assert (!(u_dispatch.tag_busy[a] && u_dispatch.tag_busy[b]
-              && u_dispatch.tag_instrument[a] == u_dispatch.tag_instrument[b]));
+          assert (!(u_dispatch.u_queue.tag_busy[a] && u_dispatch.u_queue.tag_busy[b]
+              && u_dispatch.u_queue.tag_instrument[a] == u_dispatch.u_queue.tag_instrument[b]));
         end
-        assert (!(u_dispatch.purge_hold && u_dispatch.tag_busy[a]
-            && u_dispatch.tag_instrument[a] == u_dispatch.purge_instrument));
+        assert (!(u_dispatch.u_queue.purge_hold && u_dispatch.u_queue.tag_busy[a]
+            && u_dispatch.u_queue.tag_instrument[a] == u_dispatch.u_queue.purge_instrument));
       end
     end
   end
@@ -162,9 +162,9 @@ module ldw_dispatch_formal
   // Port holders match the table, so the table invariant carries over
   always_comb begin
     if (rst_n) begin
-      assert (u_dispatch.purge_hold == (held_purge || hazard_if.grant));
-      if (u_dispatch.purge_hold) begin
-        assert (u_dispatch.purge_instrument == (held_purge ? held_purge_instrument
+      assert (u_dispatch.u_queue.purge_hold == (held_purge || hazard_if.grant));
+      if (u_dispatch.u_queue.purge_hold) begin
+        assert (u_dispatch.u_queue.purge_instrument == (held_purge ? held_purge_instrument
             : grant_instrument));
       end
       if (hazard_if.grant) begin
@@ -172,14 +172,14 @@ module ldw_dispatch_formal
       end
       for (int t = 0; t < TAG_COUNT; t++) begin
         if (held_tag[t]) begin
-          assert (u_dispatch.tag_busy[t]);
-          assert (u_dispatch.tag_instrument[t] == held_tag_instrument[t]);
+          assert (u_dispatch.u_queue.tag_busy[t]);
+          assert (u_dispatch.u_queue.tag_instrument[t] == held_tag_instrument[t]);
         end
       end
       if (token_if.valid) begin
         assert (!held_tag[token_if.token.tag]);
-        assert (u_dispatch.tag_busy[token_if.token.tag]);
-        assert (u_dispatch.tag_instrument[token_if.token.tag] == token_if.token.msg.instrument);
+        assert (u_dispatch.u_queue.tag_busy[token_if.token.tag]);
+        assert (u_dispatch.u_queue.tag_instrument[token_if.token.tag] == token_if.token.msg.instrument);
       end
     end
   end
@@ -208,7 +208,7 @@ module ldw_dispatch_formal
   always_comb begin
     passed_older = 1'b0;
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      if (u_dispatch.queued[j] && !u_dispatch.eligible[j] && u_dispatch.entered_before(
+      if (u_dispatch.u_queue.queued[j] && !u_dispatch.u_queue.eligible[j] && u_dispatch.u_queue.entered_before(
               j, int'(u_dispatch.issue_index)
           )) begin
         passed_older = 1'b1;

@@ -70,6 +70,8 @@ rtl/bucket/ldw_bucket_client_request.sv
 rtl/bucket/ldw_bucket_respond.sv
 rtl/bucket/ldw_bucket.sv
 rtl/ingress/ldw_ingress.sv
+rtl/dispatch/ldw_dispatch_input.sv
+rtl/dispatch/ldw_dispatch_queue.sv
 rtl/dispatch/ldw_dispatch_payload.sv
 rtl/dispatch/ldw_dispatch.sv
 rtl/cfg/ldw_cfg_counters.sv

@@ -233,7 +233,7 @@ endmodule
 bind ldw_dispatch ldw_cover_dispatch u_cover_dispatch (
     .clk     (clk),
     .rst_n   (rst_n),
-    .tag_busy(tag_busy)
+    .tag_busy(u_queue.tag_busy)
 );
 `endif
 

@@ -606,12 +606,12 @@ module tb_ldw_dispatch;
 
   function automatic int slot_of(input longint id, input logic is_reanchor);
     if (is_reanchor) begin
-      return dut.reanchor_queued ? int'(dut.reanchor_index) : -1;
+      return dut.reanchor_queued ? int'(dut.u_queue.reanchor_index) : -1;
     end
     for (int j = 0; j < DISPATCH_DEPTH; j++) begin
       logic [WORD_BITS-1:0] word;
       word = dut.u_payload.u_ram.backdoor_read(j);
-      if (dut.queued[j] && word[ORDER_ID_LOW+:ORDER_ID_W] == order_id_t'(id)) return j;
+      if (dut.u_queue.queued[j] && word[ORDER_ID_LOW+:ORDER_ID_W] == order_id_t'(id)) return j;
     end
     return -1;
   endfunction

@@ -17,6 +17,8 @@ DISPATCH_TB_FILES := \
   rtl/common/ldw_ram_1p.sv \
   rtl/update/ldw_update_pkg.sv \
   rtl/update/ldw_update_first.sv \
+  rtl/dispatch/ldw_dispatch_input.sv \
+  rtl/dispatch/ldw_dispatch_queue.sv \
   rtl/dispatch/ldw_dispatch_payload.sv \
   rtl/dispatch/ldw_dispatch.sv \
   rtl/dispatch/ldw_dispatch_checker.sv \
