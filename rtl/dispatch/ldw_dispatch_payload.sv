@@ -1,0 +1,270 @@
+// Dispatch payload store and token register. A message is written once into
+// its slot of a one-port RAM and read by slot index when it issues. The token
+// takes the decoded payload straight from the RAM in the cycle after the issue
+// and from a copy while update holds the token back. Every RAM word holds two
+// SECDED codewords, the whole payload and a copy of its key fields, so a
+// message whose payload word does not decode can still end with a FAULT.
+module ldw_dispatch_payload
+  import ldw_pkg::*;
+  import ldw_secded_pkg::*;
+#(
+    parameter  int QUEUE_DEPTH = DISPATCH_DEPTH,
+    localparam int INDEX_W     = $clog2(QUEUE_DEPTH)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        write,
+    input  logic          [INDEX_W-1:0] write_index,
+    input  logic                        write_reanchor,
+    // The instrument and reject of the message are not stored from here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  parsed_msg_t                 write_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  reanchor_cmd_t               write_command,
+    input  reject_e                     write_reject,
+    input  snapshot_t                   write_snapshot,
+    input  logic                        issue,
+    input  logic          [INDEX_W-1:0] issue_index,
+    input  tag_t                        issue_tag,
+    input  instr_t                      issue_instrument,
+    input  logic                        token_ready,
+    output logic                        token_valid,
+    output token_t                      token,
+    output logic                        ecc_valid,
+    output ecc_event_t                  ecc
+);
+
+  // A re-anchor keeps its side and anchor in the side and price fields, which
+  // are zero in its message.
+  typedef struct packed {
+    logic        reanchor;
+    msg_type_e   msg_type;
+    order_type_e order_type;
+    side_e       side;
+    policy_e     policy;
+    mc_scope_e   mc_scope;
+    seq_t        seq_num;
+    order_id_t   order_id;
+    price_t      price;
+    qty_t        quantity;
+    part_t       participant;
+    firm_t       firm;
+    stp_key_t    stp_key;
+    logic [15:0] mc_value;
+    reject_e     reject;
+    snapshot_t   snapshot;
+  } payload_t;
+
+  // Fields a faulted message still needs
+  typedef struct packed {
+    logic      reanchor;
+    msg_type_e msg_type;
+    seq_t      seq_num;
+    order_id_t order_id;
+    epoch_t    epoch;
+  } key_t;
+
+  localparam int PAYLOAD_W = $bits(payload_t);
+  localparam int KEY_W = $bits(key_t);
+  localparam int PAYLOAD_CODE_W = PAYLOAD_W + ldw_secded_check_bits(PAYLOAD_W);
+  localparam int KEY_CODE_W = KEY_W + ldw_secded_check_bits(KEY_W);
+
+  payload_t new_payload;
+  key_t     new_key;
+
+  always_comb begin
+    new_payload.reanchor = write_reanchor;
+    new_payload.msg_type = write_msg.msg_type;
+    new_payload.order_type = write_msg.order_type;
+    new_payload.side = write_reanchor ? write_command.side : write_msg.side;
+    new_payload.policy = write_msg.policy;
+    new_payload.mc_scope = write_msg.mc_scope;
+    new_payload.seq_num = write_msg.seq_num;
+    new_payload.order_id = write_msg.order_id;
+    new_payload.price = write_reanchor ? write_command.anchor : write_msg.price;
+    new_payload.quantity = write_msg.quantity;
+    new_payload.participant = write_msg.participant;
+    new_payload.firm = write_msg.firm;
+    new_payload.stp_key = write_msg.stp_key;
+    new_payload.mc_value = write_msg.mc_value;
+    new_payload.reject = write_reject;
+    new_payload.snapshot = write_snapshot;
+  end
+
+  always_comb begin
+    new_key.reanchor = new_payload.reanchor;
+    new_key.msg_type = new_payload.msg_type;
+    new_key.seq_num  = new_payload.seq_num;
+    new_key.order_id = new_payload.order_id;
+    new_key.epoch    = new_payload.snapshot.epoch;
+  end
+
+  // Payload array, key codeword above the payload codeword
+  logic     [           PAYLOAD_CODE_W-1:0] payload_code;
+  logic     [               KEY_CODE_W-1:0] key_code;
+  logic     [KEY_CODE_W+PAYLOAD_CODE_W-1:0] read_word;
+  logic     [                PAYLOAD_W-1:0] payload_read;
+  logic     [                    KEY_W-1:0] key_read;
+  logic                                     payload_corrected;
+  logic                                     payload_uncorrectable;
+  logic                                     key_corrected;
+  logic                                     key_uncorrectable;
+  payload_t                                 decoded_payload;
+  key_t                                     decoded_key;
+  payload_t                                 fresh_payload;
+  logic                                     fresh_fault;
+
+  ldw_secded_enc #(
+      .DATA_WIDTH(PAYLOAD_W)
+  ) u_payload_encoder (
+      .data    (new_payload),
+      .codeword(payload_code)
+  );
+
+  ldw_secded_enc #(
+      .DATA_WIDTH(KEY_W)
+  ) u_key_encoder (
+      .data    (new_key),
+      .codeword(key_code)
+  );
+
+  ldw_ram_1p #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(KEY_CODE_W + PAYLOAD_CODE_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (write || issue),
+      .we   (write),
+      .addr (write ? write_index : issue_index),
+      .wdata({key_code, payload_code}),
+      .rdata(read_word)
+  );
+
+  ldw_secded_dec #(
+      .DATA_WIDTH(PAYLOAD_W)
+  ) u_payload_decoder (
+      .codeword     (read_word[PAYLOAD_CODE_W-1:0]),
+      .data         (payload_read),
+      .corrected    (payload_corrected),
+      .uncorrectable(payload_uncorrectable)
+  );
+
+  ldw_secded_dec #(
+      .DATA_WIDTH(KEY_W)
+  ) u_key_decoder (
+      .codeword     (read_word[PAYLOAD_CODE_W+:KEY_CODE_W]),
+      .data         (key_read),
+      .corrected    (key_corrected),
+      .uncorrectable(key_uncorrectable)
+  );
+
+  assign decoded_payload = payload_t'(payload_read);
+  assign decoded_key = key_t'(key_read);
+
+  // A payload word that does not decode gives way to the key copy. A bad key
+  // word alone still faults the message, with the payload's own fields.
+  always_comb begin
+    fresh_payload = decoded_payload;
+    if (payload_uncorrectable) begin
+      fresh_payload.reanchor = decoded_key.reanchor;
+      fresh_payload.msg_type = decoded_key.msg_type;
+      fresh_payload.seq_num = decoded_key.seq_num;
+      fresh_payload.order_id = decoded_key.order_id;
+      fresh_payload.snapshot.epoch = decoded_key.epoch;
+    end
+    fresh_fault = payload_uncorrectable || key_uncorrectable;
+  end
+
+  // Token register
+  logic                   token_valid_q;
+  logic                   token_fresh;
+  tag_t                   token_tag;
+  instr_t                 token_instrument;
+  logic     [INDEX_W-1:0] read_index;
+  payload_t               held_payload;
+  logic                   held_fault;
+  payload_t               token_payload;
+  logic                   token_fault;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_valid_q <= 1'b0;
+      token_fresh <= 1'b0;
+      token_tag <= '0;
+      token_instrument <= '0;
+      read_index <= '0;
+    end else begin
+      token_fresh <= issue;
+      if (issue) begin
+        token_valid_q <= 1'b1;
+        token_tag <= issue_tag;
+        token_instrument <= issue_instrument;
+        read_index <= issue_index;
+      end else if (token_ready) begin
+        token_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_fresh) begin
+      held_payload <= fresh_payload;
+      held_fault   <= fresh_fault;
+    end
+  end
+
+  assign token_payload = token_fresh ? fresh_payload : held_payload;
+  assign token_fault   = token_fresh ? fresh_fault : held_fault;
+
+  always_comb begin
+    token.tag = token_tag;
+    token.kind = token_payload.reanchor ? TOKEN_REANCHOR : TOKEN_MESSAGE;
+    token.msg.msg_type = token_payload.msg_type;
+    token.msg.order_type = token_payload.order_type;
+    token.msg.side = token_payload.reanchor ? SIDE_BUY : token_payload.side;
+    token.msg.policy = token_payload.policy;
+    token.msg.instrument = token_instrument;
+    token.msg.mc_scope = token_payload.mc_scope;
+    token.msg.seq_num = token_payload.seq_num;
+    token.msg.order_id = token_payload.order_id;
+    token.msg.price = token_payload.reanchor ? '0 : token_payload.price;
+    token.msg.quantity = token_payload.quantity;
+    token.msg.participant = token_payload.participant;
+    token.msg.firm = token_payload.firm;
+    token.msg.stp_key = token_payload.stp_key;
+    token.msg.mc_value = token_payload.mc_value;
+    token.msg.reject = token_payload.reject;
+    token.msg.unordered = 1'b0;
+    token.snapshot = token_payload.snapshot;
+    token.reanchor.side = token_payload.reanchor ? token_payload.side : SIDE_BUY;
+    token.reanchor.anchor = token_payload.reanchor ? token_payload.price : '0;
+    token.payload_fault = token_fault;
+  end
+
+  assign token_valid = token_valid_q;
+
+  // ECC event, one per read
+  logic ecc_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_valid_q <= 1'b0;
+    end else begin
+      ecc_valid_q <= token_fresh && (payload_corrected || payload_uncorrectable || key_corrected
+          || key_uncorrectable);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_fresh) begin
+      ecc.uncorrectable <= fresh_fault;
+      ecc.ram_id <= RAM_DISPATCH_PAYLOAD;
+      ecc.address <= RAM_ADDR_W'(read_index);
+      ecc.instrument_valid <= 1'b1;
+      ecc.instrument <= token_instrument;
+    end
+  end
+
+  assign ecc_valid = ecc_valid_q;
+
+endmodule
