@@ -53,11 +53,17 @@ rtl/oid/ldw_oid_stash.sv
 rtl/oid/ldw_oid_kick.sv
 rtl/oid/ldw_oid_decide.sv
 rtl/oid/ldw_oid_events.sv
+rtl/oid/ldw_oid_issue.sv
+rtl/oid/ldw_oid_compare.sv
+rtl/oid/ldw_oid_status.sv
 rtl/oid/ldw_oid.sv
 rtl/purge/ldw_purge_pkg.sv
 rtl/purge/ldw_purge_filters.sv
 rtl/purge/ldw_purge_scan.sv
 rtl/purge/ldw_purge_plan.sv
+rtl/purge/ldw_purge_apply.sv
+rtl/purge/ldw_purge_bucket_req.sv
+rtl/purge/ldw_purge_writeback.sv
 rtl/purge/ldw_purge_level.sv
 rtl/purge/ldw_purge_holes.sv
 rtl/purge/ldw_purge.sv

@@ -266,7 +266,7 @@ bind ldw_oid ldw_oid_checker #(
     .victim           (victim),
     .victim_kicks     (kick_request_kicks),
     .table_event_valid(table_event_valid),
-    .table_event_ready(u_events.table_ready),
+    .table_event_ready(u_status.u_events.table_ready),
     .queue_event_valid(delq_event_valid),
-    .queue_event_ready(u_events.queue_ready)
+    .queue_event_ready(u_status.u_events.queue_ready)
 );

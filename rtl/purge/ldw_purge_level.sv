@@ -104,24 +104,12 @@ module ldw_purge_level
   slot_mask_t                                     tail_free_new;
   logic         [CHAIN_COUNT_W-1:0]               bucket_count;
   logic         [CHAIN_COUNT_W-1:0]               reached;
-  logic         [LEVEL_COUNT_W-1:0]               removed_count;
-  logic         [LEVEL_TOTAL_W-1:0]               removed_total;
-  logic         [LEVEL_COUNT_W-1:0]               kept_count;
-  logic         [LEVEL_TOTAL_W-1:0]               kept_total;
   logic                                           changed;
   logic                                           chain_cut;
   epoch_t                                         delta_epoch;
 
   // Hand-off progress
-  logic         [              1:0]               rec_sent;
-  logic                                           del_sent;
   logic         [              1:0]               bkt_sent;
-  slot_count_t                                    oid_sent;
-  logic                                           level_sent;
-  logic                                           delete_answered;
-  logic                                           delete_failed;
-  logic                                           free_sent;
-  logic                                           dlt_sent;
   logic         [        OUT_W-1:0]               bkt_outstanding;
   logic         [        OUT_W-1:0]               lvl_outstanding;
   logic         [        OUT_W-1:0]               oid_outstanding;
@@ -131,24 +119,12 @@ module ldw_purge_level
   filter_mask_t                                   head_mask;
   epoch_t                                         head_epoch;
   epoch_t                                         level_epoch;
-  logic         [              1:0]               rec_beats;
   logic         [              1:0]               bkt_ops;
   logic                                           apply_done;
-  logic         [LEVEL_COUNT_W-1:0]               count_new;
-  logic         [LEVEL_TOTAL_W-1:0]               total_new;
-  logic         [  LEVEL_COUNT_W:0]               lost_difference;
-  logic         [LEVEL_COUNT_W-1:0]               lost_count;
-  logic         [CHAIN_COUNT_W-1:0]               cut_count;
-  logic                                           level_delete;
-  logic                                           level_write;
-  logic                                           delta_due;
   logic                                           level_finish;
   logic                                           drained;
-  logic                                           bkt_offer_valid;
-  bucket_req_t                                    bkt_offer;
   logic                                           bkt_fire;
-  logic                                           bkt_out_valid;
-  bucket_req_t                                    bkt_out;
+  logic                                           free_valid;
   logic                                           lvl_fire;
   logic                                           oid_fire;
 
@@ -220,7 +196,6 @@ module ldw_purge_level
   );
 
   // Worker state
-  assign bkt_fire = bkt_offer_valid && (!bkt_out_valid || bkt.req_ready);
   assign lvl_fire = lvl_req_valid && lvl_req_ready;
   assign oid_fire = oid.req_valid && oid.req_ready;
 
@@ -368,300 +343,88 @@ module ldw_purge_level
     end
   end
 
-  // Removed totals, added once the bucket is handed off so that the adder
-  // tree of the plan and the running sum sit in different stages
-  always_ff @(posedge clk) begin
-    if (state == S_WAIT_LEVEL) begin
-      removed_count <= '0;
-      removed_total <= '0;
-      kept_count <= '0;
-      kept_total <= '0;
-    end else if (apply_done) begin
-      removed_count <= removed_count + LEVEL_COUNT_W'(plan.record_count);
-      removed_total <= removed_total + LEVEL_TOTAL_W'(plan.removed_quantity);
-      kept_count <= kept_count + LEVEL_COUNT_W'(plan.live_count);
-      kept_total <= kept_total + LEVEL_TOTAL_W'(plan.live_quantity);
-    end
-  end
 
-  // Totals come from the orders the walk kept. Orders in damaged slots and
-  // behind a damaged link are counted lost, and so are the buckets cut off.
-  always_ff @(posedge clk) begin
-    count_new <= kept_count;
-    total_new <= kept_total;
-    lost_difference <= {1'b0, record.order_count} - {1'b0, removed_count} - {1'b0, kept_count};
-    cut_count <= chain_cut ? record.bucket_count - reached : '0;
-  end
+  // Hand-offs of the bucket under work
+  ldw_purge_apply u_apply (
+      .clk             (clk),
+      .planning        (state == S_PLAN),
+      .applying        (state == S_APPLY),
+      .plan            (plan),
+      .word            (word),
+      .cover_filter    (cover_filter),
+      .filters         (filters),
+      .record          (record),
+      .level_instrument(level_instrument),
+      .rec_valid       (rec_valid),
+      .rec_ready       (rec_ready),
+      .rec_beat        (rec_beat),
+      .del             (del),
+      .oid             (oid),
+      .bkt_fire        (bkt_fire),
+      .bkt_sent        (bkt_sent),
+      .bkt_ops         (bkt_ops),
+      .apply_done      (apply_done)
+  );
 
-  assign lost_count = lost_difference[LEVEL_COUNT_W] ? '0 : lost_difference[LEVEL_COUNT_W-1:0];
+  // Bucket port
+  ldw_purge_bucket_req #(
+      .OUT_W(OUT_W)
+  ) u_bucket_req (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reading         (state == S_READ_BUCKET),
+      .applying        (state == S_APPLY),
+      .finishing       (state == S_LEVEL),
+      .bkt_outstanding (bkt_outstanding),
+      .level_instrument(level_instrument),
+      .level_index     (level_index),
+      .current         (current),
+      .plan            (plan),
+      .word            (word),
+      .bkt_sent        (bkt_sent),
+      .bkt_ops         (bkt_ops),
+      .free_valid      (free_valid),
+      .head_new        (head_new),
+      .tail_new        (tail_new),
+      .bucket_count    (bucket_count),
+      .bkt_fire        (bkt_fire),
+      .bkt             (bkt)
+  );
 
-  // Hand-off counters
-  always_ff @(posedge clk) begin
-    if (state == S_PLAN) begin
-      rec_sent <= '0;
-      del_sent <= 1'b0;
-      bkt_sent <= '0;
-      oid_sent <= '0;
-    end else if (state == S_APPLY) begin
-      if (rec_valid && rec_ready) rec_sent <= rec_sent + 1'b1;
-      if (del.valid && del.ready) del_sent <= 1'b1;
-      if (bkt_fire) bkt_sent <= bkt_sent + 1'b1;
-      if (oid_fire) oid_sent <= oid_sent + 1'b1;
-    end
-    if (state == S_TOTALS) begin
-      level_sent <= 1'b0;
-      delete_answered <= 1'b0;
-      delete_failed <= 1'b0;
-      free_sent <= 1'b0;
-      dlt_sent <= 1'b0;
-    end else if (state == S_LEVEL) begin
-      if (lvl_fire) level_sent <= 1'b1;
-      if (bkt_fire) free_sent <= 1'b1;
-      if (dlt.valid && dlt.ready) dlt_sent <= 1'b1;
-
-      // The first answer in S_LEVEL is the delete's. A refused delete is
-      // followed by a write of the record, sent in place of the delete.
-      if (level_delete && level_sent && !delete_answered && lvl_rsp_valid) begin
-        delete_answered <= 1'b1;
-        if (lvl_rsp.status != LVL_OK) begin
-          delete_failed <= 1'b1;
-          level_sent <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Records, two per beat in time order
-  assign rec_beats = 2'((plan.record_count + 1'b1) >> 1);
-  assign rec_valid = state == S_APPLY && rec_sent < rec_beats;
-
-  function automatic record_t cancel_record(epoch_t epoch, gen_t generation, side_e side,
-                                            price_t price, instr_t instrument, order_id_t order_id,
-                                            qty_t quantity);
-    record_t result;
-    result = '0;
-    result.rec_type = REC_MASS_CANCEL;
-    result.flags[FLAG_TERMINAL] = 1'b1;
-    result.flags[FLAG_SIDE] = side;
-    result.epoch = epoch;
-    result.instrument = instrument;
-    result.order_id = order_id;
-    result.other = 64'(generation);
-    result.price = price;
-    result.quantity = quantity;
-    return result;
-  endfunction
-
-  always_comb begin
-    slot_count_t first;
-    first = slot_count_t'({rec_sent, 1'b0});
-    rec_beat = '0;
-    for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
-      slot_t slot;
-      slot = plan.record_slot[first[SLOT_W-1:0]+SLOT_W'(r)];
-      rec_beat.records[r] = cancel_record(
-        filters[cover_filter[slot]].epoch,
-        filters[cover_filter[slot]].generation,
-        record.side,
-        record.price,
-        level_instrument,
-        word.attr[slot].order_id,
-        word.status[slot].quantity
-      );
-    end
-    if (first + 1'b1 < plan.record_count) begin
-      rec_beat.count = 2'd2;
-    end else begin
-      rec_beat.count = 2'd1;
-    end
-  end
-
-  // Order-ID deletes, one row per bucket
-  // A damaged slot whose attributes decode is deleted too. The server
-  // ignores it unless an entry still holds this exact handle. Slots left out
-  // are sent as zero, because a hole's attributes can be unwritten RAM data.
-  assign del.valid = state == S_APPLY && plan.deleted != '0 && !del_sent;
-  always_comb begin
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      del.row[s] = '0;
-      if (plan.deleted[s]) begin
-        del.row[s].valid = 1'b1;
-        del.row[s].instrument = level_instrument;
-        del.row[s].order_id = word.attr[s].order_id;
-        del.row[s].handle = '{valid: 1'b1, bucket: plan.bucket, slot: SLOT_W'(s)};
-      end
-    end
-  end
-
-  // Bucket operations of the plan, then the chain free of a deleted level
-  // once its delete is answered LVL_OK
-  always_comb begin
-    unique case (plan.action)
-      ACT_WRITE: bkt_ops = 2'd1;
-      ACT_UNLINK: bkt_ops = plan.prev_valid ? 2'd2 : 2'd1;
-      ACT_MERGE: bkt_ops = 2'd2;
-      default: bkt_ops = 2'd0;
-    endcase
-  end
-
-  always_comb begin
-    bkt_offer_valid = 1'b0;
-    bkt_offer = '0;
-    bkt_offer.instrument = level_instrument;
-    bkt_offer.level = level_index;
-    unique case (state)
-      S_READ_BUCKET: begin
-        bkt_offer_valid = bkt_outstanding == '0;
-        bkt_offer.op = BKT_READ;
-        bkt_offer.bucket = current;
-      end
-      S_APPLY: begin
-        bkt_offer_valid = bkt_sent < bkt_ops;
-        if (plan.action == ACT_WRITE) begin
-          bkt_offer.op = BKT_WRITE;
-          bkt_offer.bucket = plan.bucket;
-          bkt_offer.enable.status = plan.cleared;
-          bkt_offer.enable.link = plan.relink;
-          bkt_offer.word.link.level = level_index;
-          for (int p = 0; p < SLOT_COUNT; p++) bkt_offer.word.link.order[p] = SLOT_W'(p);
-        end else if (bkt_sent == '0 && plan.prev_valid) begin
-          bkt_offer.op = BKT_WRITE;
-          bkt_offer.bucket = plan.prev;
-          bkt_offer.enable.link = 1'b1;
-          bkt_offer.word.link = plan.prev_link;
-          if (plan.action == ACT_MERGE) begin
-            bkt_offer.enable.attr   = plan.move_mask;
-            bkt_offer.enable.status = plan.move_mask;
-            for (int k = 0; k < SLOT_COUNT; k++) begin
-              if (slot_count_t'(k) < plan.move_count) begin
-                bkt_offer.word.attr[plan.move_to[k]]   = word.attr[plan.move_from[k]];
-                bkt_offer.word.status[plan.move_to[k]] = word.status[plan.move_from[k]];
-              end
-            end
-          end
-        end else begin
-          bkt_offer.op = BKT_FREE_CHAIN;
-          bkt_offer.bucket = plan.bucket;
-          bkt_offer.tail = plan.bucket;
-          bkt_offer.count = CHAIN_COUNT_W'(1);
-        end
-      end
-      S_LEVEL: begin
-        bkt_offer_valid = level_delete && delete_answered && !delete_failed && bucket_count != '0
-            && !free_sent;
-        bkt_offer.op = BKT_FREE_CHAIN;
-        bkt_offer.bucket = head_new;
-        bkt_offer.tail = tail_new;
-        bkt_offer.count = bucket_count;
-      end
-      default: ;
-    endcase
-  end
-
-  // Request register
-  // We drive the bucket port from here because the merge mux did not fit the
-  // bucket sender share. A request counts as sent once the register takes it,
-  // and bkt_outstanding includes it, so the next read, the drain and the
-  // release also wait for the register to empty.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bkt_out_valid <= 1'b0;
-    end else if (!bkt_out_valid || bkt.req_ready) begin
-      bkt_out_valid <= bkt_offer_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bkt_fire) bkt_out <= bkt_offer;
-  end
-
-  assign bkt.req_valid = bkt_out_valid;
-  assign bkt.req = bkt_out;
-
-  assign bkt.rsp_ready = 1'b1;
-
-  // Handles of moved orders
-  always_comb begin
-    oid.req_valid = state == S_APPLY && plan.action == ACT_MERGE && oid_sent < plan.move_count;
-    oid.req = '0;
-    oid.req.op = OID_SET_HANDLE;
-    oid.req.instrument = level_instrument;
-    oid.req.order_id = word.attr[plan.move_from[oid_sent[SLOT_W-1:0]]].order_id;
-    oid.req.handle = '{valid: 1'b1, bucket: plan.prev, slot: plan.move_to[oid_sent[SLOT_W-1:0]]};
-  end
-
-  assign oid.rsp_ready = 1'b1;
-
-  assign apply_done = state == S_APPLY && rec_sent == rec_beats
-      && (del_sent || plan.deleted == '0) && bkt_sent == bkt_ops
-      && (plan.action != ACT_MERGE || oid_sent == plan.move_count);
-
-  // Level record and delta. A level left with no order is deleted, one that
-  // was already empty included, and every delete sends a delta.
-  assign level_delete = count_new == '0;
-  assign level_write = !level_delete && changed;
-  assign delta_due = level_delete || removed_count != '0 || count_new != record.order_count
-      || total_new != record.total_quantity;
-
-  always_comb begin
-    lvl_req_valid = 1'b0;
-    lvl_req = '0;
-    lvl_req.instrument = level_instrument;
-    lvl_req.side = record.side;
-    lvl_req.price = record.price;
-    lvl_req.level = level_index;
-    lvl_req.record = record;
-    unique case (state)
-      S_READ_LEVEL: begin
-        lvl_req_valid = 1'b1;
-        lvl_req.op = LVL_READ;
-      end
-      S_LEVEL: begin
-        lvl_req_valid = (level_delete || level_write) && !level_sent;
-        lvl_req.op = (level_delete && !delete_failed) ? LVL_DELETE : LVL_WRITE;
-        if (lvl_req.op == LVL_WRITE) begin
-          lvl_req.record.head = head_new;
-          lvl_req.record.tail = tail_new;
-          lvl_req.record.tail_free = tail_free_new;
-          lvl_req.record.bucket_count = bucket_count;
-          lvl_req.record.order_count = count_new;
-          lvl_req.record.total_quantity = total_new;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  assign dlt.valid = state == S_LEVEL && delta_due && !dlt_sent;
-  always_comb begin
-    dlt.delta = '0;
-    dlt.delta.side = 8'(record.side);
-    dlt.delta.instrument = level_instrument;
-    dlt.delta.epoch = delta_epoch;
-    dlt.delta.price = record.price;
-    if (!level_delete) begin
-      dlt.delta.total_quantity = total_new;
-      dlt.delta.order_count = (count_new > LEVEL_COUNT_W'(16'hffff)) ? 16'hffff : count_new[15:0];
-    end
-  end
-
-  assign level_finish = state == S_LEVEL && (level_sent || !(level_delete || level_write))
-      && (!level_delete || (delete_answered
-      && (free_sent || delete_failed || bucket_count == '0))) && (dlt_sent || !delta_due);
-
-  // Loss counts of the pass
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lost_valid <= 1'b0;
-    end else begin
-      lost_valid <= level_finish && (cut_count != '0 || lost_count != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    lost_buckets <= cut_count;
-    lost_orders  <= lost_count;
-  end
+  // Level record, delta and loss counts
+  ldw_purge_writeback u_writeback (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .level_read      (state == S_READ_LEVEL),
+      .level_wait      (state == S_WAIT_LEVEL),
+      .totals          (state == S_TOTALS),
+      .finishing       (state == S_LEVEL),
+      .level_index     (level_index),
+      .level_instrument(level_instrument),
+      .record          (record),
+      .plan            (plan),
+      .apply_done      (apply_done),
+      .head_new        (head_new),
+      .tail_new        (tail_new),
+      .tail_free_new   (tail_free_new),
+      .bucket_count    (bucket_count),
+      .reached         (reached),
+      .changed         (changed),
+      .chain_cut       (chain_cut),
+      .delta_epoch     (delta_epoch),
+      .lvl_req_valid   (lvl_req_valid),
+      .lvl_req_ready   (lvl_req_ready),
+      .lvl_req         (lvl_req),
+      .lvl_rsp_valid   (lvl_rsp_valid),
+      .lvl_rsp_status  (lvl_rsp.status),
+      .bkt_fire        (bkt_fire),
+      .free_valid      (free_valid),
+      .dlt             (dlt),
+      .level_finish    (level_finish),
+      .lost_valid      (lost_valid),
+      .lost_buckets    (lost_buckets),
+      .lost_orders     (lost_orders)
+  );
 
   // Only the payload of a level re-read and of a bucket read is used
   logic unused_rsp;

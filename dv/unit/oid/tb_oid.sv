@@ -806,7 +806,7 @@ module tb_oid;
   int held_cycles;
 
   always @(posedge clk) begin
-    if (bus.clear_done && !u_dut.event_room && (u_dut.upd_head_valid || u_dut.prg_head_valid)) begin
+    if (bus.clear_done && !u_dut.u_issue.event_room && (u_dut.upd_head_valid || u_dut.prg_head_valid)) begin
       held_cycles++;
     end
   end

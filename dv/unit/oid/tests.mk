@@ -19,6 +19,9 @@ OID_RTL_FILES := \
   rtl/oid/ldw_oid_kick.sv \
   rtl/oid/ldw_oid_decide.sv \
   rtl/oid/ldw_oid_events.sv \
+  rtl/oid/ldw_oid_issue.sv \
+  rtl/oid/ldw_oid_compare.sv \
+  rtl/oid/ldw_oid_status.sv \
   rtl/oid/ldw_oid.sv \
   rtl/oid/ldw_oid_checker.sv
 

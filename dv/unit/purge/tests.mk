@@ -15,6 +15,9 @@ PURGE_RTL_FILES := \
   rtl/purge/ldw_purge_filters.sv \
   rtl/purge/ldw_purge_scan.sv \
   rtl/purge/ldw_purge_plan.sv \
+  rtl/purge/ldw_purge_apply.sv \
+  rtl/purge/ldw_purge_bucket_req.sv \
+  rtl/purge/ldw_purge_writeback.sv \
   rtl/purge/ldw_purge_level.sv \
   rtl/purge/ldw_purge_holes.sv \
   rtl/purge/ldw_purge.sv \
