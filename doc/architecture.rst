@@ -421,6 +421,12 @@ damaged words of four reads, and one event per word goes to the error log.
 Issue stops while the reads in flight could fill that buffer, and the delete
 queue stops popping rows when fewer than two places are free.
 
+Inside ``ldw_oid`` an operation goes down four stages. ``ldw_oid_issue``
+picks it and carries it through the stage registers, ``ldw_oid_compare``
+matches its key against the eight entries, the stash and the victim,
+``ldw_oid_decide`` picks the answer and the writes, and ``ldw_oid_status``
+keeps the loss flags and turns the damaged words into ECC events.
+
 The level server keeps a bitmap word of 64 prices per (instrument, side, word)
 and a 32-bit summary of non-empty words. Bit positions are price modulo 2,048,
 so a re-anchor moves no bits and searches run on a circular window from the
@@ -699,7 +705,10 @@ to their servers. The coverage and the plan are computed in
 ``ldw_purge_plan``, which holds no state. ``ldw_purge_filters`` keeps the four
 filter slots and sends their ``MASS_DONE`` records, ``ldw_purge_scan`` reads
 the pool ahead of the worker, and ``ldw_purge_holes`` keeps the
-per-instrument bits described below.
+per-instrument bits described below. Inside the worker the apply step's
+records, order-ID deletes and handle moves are sent by ``ldw_purge_apply``,
+the bucket requests by ``ldw_purge_bucket_req``, and the level record, the
+delta and the loss counts by ``ldw_purge_writeback``.
 
 The worker's bucket requests leave through a one-entry output register, and
 ``bkt.req_valid`` and ``bkt.req`` come straight from its flops. We added it
