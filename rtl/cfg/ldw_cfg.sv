@@ -436,11 +436,10 @@ module ldw_cfg
   assign reanchor.cmd_valid = command_valid;
 
   // Commits behind the re-anchor. A commit written after GO waits until the
-  // command is past its snapshot. Taking the command is not enough, because
-  // it can wait in the dispatch input register or skid and snapshots only
-  // when it enters the queue. Dispatch keeps cmd_ready low from the cycle
-  // after the take until the re-anchor has issued, so we release the commit
-  // once cmd_ready is back, or at the result.
+  // command has its snapshot. Taking the command is not enough, because it
+  // can wait in the dispatch input register or skid and snapshots only when
+  // it enters the queue. Dispatch pulses sequenced in the cycle after the
+  // snapshot, and we release the commit then, or at the result.
   logic reanchor_passed;
 
   always_ff @(posedge clk) begin
@@ -448,7 +447,7 @@ module ldw_cfg
       reanchor_passed <= 1'b0;
     end else if (reanchor_go) begin
       reanchor_passed <= 1'b0;
-    end else if (reanchor_sent && reanchor.cmd_ready) begin
+    end else if (reanchor.sequenced) begin
       reanchor_passed <= 1'b1;
     end
   end

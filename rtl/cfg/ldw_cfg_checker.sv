@@ -22,7 +22,9 @@ module ldw_cfg_checker
     input logic                            cmd_ready,
     input instr_t                          cmd_instrument,
     input reanchor_cmd_t                   cmd,
+    input logic                            sequenced,
     input logic                            result_valid,
+    input logic                            reanchor_passed,
     input logic                            reanchor_busy,
     input logic                            reanchor_sent,
     input logic                            commit_request,
@@ -85,6 +87,29 @@ module ldw_cfg_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_request && commit_blocked |-> !reanchor_sent);
 
+  // No commit applies from the take until dispatch has sequenced the
+  // re-anchor, and the pulse comes once, ahead of the result
+  logic awaiting_sequence;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      awaiting_sequence <= 1'b0;
+    end else if (cmd_valid && cmd_ready) begin
+      awaiting_sequence <= 1'b1;
+    end else if (sequenced) begin
+      awaiting_sequence <= 1'b0;
+    end
+  end
+
+  a_no_commit_before_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_apply |-> !awaiting_sequence);
+
+  a_sequenced_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) sequenced |-> awaiting_sequence);
+
+  a_result_after_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> reanchor_passed);
+
   // Dispatch holds the next command back for at least the cycle after a take
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |=> !cmd_ready);
 
@@ -94,35 +119,37 @@ module ldw_cfg_checker
 endmodule
 
 bind ldw_cfg ldw_cfg_checker u_cfg_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .awready       (s_axil_awready),
-    .wready        (s_axil_wready),
-    .arready       (s_axil_arready),
-    .bvalid        (s_axil_bvalid),
-    .bready        (s_axil_bready),
-    .bresp         (s_axil_bresp),
-    .rvalid        (s_axil_rvalid),
-    .rready        (s_axil_rready),
-    .rdata         (s_axil_rdata),
-    .rresp         (s_axil_rresp),
-    .irq_error     (irq_error),
-    .clear_done    (clear_done),
-    .commit_pending(tables.commit_pending),
-    .commit_apply  (tables.commit_apply),
-    .cmd_valid     (reanchor.cmd_valid),
-    .cmd_ready     (reanchor.cmd_ready),
-    .cmd_instrument(reanchor.cmd_instrument),
-    .cmd           (reanchor.cmd),
-    .result_valid  (reanchor.result_valid),
-    .reanchor_busy (reanchor_busy),
-    .reanchor_sent (reanchor_sent),
-    .commit_request(commit_request),
-    .commit_behind (commit_behind),
-    .commit_blocked(commit_blocked),
-    .held_pop      (held_pop),
-    .held_left     (held_left),
-    .ahead         (int'(ahead)),
-    .held_count    (int'(held_count)),
-    .errlog_count  (u_errlog.count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .awready        (s_axil_awready),
+    .wready         (s_axil_wready),
+    .arready        (s_axil_arready),
+    .bvalid         (s_axil_bvalid),
+    .bready         (s_axil_bready),
+    .bresp          (s_axil_bresp),
+    .rvalid         (s_axil_rvalid),
+    .rready         (s_axil_rready),
+    .rdata          (s_axil_rdata),
+    .rresp          (s_axil_rresp),
+    .irq_error      (irq_error),
+    .clear_done     (clear_done),
+    .commit_pending (tables.commit_pending),
+    .commit_apply   (tables.commit_apply),
+    .cmd_valid      (reanchor.cmd_valid),
+    .cmd_ready      (reanchor.cmd_ready),
+    .cmd_instrument (reanchor.cmd_instrument),
+    .cmd            (reanchor.cmd),
+    .sequenced      (reanchor.sequenced),
+    .result_valid   (reanchor.result_valid),
+    .reanchor_passed(reanchor_passed),
+    .reanchor_busy  (reanchor_busy),
+    .reanchor_sent  (reanchor_sent),
+    .commit_request (commit_request),
+    .commit_behind  (commit_behind),
+    .commit_blocked (commit_blocked),
+    .held_pop       (held_pop),
+    .held_left      (held_left),
+    .ahead          (int'(ahead)),
+    .held_count     (int'(held_count)),
+    .errlog_count   (u_errlog.count)
 );

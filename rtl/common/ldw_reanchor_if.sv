@@ -4,6 +4,7 @@ interface ldw_reanchor_if;
 
   logic             cmd_valid;
   logic             cmd_ready;
+  logic             sequenced;
   instr_t           cmd_instrument;
   reanchor_cmd_t    cmd;
 
@@ -15,9 +16,16 @@ interface ldw_reanchor_if;
       output cmd_instrument,
       output cmd,
       input cmd_ready,
+      input sequenced,
       input result_valid,
       input result
   );
-  modport dispatch(input cmd_valid, input cmd_instrument, input cmd, output cmd_ready);
+  modport dispatch(
+      input cmd_valid,
+      input cmd_instrument,
+      input cmd,
+      output cmd_ready,
+      output sequenced
+  );
   modport update(output result_valid, output result);
 endinterface

@@ -27,7 +27,7 @@ module ldw_dispatch_checker
     input gen_t       [                  QUEUE_DEPTH-1:0] slot_generation,
     input logic                                           reanchor_queued,
     input logic       [          $clog2(QUEUE_DEPTH)-1:0] reanchor_index,
-    input filter_t                                        filters         [FILTER_COUNT],
+    input filter_t                                        filters              [FILTER_COUNT],
     input logic       [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
     input logic       [        $clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic       [                    TAG_COUNT-1:0] tag_busy,
@@ -37,7 +37,18 @@ module ldw_dispatch_checker
     input epoch_t                                         epoch,
     input epoch_t                                         table_epoch,
     input logic                                           ecc_valid,
-    input ecc_event_t                                     ecc
+    input ecc_event_t                                     ecc,
+    input logic                                           reanchor_take,
+    input logic                                           sequenced,
+    input logic                                           read_fresh,
+    input logic                                           payload_uncorrectable,
+    input logic                                           payload_reanchor,
+    input msg_type_e                                      payload_msg_type,
+    input logic                                           key_uncorrectable,
+    input logic                                           key_reanchor,
+    input msg_type_e                                      key_msg_type,
+    input logic                                           header_reanchor,
+    input msg_type_e                                      header_msg_type
 );
 
   // Handshakes hold
@@ -145,6 +156,42 @@ module ldw_dispatch_checker
       token_valid && token.payload_fault
   ));
 
+  // One sequencing pulse per command taken from cfg, after the take and by
+  // the time its slot issues, which is well ahead of its result
+  logic awaiting_sequence;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      awaiting_sequence <= 1'b0;
+    end else if (reanchor_take) begin
+      awaiting_sequence <= 1'b1;
+    end else if (sequenced) begin
+      awaiting_sequence <= 1'b0;
+    end
+  end
+
+  a_sequenced_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sequenced |-> awaiting_sequence);
+
+  a_take_after_sequenced :
+  assert property (@(posedge clk) disable iff (!rst_n) reanchor_take |-> !awaiting_sequence);
+
+  a_sequenced_before_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && reanchor_queued && issue_index == reanchor_index
+      |-> sequenced || !awaiting_sequence);
+
+  // Slot header flops agree with every RAM copy that decodes
+  a_header_matches_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fresh && !payload_uncorrectable
+      |-> payload_reanchor == header_reanchor && payload_msg_type == header_msg_type);
+
+  a_header_matches_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fresh && !key_uncorrectable
+      |-> key_reanchor == header_reanchor && key_msg_type == header_msg_type);
+
 endmodule
 
 bind ldw_dispatch ldw_dispatch_checker #(
@@ -177,12 +224,23 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .low_first       (u_queue.low_first),
     .queue_count     (u_queue.queue_count),
 
-    .tag_busy        (u_queue.tag_busy),
-    .tag_instrument  (u_queue.tag_instrument),
-    .purge_hold      (u_queue.purge_hold),
-    .purge_instrument(u_queue.purge_instrument),
-    .epoch           (u_input.epoch),
-    .table_epoch     (tables.epoch),
-    .ecc_valid       (ecc.valid),
-    .ecc             (ecc.ecc)
+    .tag_busy             (u_queue.tag_busy),
+    .tag_instrument       (u_queue.tag_instrument),
+    .purge_hold           (u_queue.purge_hold),
+    .purge_instrument     (u_queue.purge_instrument),
+    .epoch                (u_input.epoch),
+    .table_epoch          (tables.epoch),
+    .ecc_valid            (ecc.valid),
+    .ecc                  (ecc.ecc),
+    .reanchor_take        (reanchor.cmd_valid && reanchor.cmd_ready),
+    .sequenced            (reanchor.sequenced),
+    .read_fresh           (u_payload.token_fresh),
+    .payload_uncorrectable(u_payload.payload_uncorrectable),
+    .payload_reanchor     (u_payload.decoded_payload.reanchor),
+    .payload_msg_type     (u_payload.decoded_payload.msg_type),
+    .key_uncorrectable    (u_payload.key_uncorrectable),
+    .key_reanchor         (u_payload.decoded_key.reanchor),
+    .key_msg_type         (u_payload.decoded_key.msg_type),
+    .header_reanchor      (u_payload.token_reanchor),
+    .header_msg_type      (u_payload.token_msg_type)
 );

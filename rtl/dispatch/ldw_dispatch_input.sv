@@ -137,6 +137,21 @@ module ldw_dispatch_input
 
   assign in_to_queue = in_advance && !in_unordered;
 
+  // Sequencing pulse for cfg, which holds back a commit written after GO
+  // until the re-anchor has its snapshot. The pulse is a cycle late, and a
+  // commit cfg releases on it cannot apply before the snapshot cycle.
+  logic sequenced_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sequenced_q <= 1'b0;
+    end else begin
+      sequenced_q <= in_to_queue && in_kind == TOKEN_REANCHOR;
+    end
+  end
+
+  assign reanchor.sequenced = sequenced_q;
+
   // Table indices from their own registers. They load only with a token, so
   // synthesis cannot merge them into the wide input register, whose fanout
   // would eat the 150 ps that the lookup leaves the index.

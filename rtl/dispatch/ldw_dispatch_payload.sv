@@ -3,7 +3,9 @@
 // takes the decoded payload straight from the RAM in the cycle after the issue
 // and from a copy while update holds the token back. Every RAM word holds two
 // SECDED codewords, the whole payload and a copy of its key fields, so a
-// message whose payload word does not decode can still end with a FAULT.
+// message whose payload word does not decode can still end with a FAULT. The
+// re-anchor flag and message type also sit in slot flops, and the token
+// always takes them from there.
 module ldw_dispatch_payload
   import ldw_pkg::*;
   import ldw_secded_pkg::*;
@@ -110,7 +112,10 @@ module ldw_dispatch_payload
   logic                                     key_corrected;
   logic                                     key_uncorrectable;
   payload_t                                 decoded_payload;
+  // The flag and type in the key copy are left to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   key_t                                     decoded_key;
+  /* verilator lint_on UNUSEDSIGNAL */
   payload_t                                 fresh_payload;
   logic                                     fresh_fault;
 
@@ -161,13 +166,25 @@ module ldw_dispatch_payload
   assign decoded_payload = payload_t'(payload_read);
   assign decoded_key = key_t'(key_read);
 
+  // Slot headers. Whether a faulted slot ends as a FAULT record or a fault
+  // result, and whether its FAULT is terminal, must not hang on a RAM word
+  // that may not decode, so the flag and the type come from flops. Both
+  // copies in the RAM word stay for the checker.
+  logic      [QUEUE_DEPTH-1:0] slot_reanchor;
+  msg_type_e [QUEUE_DEPTH-1:0] slot_msg_type;
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      slot_reanchor[write_index] <= write_reanchor;
+      slot_msg_type[write_index] <= write_msg.msg_type;
+    end
+  end
+
   // A payload word that does not decode gives way to the key copy. A bad key
   // word alone still faults the message, with the payload's own fields.
   always_comb begin
     fresh_payload = decoded_payload;
     if (payload_uncorrectable) begin
-      fresh_payload.reanchor = decoded_key.reanchor;
-      fresh_payload.msg_type = decoded_key.msg_type;
       fresh_payload.seq_num = decoded_key.seq_num;
       fresh_payload.order_id = decoded_key.order_id;
       fresh_payload.snapshot.epoch = decoded_key.epoch;
@@ -176,15 +193,20 @@ module ldw_dispatch_payload
   end
 
   // Token register
-  logic                   token_valid_q;
-  logic                   token_fresh;
-  tag_t                   token_tag;
-  instr_t                 token_instrument;
-  logic     [INDEX_W-1:0] read_index;
-  payload_t               held_payload;
-  logic                   held_fault;
-  payload_t               token_payload;
-  logic                   token_fault;
+  logic                    token_valid_q;
+  logic                    token_fresh;
+  tag_t                    token_tag;
+  instr_t                  token_instrument;
+  logic                    token_reanchor;
+  msg_type_e               token_msg_type;
+  logic      [INDEX_W-1:0] read_index;
+  payload_t                held_payload;
+  logic                    held_fault;
+  // As are those in the payload
+  /* verilator lint_off UNUSEDSIGNAL */
+  payload_t                token_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    token_fault;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -192,6 +214,8 @@ module ldw_dispatch_payload
       token_fresh <= 1'b0;
       token_tag <= '0;
       token_instrument <= '0;
+      token_reanchor <= 1'b0;
+      token_msg_type <= MSG_ADD;
       read_index <= '0;
     end else begin
       token_fresh <= issue;
@@ -199,6 +223,8 @@ module ldw_dispatch_payload
         token_valid_q <= 1'b1;
         token_tag <= issue_tag;
         token_instrument <= issue_instrument;
+        token_reanchor <= slot_reanchor[issue_index];
+        token_msg_type <= slot_msg_type[issue_index];
         read_index <= issue_index;
       end else if (token_ready) begin
         token_valid_q <= 1'b0;
@@ -218,16 +244,16 @@ module ldw_dispatch_payload
 
   always_comb begin
     token.tag = token_tag;
-    token.kind = token_payload.reanchor ? TOKEN_REANCHOR : TOKEN_MESSAGE;
-    token.msg.msg_type = token_payload.msg_type;
+    token.kind = token_reanchor ? TOKEN_REANCHOR : TOKEN_MESSAGE;
+    token.msg.msg_type = token_msg_type;
     token.msg.order_type = token_payload.order_type;
-    token.msg.side = token_payload.reanchor ? SIDE_BUY : token_payload.side;
+    token.msg.side = token_reanchor ? SIDE_BUY : token_payload.side;
     token.msg.policy = token_payload.policy;
     token.msg.instrument = token_instrument;
     token.msg.mc_scope = token_payload.mc_scope;
     token.msg.seq_num = token_payload.seq_num;
     token.msg.order_id = token_payload.order_id;
-    token.msg.price = token_payload.reanchor ? '0 : token_payload.price;
+    token.msg.price = token_reanchor ? '0 : token_payload.price;
     token.msg.quantity = token_payload.quantity;
     token.msg.participant = token_payload.participant;
     token.msg.firm = token_payload.firm;
@@ -236,8 +262,8 @@ module ldw_dispatch_payload
     token.msg.reject = token_payload.reject;
     token.msg.unordered = 1'b0;
     token.snapshot = token_payload.snapshot;
-    token.reanchor.side = token_payload.reanchor ? token_payload.side : SIDE_BUY;
-    token.reanchor.anchor = token_payload.reanchor ? token_payload.price : '0;
+    token.reanchor.side = token_reanchor ? token_payload.side : SIDE_BUY;
+    token.reanchor.anchor = token_reanchor ? token_payload.price : '0;
     token.payload_fault = token_fault;
   end
 
