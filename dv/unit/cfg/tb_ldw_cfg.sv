@@ -258,11 +258,15 @@ module tb_ldw_cfg #(
   // The command is taken at a rising edge with both valid and ready high.
   // Like dispatch, the model keeps cmd_ready low from the next cycle until
   // the command has issued. The command takes its snapshot in one of those
-  // cycles (reanchor_hold_max of them at most), and the snapshot sees the
-  // epoch from before any commit applied in the same cycle.
+  // cycles, between reanchor_snap_min and reanchor_snap_max after the take,
+  // and the snapshot sees the epoch from before any commit applied in the
+  // same cycle. sequenced is high for the cycle after the snapshot.
   logic             reanchor_fire;
   int               reanchor_hold_min;
   int               reanchor_hold_max;
+  int               reanchor_snap_min;
+  int               reanchor_snap_max;
+  int               sequenced_cycle;
   int               reanchor_hold;
   int               reanchor_snap_left;
   int               take_cycle;
@@ -285,6 +289,7 @@ module tb_ldw_cfg #(
 
   always @(negedge clk) begin
     reanchor_bus.result_valid = 1'b0;
+    reanchor_bus.sequenced = rst_n && reanchor_snap_left == 0;
     if (reanchor_snap_left >= 0) reanchor_snap_left--;
     if (!rst_n) begin
       reanchor_taken = 1'b0;
@@ -308,7 +313,10 @@ module tb_ldw_cfg #(
         reanchor_taken = 1'b1;
         reanchor_answer_delay = 4;
         reanchor_hold = $urandom_range(reanchor_hold_min, reanchor_hold_max);
-        reanchor_snap_left = $urandom_range(0, reanchor_hold - 1);
+        reanchor_snap_left = $urandom_range(
+            reanchor_snap_min < reanchor_hold ? reanchor_snap_min : reanchor_hold - 1,
+            reanchor_snap_max < reanchor_hold ? reanchor_snap_max : reanchor_hold - 1
+        );
       end
       reanchor_bus.cmd_ready = reanchor_hold == 0 &&
           (reanchor_always_ready || $urandom_range(0, 1));
@@ -1535,6 +1543,9 @@ module tb_ldw_cfg #(
     reanchor_hold_min = 1;
     reanchor_hold_max = 2;
     reanchor_snap_left = -1;
+    reanchor_snap_min = 0;
+    reanchor_snap_max = WATCHDOG_CYCLES;
+    reanchor_bus.sequenced = 1'b0;
     take_cycle = -1;
     snap_cycle = -1;
     applies_in_hold = 0;

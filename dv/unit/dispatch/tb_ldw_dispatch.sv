@@ -54,6 +54,11 @@ module tb_ldw_dispatch;
   localparam int WORD0_BITS = 344;
   localparam int WORD_BITS = 498;
   localparam int ORDER_ID_LOW = 183;
+  localparam int PAYLOAD_REANCHOR_BIT = 333;
+  localparam int PAYLOAD_TYPE_BIT = 325;
+  localparam int KEY_REANCHOR_BIT = 488;
+  localparam int KEY_TYPE_BIT = 480;
+  localparam int BOTH_WORDS = 2;
   localparam logic [7:0] DISPATCH_RAM_ID = 8'd12;
 
   typedef struct {
@@ -597,6 +602,8 @@ module tb_ldw_dispatch;
   // Damage to queued payloads. Instrument 1 is held by the purge while its
   // messages and an optional re-anchor enter, then each entry in entry order
   // gets flips_of[n] flipped bits in word word_of[n] (0 payload, 1 key copy).
+  // BOTH_WORDS flips the re-anchor flag and the low type bit in both copies,
+  // so neither word decodes and both name the other kind.
   typedef struct {
     parsed_msg_t msg;
     logic        is_reanchor;
@@ -663,6 +670,15 @@ module tb_ldw_dispatch;
         continue;
       end
       if (plan[n].flips == 0) continue;
+      if (plan[n].word == BOTH_WORDS) begin
+        dut.u_payload.u_ram.flip_bit(slot, PAYLOAD_REANCHOR_BIT);
+        dut.u_payload.u_ram.flip_bit(slot, PAYLOAD_TYPE_BIT);
+        dut.u_payload.u_ram.flip_bit(slot, KEY_REANCHOR_BIT);
+        dut.u_payload.u_ram.flip_bit(slot, KEY_TYPE_BIT);
+        ecc_expected.push_back('{uncorrectable: 1'b1, slot: slot, instrument: 1});
+        fault_expected[ids[n]] = 1'b1;
+        continue;
+      end
       low = (plan[n].word == 0) ? 0 : WORD0_BITS;
       span = (plan[n].word == 0) ? WORD0_BITS : WORD_BITS - WORD0_BITS;
       first_bit = low + $urandom_range(0, span - 1);
@@ -1068,6 +1084,25 @@ module tb_ldw_dispatch;
         end
         if (ecc_events != 2 || faults_seen != 2) begin
           $display("ERROR %0d ECC events and %0d faults, expected 2 and 2", ecc_events,
+                   faults_seen);
+          errors++;
+        end
+      end
+      "dispatch_ecc_both_words": begin
+        // Neither word of a re-anchor, an add or a cancel decodes, and both
+        // copies name the other kind. The slot header still decides.
+        damage_t plan[$];
+        plan.push_back(damaged(MSG_MASS_CANCEL, 0, 0));
+        plan.push_back(damaged_reanchor(BOTH_WORDS, 4));
+        plan.push_back(damaged(MSG_CANCEL, 0, 0));
+        damage_round(plan);
+        plan.delete();
+        plan.push_back(damaged(MSG_ADD, BOTH_WORDS, 4));
+        plan.push_back(damaged(MSG_CANCEL, BOTH_WORDS, 4));
+        plan.push_back(damaged(MSG_ADD, 0, 0));
+        damage_round(plan);
+        if (ecc_events != 3 || faults_seen != 3) begin
+          $display("ERROR %0d ECC events and %0d faults, expected 3 and 3", ecc_events,
                    faults_seen);
           errors++;
         end
