@@ -267,6 +267,7 @@ module tb_ldw_cfg #(
   int               reanchor_snap_min;
   int               reanchor_snap_max;
   int               sequenced_cycle;
+  int               apply_cycle;
   int               reanchor_hold;
   int               reanchor_snap_left;
   int               take_cycle;
@@ -281,6 +282,8 @@ module tb_ldw_cfg #(
       snap_cycle = cycle;
       snap_epoch = table_bus.epoch;
     end
+    if (rst_n && reanchor_bus.sequenced) sequenced_cycle = cycle;
+    if (rst_n && table_bus.commit_apply) apply_cycle = cycle;
     if (rst_n && table_bus.commit_apply && take_cycle >= 0 && cycle >= take_cycle
         && (snap_cycle < take_cycle || cycle < snap_cycle)) begin
       applies_in_hold++;
@@ -1320,6 +1323,7 @@ module tb_ldw_cfg #(
     // A commit that waits for dispatch shows in CTRL and STATUS
     reanchor_hold_min = 30;
     reanchor_hold_max = 30;
+    reanchor_snap_min = 20;
     read_epoch(e0);
     write_go();
     write_commit();
@@ -1331,6 +1335,7 @@ module tb_ldw_cfg #(
     expect_read(16'h0004, 32'h1);
     expect_read(16'h0008, 32'h3);
     finish_order("commit behind a held command", e0, e0 + 1);
+    reanchor_snap_min = 0;
 
     // Reset while a commit waits behind the command
     reanchor_hold_min = 1;
@@ -1358,6 +1363,96 @@ module tb_ldw_cfg #(
     write_go();
     write_commit();
     finish_order("GO then commit after reset", 1, 2);
+  endtask
+
+  // A re-anchor that snapshots early and then waits thousands of cycles in
+  // dispatch for its filters and instrument. The commit written after GO
+  // must land within 64 cycles of the sequencing pulse, long before the
+  // result, and never between the take and the pulse.
+  task automatic wait_long_result();
+    logic [31:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      read_value(16'h0038, data);
+      polls++;
+    end while (data[0] && polls < 5000);
+    if (data[0]) begin
+      $display("ERROR re-anchor still busy");
+      errors++;
+    end
+  endtask
+
+  task automatic sequenced_trial(input string name, input int held, input int snap_at,
+                                 input int commit_gap);
+    int e0;
+    int epoch_now;
+    logic [31:0] status;
+    read_epoch(e0);
+    reanchor_hold_min = 3000;
+    reanchor_hold_max = 3000;
+    reanchor_snap_min = snap_at;
+    reanchor_snap_max = snap_at;
+    sequenced_cycle = -1;
+    apply_cycle = -1;
+    if (held > 0) hold_messages(held);
+    write_go();
+    repeat (commit_gap) @(negedge clk);
+    write_commit();
+    repeat (held) release_one();
+    while (sequenced_cycle < 0 && (take_cycle < 0 || cycle < take_cycle + snap_at + 10)) begin
+      @(negedge clk);
+    end
+    repeat (80) @(negedge clk);
+    read_epoch(epoch_now);
+    if (sequenced_cycle < 0 || sequenced_cycle != snap_cycle + 1) begin
+      $display("ERROR %s: pulse in cycle %0d, snapshot in %0d", name, sequenced_cycle, snap_cycle);
+      errors++;
+    end else if (epoch_now != e0 + 1 || apply_cycle <= snap_cycle
+                 || apply_cycle > sequenced_cycle + 64) begin
+      $display("ERROR %s: epoch %0d (from %0d), commit in cycle %0d, pulse in %0d", name,
+               epoch_now, e0, apply_cycle, sequenced_cycle);
+      errors++;
+    end
+    if (reanchor_bus.cmd_ready || !reanchor_taken) begin
+      $display("ERROR %s: the re-anchor left dispatch before the check", name);
+      errors++;
+    end
+    read_value(16'h0038, status);
+    if (status[1:0] != 2'b01) begin
+      $display("ERROR %s: re-anchor status %h before the result", name, status);
+      errors++;
+    end
+    wait_long_result();
+    repeat (12) @(negedge clk);
+    if (int'(snap_epoch) != e0) begin
+      $display("ERROR %s: re-anchor saw epoch %0d, expected %0d", name, snap_epoch, e0);
+      errors++;
+    end
+    if (applies_in_hold != 0) begin
+      $display("ERROR %s: %0d commits applied between the take and the snapshot", name,
+               applies_in_hold);
+      errors++;
+    end
+    read_epoch(epoch_now);
+    if (epoch_now != e0 + 1) begin
+      $display("ERROR %s: epoch %0d after the re-anchor, expected %0d", name, epoch_now, e0 + 1);
+      errors++;
+    end
+    $display("%s: take %0d, snapshot %0d, pulse %0d, commit %0d", name, take_cycle, snap_cycle,
+             sequenced_cycle, apply_cycle);
+  endtask
+
+  task automatic test_commit_sequenced();
+    random_timing = 1'b0;
+    reanchor_always_ready = 1'b1;
+    reanchor_answer = REANCHOR_APPLIED;
+    expect_write(16'h0030, {23'd0, 1'b0, 8'd4}, 4'hF, OKAY);
+    sequenced_trial("commit after GO, early snapshot", 0, 2, 0);
+    sequenced_trial("commit after GO, two held", 2, 0, 1);
+    sequenced_trial("commit before a late snapshot", 1, 400, 2);
+    reanchor_snap_min = 0;
+    reanchor_snap_max = WATCHDOG_CYCLES;
   endtask
 
   // The registered command follows the last counted departure by exactly
@@ -1583,6 +1678,7 @@ module tb_ldw_cfg #(
       "cfg_reanchor_held": test_reanchor_held();
       "cfg_commit_order": test_commit_order();
       "cfg_reanchor_registered": test_reanchor_registered();
+      "cfg_commit_sequenced": test_commit_sequenced();
       "cfg_timing": test_timing();
       "cfg_loss_counters": test_loss_counters();
       "cfg_random": begin
