@@ -714,11 +714,12 @@ commit point uses the old tables and every message after it the new ones.
 
 A commit written after a ``REANCHOR_CTRL.GO`` write lands after that
 re-anchor has been sequenced, so the re-anchor sees the tables from before
-the commit. Such a commit waits at least until the re-anchor has started to
-run and at most until ``DONE`` is set, and then takes effect at the next
-message boundary within 64 cycles. A commit written before ``GO`` lands ahead
-of the re-anchor as usual, and a commit on each side of ``GO`` gives two epoch
-steps. ``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1 until the commit
+the commit. Such a commit waits for the messages sequenced ahead of the
+re-anchor, and once the re-anchor has been sequenced it takes effect at the
+next message boundary within 64 cycles. It does not wait while the re-anchor
+itself waits for filters or for its instrument. A commit written before
+``GO`` lands ahead of the re-anchor as usual, and a commit on each side of
+``GO`` gives two epoch steps. ``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1 until the commit
 has taken effect, also while it waits for a re-anchor.
 
 Band re-anchor
@@ -738,7 +739,11 @@ with the reason in ``REANCHOR_CTRL.RESULT``, and nothing changes. A commit
 written after ``GO`` does not change that state, because it lands after the
 command has been sequenced (see Epochs). For example, software can write
 ``GO`` for a halted instrument and then a commit that opens it without waiting
-for ``DONE``, and the re-anchor is applied. Orders
+for ``DONE``, and the re-anchor is applied. A write that clears a bit of
+``FAULT_HALT`` is not ordered in this way and takes effect at once. Software
+that clears a fault halt to reopen an instrument it is re-anchoring must
+therefore wait for ``DONE`` before the clear, because a clear that lands
+first makes the re-anchor see an open instrument and refuse it. Orders
 covered by a mass cancel never count, so a re-anchor also waits until every
 filter opened before it was sequenced has closed, by which time those orders
 have left the book. The messages behind it on its instrument wait with it.
@@ -794,7 +799,7 @@ sets ``INT_STATUS.ECC_CORRECTED``, and the corrected data is used, so nothing
 else is seen. An uncorrectable error is logged and counted, sets
 ``INT_STATUS.ECC_UNCORRECTABLE`` and fault-halts the instrument that owns the
 word (for a shared order-ID row or hash set, the instrument of the request).
-Every error is counted and offered to the error log, which sets
+Every error event is counted and offered to the error log, which sets
 ``ERRLOG_OVERFLOW`` when it is full. During a burst of errors the level server
 slows its own operations rather than lose an event. The
 message whose operation read the word ends with a ``FAULT`` record. The
@@ -899,6 +904,20 @@ by the ``FAULT`` record. A re-anchor that does not decode is not applied.
 ``REANCHOR_CTRL.DONE`` is set with ``RESULT`` 4, and a later re-anchor can be
 started as usual. The error log entry names RAM 12, the slot (0 to 15) as the
 address and the message's instrument.
+
+Each read of a slot gives one error event for its two words together. It is
+kind 2 when either word is uncorrectable and kind 1 otherwise, and it is
+counted once, in ``CNT_ECC_UNCORRECTABLE[12]`` or ``CNT_ECC_CORRECTED[12]``.
+For example, a slot with one corrected word and one uncorrectable word logs a
+single kind 2 entry, and leaves ``CNT_ECC_CORRECTED[12]`` and
+``INT_STATUS.ECC_CORRECTED`` as they were.
+
+Whether a slot holds a message or a re-anchor, and the message type, are also
+kept outside the store, so a damaged slot always ends the way its own kind
+requires. When neither word of a slot decodes, a re-anchor ends with
+``RESULT`` 4, and a message ends with exactly one ``FAULT`` record whose
+``TERMINAL`` flag follows its message type as above. The order ID, sequence
+number and epoch of that record are then not guaranteed.
 
 No error event is dropped between a storage unit and the error log. A server
 whose event buffer is full holds back its own operations until the event is
@@ -1163,7 +1182,9 @@ RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
 2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
 free list, 7 bucket link, 8 bucket attribute, 9 bucket status, 10 reserved
 (the report FIFOs are flops, so nothing reports it), 11 level side state
-(summary, best and worst price, anchor) and 12 dispatch payload. The address
+(summary, best and worst price, anchor) and 12 dispatch payload. The dispatch
+payload store logs one event per slot read, kind 2 when either of the slot's
+two words is uncorrectable and kind 1 otherwise, counted once. The address
 is the RAM row, except for the order-ID entry RAMs, where bits 15:14 give the
 entry position within the row and bits 13:0 the row (the way is not logged),
 for the order-ID delete queue, where bit 0 gives the bank and the bits above it
