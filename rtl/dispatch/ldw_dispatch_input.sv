@@ -138,8 +138,8 @@ module ldw_dispatch_input
   assign in_to_queue = in_advance && !in_unordered;
 
   // Sequencing pulse for cfg, which holds back a commit written after GO
-  // until the re-anchor has its snapshot. The pulse is a cycle late, and a
-  // commit cfg releases on it cannot apply before the snapshot cycle.
+  // until the re-anchor has its snapshot. The pulse comes in the cycle after
+  // the snapshot, so a commit released on it always lands behind it.
   logic sequenced_q;
 
   always_ff @(posedge clk) begin
