@@ -277,7 +277,8 @@ package ldw_pkg;
   } reanchor_cmd_t;
 
   // A token with payload_fault set lost its payload in dispatch. Only its
-  // kind, order ID, sequence number and snapshot epoch are good.
+  // kind and message type are good for certain, and its order ID, sequence
+  // number and snapshot epoch while one of the slot's two words decoded.
   typedef struct packed {
     tag_t          tag;
     token_kind_e   kind;
