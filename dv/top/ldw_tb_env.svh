@@ -9,7 +9,7 @@ class ldw_event;
   int            instrument;
   bit            side;
   bit     [31:0] price;
-  bit     [ 1:0] result;
+  bit     [ 2:0] result;
   bit            done;
 endclass
 
@@ -543,13 +543,13 @@ class ldw_env;
       end
     end while (data[0] || !data[1]);
     while (!ev.done) @(posedge ctrl.clk);
-    if (data[5:4] != ev.result)
+    if (data[6:4] != ev.result)
       error($sformatf(
             "re-anchor i%0d side %0d to %0d: result %0d, expected %0d",
             instrument,
             side,
             price,
-            data[5:4],
+            data[6:4],
             ev.result
             ));
   endtask
@@ -587,6 +587,19 @@ class ldw_env;
     do @(posedge ctrl.clk); while (!ctrl.flip_done);
     ctrl.flip_request = 1'b0;
     flip_words += ctrl.flip_words;
+  endtask
+
+  task peek(int ram, int copy, int address, output logic [511:0] word);
+    word = '0;
+    if (loopback) return;
+    @(posedge ctrl.clk);
+    ctrl.flip_ram     = ram;
+    ctrl.flip_copy    = copy;
+    ctrl.flip_address = address;
+    ctrl.peek_request = 1'b1;
+    do @(posedge ctrl.clk); while (!ctrl.peek_done);
+    ctrl.peek_request = 1'b0;
+    word = ctrl.peek_word;
   endtask
 
   // Every RAM that the backdoor reaches, with its copies and the words flipped

@@ -136,6 +136,11 @@ class ldw_model;
   bit                   stale_levels[bit              [40:0]];
   bit                   level_faulted;
 
+  // Messages by sequence number, and re-anchors by instrument, whose
+  // dispatch payload will not decode
+  bit                   payload_fault[bit             [63:0]];
+  bit                   reanchor_fault[int];
+
   // Saturating counters of LOST_BUCKETS, LOST_ORDERS and LOST_OID_ENTRIES
   int unsigned          lost_buckets;
   int unsigned          lost_orders;
@@ -211,6 +216,8 @@ class ldw_model;
     lost_ids.delete();
     delete_fault.delete();
     stale_levels.delete();
+    payload_fault.delete();
+    reanchor_fault.delete();
     level_faulted    = 1'b0;
     lost_buckets     = 0;
     lost_orders      = 0;
@@ -314,8 +321,13 @@ class ldw_model;
     return STATE_OPEN;
   endfunction
 
-  function bit [1:0] reanchor(int instrument, bit side, bit [31:0] price);
+  function bit [2:0] reanchor(int instrument, bit side, bit [31:0] price);
     ldw_level lvl;
+    if (reanchor_fault.exists(instrument)) begin
+      reanchor_fault.delete(instrument);
+      fault_halt[instrument] = 1'b1;
+      return REANCHOR_FAULT;
+    end
     if (effective_state(instrument) != STATE_HALTED) return REANCHOR_NOT_HALTED;
     foreach (levels[k]) begin
       lvl = levels[k];
@@ -405,6 +417,14 @@ class ldw_model;
   // or side row that does not decode
   function void expect_delete_fault(bit [7:0] instrument, bit side);
     delete_fault[{instrument, side}] = 1'b1;
+  endfunction
+
+  function void expect_payload_fault(bit [63:0] seq_num);
+    payload_fault[seq_num] = 1'b1;
+  endfunction
+
+  function void expect_reanchor_fault(int instrument);
+    reanchor_fault[instrument] = 1'b1;
   endfunction
 
   function void fault(bit [7:0] flags);
@@ -873,6 +893,14 @@ class ldw_model;
       return out;
     end
 
+    // A payload that does not decode ends the message at once, but a mass
+    // cancel has taken effect already and only its MASS_ACK is replaced
+    if (payload_fault.exists(m.seq_num) && m.msg_type != MSG_MASS_CANCEL) begin
+      payload_fault.delete(m.seq_num);
+      fault(m.msg_type == MSG_ADD ? FLAG_TERMINAL : 8'h00);
+      return out;
+    end
+
     level_faulted = 1'b0;
     case (m.msg_type)
       MSG_ADD: process_add();
@@ -1114,12 +1142,17 @@ class ldw_model;
     int                removed = 0;
 
     generation++;
-    r       = record(REC_MASS_ACK, msg.instrument);
-    r.other = msg.seq_num;
-    r.price = generation;
-    r.code  = msg.mc_scope;
-    r.aux   = msg.mc_value;
-    emit(r);
+    if (payload_fault.exists(msg.seq_num)) begin
+      payload_fault.delete(msg.seq_num);
+      fault(8'h00);
+    end else begin
+      r       = record(REC_MASS_ACK, msg.instrument);
+      r.other = msg.seq_num;
+      r.price = generation;
+      r.code  = msg.mc_scope;
+      r.aux   = msg.mc_value;
+      emit(r);
+    end
 
     // The removal passes over every level that holds a covered order, and
     // over no level of another instrument when the scope is one instrument

@@ -23,4 +23,6 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_delete_load.svh"
   `include "dv/top/ldw_tb_tests_free_order.svh"
   `include "dv/top/ldw_tb_tests_reanchor_order.svh"
+  `include "dv/top/ldw_tb_tests_payload.svh"
+  `include "dv/top/ldw_tb_tests_level_age.svh"
 endpackage

@@ -122,6 +122,7 @@ localparam int RAM_BUCKET_LINK = 7;
 localparam int RAM_BUCKET_ATTR = 8;
 localparam int RAM_BUCKET_STATUS = 9;
 localparam int RAM_LEVEL_SIDE = 11;
+localparam int RAM_DISPATCH_PAYLOAD = 12;
 
 typedef struct {
   int ram;
@@ -141,6 +142,7 @@ localparam bit [1:0] RESP_SLVERR = 2'b10;
 localparam bit [1:0] REANCHOR_APPLIED = 2'd1;
 localparam bit [1:0] REANCHOR_NOT_HALTED = 2'd2;
 localparam bit [1:0] REANCHOR_OUT_OF_BAND = 2'd3;
+localparam bit [2:0] REANCHOR_FAULT = 3'd4;
 
 localparam int BAND_TICKS = 2048;
 

@@ -95,6 +95,14 @@ module tb_top #(
     end
   end
 
+  // Dispatch payload RAM. Its wrapper is reached only when the build names
+  // it, because a block without payload check bits has none.
+`ifdef LDW_PAYLOAD_RAM
+  localparam bit PayloadBackdoor = 1'b1;
+`else
+  localparam bit PayloadBackdoor = 1'b0;
+`endif
+
   // Backdoor access to the RAM wrappers, by RAM identifier and copy (way and
   // entry, bank or slot)
   task automatic ram_flip(int ram, int copy, int unsigned address, int unsigned bit_index);
@@ -121,6 +129,9 @@ module tb_top #(
       146: dut.u_bucket.g_slot_ram[2].u_status_ram.flip_bit(address, bit_index);
       147: dut.u_bucket.g_slot_ram[3].u_status_ram.flip_bit(address, bit_index);
       176: dut.u_level.u_side.flip_bit(address, bit_index);
+`ifdef LDW_PAYLOAD_RAM
+      192: `LDW_PAYLOAD_RAM.flip_bit(address, bit_index);
+`endif
       default: $fatal(1, "no backdoor path for RAM %0d copy %0d", ram, copy);
     endcase
   endtask
@@ -149,6 +160,9 @@ module tb_top #(
       146: return 512'(dut.u_bucket.g_slot_ram[2].u_status_ram.backdoor_read_codeword(address));
       147: return 512'(dut.u_bucket.g_slot_ram[3].u_status_ram.backdoor_read_codeword(address));
       176: return 512'(dut.u_level.u_side.backdoor_read_codeword(address));
+`ifdef LDW_PAYLOAD_RAM
+      192: return 512'(`LDW_PAYLOAD_RAM.backdoor_read(address));
+`endif
       default: return '0;
     endcase
   endfunction
@@ -194,6 +208,15 @@ module tb_top #(
     end
   end
 
+  always @(negedge clk) begin
+    if (!ctrl.peek_request) begin
+      ctrl.peek_done <= 1'b0;
+    end else if (!ctrl.peek_done) begin
+      ctrl.peek_word = ram_read(ctrl.flip_ram, ctrl.flip_copy, ctrl.flip_address);
+      ctrl.peek_done <= 1'b1;
+    end
+  end
+
   `include "dv/top/tb_top_audit.svh"
 
   // Watchdog
@@ -216,6 +239,8 @@ module tb_top #(
     ctrl.rst_n            = 1'b0;
     ctrl.flip_request     = 1'b0;
     ctrl.flip_failures    = 0;
+    ctrl.peek_request     = 1'b0;
+    ctrl.payload_backdoor = PayloadBackdoor;
     ctrl.audit_request    = 1'b0;
     ctrl.reset_violations = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -247,6 +272,8 @@ module tb_top #(
     if (test == null) test = make_delete_load_test(test_name, env);
     if (test == null) test = make_free_order_test(test_name, env);
     if (test == null) test = make_reanchor_order_test(test_name, env);
+    if (test == null) test = make_payload_test(test_name, env);
+    if (test == null) test = make_level_age_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

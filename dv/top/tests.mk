@@ -161,3 +161,14 @@ REANCHOR_ORDER_TESTS := reanchor_order_offsets reanchor_order_rejects reanchor_o
 TESTS += $(REANCHOR_ORDER_TESTS:%=top_%)
 $(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Bit flips in the dispatch payload store while messages wait for their instrument
+PAYLOAD_TESTS := payload_add payload_cancel payload_corrected payload_reanchor
+TESTS += $(PAYLOAD_TESTS:%=top_%)
+$(foreach t,$(PAYLOAD_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(PAYLOAD_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Level creates while two walks and a mass-cancel purge keep the level server busy
+TESTS += top_level_age
+top_level_age_TB := tb_ldw_top
+top_level_age_ARGS := +seed=1 +test=level_age
