@@ -1,14 +1,13 @@
-// Level creates while two walks and a mass-cancel purge keep the level server busy
+// Level creates while walks and a mass-cancel purge keep the level server busy
 
 // Instruments 0 and 1 hold one own order on each of many ask levels, and
 // buys of the same participant under skip walk the whole ladder again and
-// again, asking for the next level every few cycles and changing nothing.
+// again, asking for the next level at every step and changing nothing.
 // Instrument 4 is mass cancelled and filled again, so its background removal
 // reads levels throughout. Meanwhile passive adds on instruments 8 to 13 each
 // open a new level. Every one of them must be acknowledged while the walks
 // still run.
 class ldw_test_level_age extends ldw_test;
-  localparam int WalkLevels = 120;
   localparam bit [31:0] WalkPrice = 300;
   localparam int PurgeLevels = 40;
   localparam int PurgeDepth = 4;
@@ -16,27 +15,40 @@ class ldw_test_level_age extends ldw_test;
   localparam int ProbeGap = 24;
   localparam int TrailingWalks = 2;
 
-  bit     [ 7:0] walkers        [2]           = '{8'd0, 8'd1};
-  bit     [ 7:0] purged                       = 8'd4;
-  bit     [63:0] next_walk_id                 = 10_000;
+  // +walkers=<n> walks on more instruments, with shorter ladders to stay
+  // below the level capacity
+  bit [7:0] walk_pool[$] = '{8'd0, 8'd1, 8'd2, 8'd3, 8'd5, 8'd6, 8'd7, 8'd14, 8'd15};
+  bit [7:0] walkers[$];
+  int walk_levels = 120;
+  bit [7:0] purged = 8'd4;
+  bit [63:0] next_walk_id = 10_000;
 
   // Walks sent and ended per instrument, and the end of the last one
-  int            walks_sent     [2];
-  int            walks_ended    [2];
-  longint        last_walk_end;
-  bit     [63:0] walk_ids[bit        [63:0]];
+  int walks_sent[int];
+  int walks_ended[int];
+  ldw_msg walk_msgs[bit [63:0]];
+  longint walk_cycles;
+  longint last_walk_end;
 
-  // Probe adds and the cycle of their ACK_ADD, by order ID
-  ldw_msg        probe_msgs     [$];
-  bit            probe_ids[bit       [63:0]];
-  longint        acked_cycle[bit     [63:0]];
-  bit            walking;
+  // Probe adds, and the cycles of their ACK_ADD and first delta
+  ldw_msg probe_msgs[$];
+  bit probe_ids[bit [63:0]];
+  longint acked_cycle[bit [63:0]];
+  int probe_level[bit [40:0]];
+  longint delta_cycle[int];
+  bit walking;
 
-  longint        tapped_cycle                 = -1;
-  int            purges;
+  longint tapped_record = -1;
+  longint tapped_delta = -1;
+  int purges;
 
   function new(ldw_env env);
+    int count = 2;
     super.new(env, "level_age");
+    void'($value$plusargs("walkers=%d", count));
+    for (int w = 0; w < count && w < walk_pool.size(); w++) walkers.push_back(walk_pool[w]);
+    if (count > 2) walk_levels = 240 / count;
+    void'($value$plusargs("walk_levels=%d", walk_levels));
   endfunction
 
   function void take(ldw_record r);
@@ -46,28 +58,39 @@ class ldw_test_level_age extends ldw_test;
             r.order_id
         ))
       acked_cycle[r.order_id] = r.seen_cycle;
-    if (r.rec_type == REC_EXPIRE && walk_ids.exists(r.order_id) && r.instrument < 8'd2) begin
+    if (r.rec_type == REC_EXPIRE && walk_msgs.exists(r.order_id)) begin
       walks_ended[r.instrument]++;
+      walk_cycles += r.seen_cycle - walk_msgs[r.order_id].accept_cycle;
       if (r.seen_cycle > last_walk_end) last_walk_end = r.seen_cycle;
     end
   endfunction
 
   task tap();
     forever begin
-      longint newest = tapped_cycle;
+      longint newest_record = tapped_record;
+      longint newest_delta = tapped_delta;
       @(posedge env.ctrl.clk);
       foreach (env.seen_records[i]) begin
-        if (env.seen_records[i].seen_cycle <= tapped_cycle) continue;
-        take(env.seen_records[i]);
-        if (env.seen_records[i].seen_cycle > newest) newest = env.seen_records[i].seen_cycle;
+        ldw_record r = env.seen_records[i];
+        if (r.seen_cycle <= tapped_record) continue;
+        take(r);
+        if (r.seen_cycle > newest_record) newest_record = r.seen_cycle;
       end
-      tapped_cycle = newest;
+      foreach (env.seen_deltas[i]) begin
+        ldw_delta d = env.seen_deltas[i];
+        if (d.seen_cycle <= tapped_delta) continue;
+        if (probe_level.exists(d.key()) && !delta_cycle.exists(probe_level[d.key()]))
+          delta_cycle[probe_level[d.key()]] = d.seen_cycle;
+        if (d.seen_cycle > newest_delta) newest_delta = d.seen_cycle;
+      end
+      tapped_record = newest_record;
+      tapped_delta  = newest_delta;
     end
   endtask
 
   task books();
     foreach (walkers[w])
-      for (int level = 0; level < WalkLevels; level++)
+      for (int level = 0; level < walk_levels; level++)
         env.send(builder.add(
                  walkers[w],
                  64'(1 + level),
@@ -104,25 +127,30 @@ class ldw_test_level_age extends ldw_test;
   endtask
 
   // A buy of the ladder's own participant that walks every level under skip
-  function ldw_msg walk(int w);
-    walk_ids[next_walk_id] = 1'b1;
-    walks_sent[w]++;
-    return builder.add(
+  task send_walk(int w);
+    ldw_msg m = builder.add(
         walkers[w],
-        next_walk_id++,
+        next_walk_id,
         SIDE_BUY,
-        WalkPrice + WalkLevels - 1,
+        WalkPrice + 32'(walk_levels - 1),
         5,
         16'(1 + w),
         OT_IOC,
         POL_SKIP
     );
+    walk_msgs[next_walk_id++] = m;
+    walks_sent[walkers[w]]++;
+    env.send(m);
+  endtask
+
+  function int in_flight(int w);
+    return walks_sent[walkers[w]] - (walks_ended.exists(walkers[w]) ? walks_ended[walkers[w]] : 0);
   endfunction
 
   // Each walker has at most two walks in flight, so the dispatch store keeps
   // room for the probes
   task keep_walking();
-    foreach (walkers[w]) if (walks_sent[w] - walks_ended[w] < 2) env.send(walk(w));
+    foreach (walkers[w]) if (in_flight(w) < 2) send_walk(w);
   endtask
 
   task mass_cancel_purged();
@@ -132,11 +160,15 @@ class ldw_test_level_age extends ldw_test;
 
   task body();
     int     done;
-    int     latencies [$];
+    int     ended = 0;
+    int     sent = 0;
     longint worst = 0;
     longint total = 0;
-    string  line;
+    longint worst_delta = 0;
+    string  line = "";
+    string  delta_line = "";
 
+    foreach (walkers[w]) walks_sent[walkers[w]] = 0;
     fork
       tap();
     join_none
@@ -158,6 +190,7 @@ class ldw_test_level_age extends ldw_test;
           16'(6 + p % 2)
       );
       probe_ids[m.order_id] = 1'b1;
+      probe_level[level_key(m.instrument, m.side[0], m.price)] = p;
       probe_msgs.push_back(m);
       env.send(m);
       for (int c = 0; c < ProbeGap; c++) begin
@@ -174,28 +207,28 @@ class ldw_test_level_age extends ldw_test;
         end
       end
     end
-    repeat (TrailingWalks) begin
-      while (walks_sent[0] - walks_ended[0] >= 2 || walks_sent[1] - walks_ended[1] >= 2)
-      @(posedge env.ctrl.clk);
-      foreach (walkers[w]) env.send(walk(w));
-    end
     walking = 1'b0;
+    repeat (TrailingWalks) begin
+      foreach (walkers[w]) while (in_flight(w) >= 2) @(posedge env.ctrl.clk);
+      foreach (walkers[w]) send_walk(w);
+    end
     env.settle();
     env.wait_cycles(2 * env.lag);
 
-    // Latency of every probe, from its last beat to its ACK_ADD
-    line = "";
+    // Latency of every probe from its last beat to its ACK_ADD and to the
+    // first delta of its level
     foreach (probe_msgs[i]) begin
-      bit [63:0] id = probe_msgs[i].order_id;
-      longint    latency;
-      if (!acked_cycle.exists(id)) begin
-        env.error($sformatf("probe add %0d never acknowledged", id));
+      bit     [63:0] id = probe_msgs[i].order_id;
+      longint        latency;
+      if (!acked_cycle.exists(id) || !delta_cycle.exists(i)) begin
+        env.error($sformatf("probe add %0d: no ACK_ADD or no delta of its level", id));
         continue;
       end
       latency = acked_cycle[id] - probe_msgs[i].accept_cycle;
-      latencies.push_back(int'(latency));
       total += latency;
       if (latency > worst) worst = latency;
+      if (delta_cycle[i] - probe_msgs[i].accept_cycle > worst_delta)
+        worst_delta = delta_cycle[i] - probe_msgs[i].accept_cycle;
       if (!env.loopback && acked_cycle[id] > last_walk_end)
         env.error($sformatf(
                   "probe add %0d acknowledged in cycle %0d, after the last walk ended in cycle %0d",
@@ -203,24 +236,21 @@ class ldw_test_level_age extends ldw_test;
                   acked_cycle[id],
                   last_walk_end
                   ));
-      line = {line, $sformatf(" %0d", latencies[$])};
+      line = {line, $sformatf(" %0d", latency)};
+      delta_line = {delta_line, $sformatf(" %0d", delta_cycle[i] - probe_msgs[i].accept_cycle)};
     end
-    $display("level_age: probe latencies in cycles:%s", line);
-    if (latencies.size() > 0)
-      $display(
-          "level_age: %0d probes, mean %0d, worst %0d cycles, %0d walks, %0d purges",
-          latencies.size(),
-          total / latencies.size(),
-          worst,
-          walks_ended[0] + walks_ended[1],
-          purges
-      );
-    if (!env.loopback && walks_ended[0] + walks_ended[1] != walks_sent[0] + walks_sent[1])
-      env.error($sformatf(
-                "%0d walks ended of %0d sent",
-                walks_ended[0] + walks_ended[1],
-                walks_sent[0] + walks_sent[1]
-                ));
+    foreach (walkers[w]) begin
+      sent += walks_sent[walkers[w]];
+      if (walks_ended.exists(walkers[w])) ended += walks_ended[walkers[w]];
+    end
+    $display("level_age: ACK_ADD latencies in cycles:%s", line);
+    $display("level_age: first delta latencies in cycles:%s", delta_line);
+    $display("level_age: %0d probes, ACK_ADD mean %0d worst %0d, delta worst %0d cycles",
+             probe_msgs.size(), total / probe_msgs.size(), worst, worst_delta);
+    $display("level_age: %0d walkers of %0d levels, %0d walks of %0d cycles on average, %0d purges",
+             walkers.size(), walk_levels, ended, ended > 0 ? walk_cycles / ended : 0, purges);
+    if (!env.loopback && ended != sent)
+      env.error($sformatf("%0d walks ended of %0d sent", ended, sent));
 
     // The books as the model has them, then empty
     foreach (walkers[w]) env.send(builder.mass_cancel(walkers[w], SCOPE_INSTRUMENT, 0));
