@@ -41,12 +41,15 @@ virtual class ldw_test_payload extends ldw_test;
     clear_log();
   endtask
 
-  // The sweep stalls on the held reports with most of its trades to go
+  // The sweep stalls on the held reports with most of its trades to go. Two
+  // passive asks wait behind it, so the message under test takes slot 2.
   task hold_behind_sweep();
     longint accepted;
     env.reports.ready.set(0);
     env.send_now(builder.add(target, 990, SIDE_BUY, WalkPrice + WalkLevels - 1, 1_000_000, 9, OT_IOC
                  ), accepted);
+    env.send(builder.add(target, 991, SIDE_SELL, 500, 3, 9));
+    env.send(builder.add(target, 992, SIDE_SELL, 501, 4, 9));
     env.wait_cycles(300);
   endtask
 
@@ -87,10 +90,12 @@ virtual class ldw_test_payload extends ldw_test;
   // A RAM word holds two codewords, the full payload in bits 343:0 and the
   // copy of its kind, sequence number and order ID in bits 497:344
   task flip_written(bit key_copy, bit twice);
-    int first = key_copy ? 344 : 0;
+    int    first = key_copy ? 344 : 0;
+    string word = "payload";
+    if (key_copy) word = "key copy";
     if (written.size() == 0) return;
-    $display("%s: %s error in the %s word of payload slot %0d", name,
-             twice ? "double-bit" : "single-bit", key_copy ? "key copy" : "payload", slot);
+    $display("%s: %0d-bit error in the %s word of payload slot %0d", name, twice ? 2 : 1, word,
+             slot);
     env.flip(RAM_DISPATCH_PAYLOAD, PayloadCopy, written[0], 1, first, twice ? first + 1 : -1);
   endtask
 
