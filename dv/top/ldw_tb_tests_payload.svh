@@ -1,7 +1,7 @@
 // Bit flips in the dispatch payload store while messages wait for their instrument
 
-// Instrument 3 sweeps a deep book while the reports are held, so the next
-// message on it waits in the payload store. The words that message wrote are
+// Instrument 3 sweeps a deep book while the reports are held, so the messages
+// behind it wait in the payload store. The words the last of them wrote are
 // found by reading the whole RAM before and after it arrived, and one of them
 // is flipped. The model is told which message faults, so every instrument
 // stays under exact checking.
