@@ -3,10 +3,11 @@
 // Instruments 0 and 1 hold one own order on each of many ask levels, and
 // buys of the same participant under skip walk the whole ladder again and
 // again, asking for the next level at every step and changing nothing.
-// Instrument 4 is mass cancelled and filled again, so its background removal
-// reads levels throughout. Meanwhile passive adds on instruments 8 to 13 each
-// open a new level. Every one of them must be acknowledged while the walks
-// still run.
+// Instrument 4 is mass cancelled, and its background removal reads levels
+// while passive adds on instruments 8 to 13 each open a new level. Every add
+// must be acknowledged while the walks still run. The level server answers a
+// create within 56 cycles of taking it, so a create held back by the walks and
+// the purge shows as an add latency well above the 36 cycles of an idle block.
 class ldw_test_level_age extends ldw_test;
   localparam bit [31:0] WalkPrice = 300;
   localparam int PurgeLevels = 40;
