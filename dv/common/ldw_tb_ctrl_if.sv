@@ -24,7 +24,6 @@ interface ldw_tb_ctrl_if (
   logic           peek_request;
   logic           peek_done;
   logic   [511:0] peek_word;
-  logic           payload_backdoor;
 
   // Storage audit, served by the harness
   longint         audit_quiet_cycles;

@@ -61,8 +61,6 @@ virtual class ldw_test_payload extends ldw_test;
   endtask
 
   task snapshot();
-    if (!env.loopback && !env.ctrl.payload_backdoor)
-      env.error("this build has no backdoor path to the dispatch payload RAM");
     foreach (stored[a]) env.peek(RAM_DISPATCH_PAYLOAD, PayloadCopy, a, stored[a]);
     faults_before = env.sb.type_seen[REC_FAULT[3:0]];
   endtask

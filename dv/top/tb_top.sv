@@ -95,14 +95,6 @@ module tb_top #(
     end
   end
 
-  // Dispatch payload RAM. Its wrapper is reached only when the build names
-  // it, because a block without payload check bits has none.
-`ifdef LDW_PAYLOAD_RAM
-  localparam bit PayloadBackdoor = 1'b1;
-`else
-  localparam bit PayloadBackdoor = 1'b0;
-`endif
-
   // Backdoor access to the RAM wrappers, by RAM identifier and copy (way and
   // entry, bank or slot)
   task automatic ram_flip(int ram, int copy, int unsigned address, int unsigned bit_index);
@@ -129,9 +121,7 @@ module tb_top #(
       146: dut.u_bucket.g_slot_ram[2].u_status_ram.flip_bit(address, bit_index);
       147: dut.u_bucket.g_slot_ram[3].u_status_ram.flip_bit(address, bit_index);
       176: dut.u_level.u_side.flip_bit(address, bit_index);
-`ifdef LDW_PAYLOAD_RAM
-      192: `LDW_PAYLOAD_RAM.flip_bit(address, bit_index);
-`endif
+      192: dut.u_dispatch.u_payload.u_ram.flip_bit(address, bit_index);
       default: $fatal(1, "no backdoor path for RAM %0d copy %0d", ram, copy);
     endcase
   endtask
@@ -160,9 +150,7 @@ module tb_top #(
       146: return 512'(dut.u_bucket.g_slot_ram[2].u_status_ram.backdoor_read_codeword(address));
       147: return 512'(dut.u_bucket.g_slot_ram[3].u_status_ram.backdoor_read_codeword(address));
       176: return 512'(dut.u_level.u_side.backdoor_read_codeword(address));
-`ifdef LDW_PAYLOAD_RAM
-      192: return 512'(`LDW_PAYLOAD_RAM.backdoor_read(address));
-`endif
+      192: return 512'(dut.u_dispatch.u_payload.u_ram.backdoor_read(address));
       default: return '0;
     endcase
   endfunction
@@ -240,7 +228,6 @@ module tb_top #(
     ctrl.flip_request     = 1'b0;
     ctrl.flip_failures    = 0;
     ctrl.peek_request     = 1'b0;
-    ctrl.payload_backdoor = PayloadBackdoor;
     ctrl.audit_request    = 1'b0;
     ctrl.reset_violations = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

@@ -163,11 +163,7 @@ $(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
 
 # Bit flips in the dispatch payload store while messages wait for their
-# instrument. Its RAM is reached by the backdoor once the store is a module
-# of its own.
-ifneq ($(filter rtl/dispatch/ldw_dispatch_payload.sv,$(RTL_FILES)),)
-tb_ldw_top_FLAGS += +define+LDW_PAYLOAD_RAM=dut.u_dispatch.u_payload.u_ram
-endif
+# instrument
 PAYLOAD_TESTS := payload_add payload_cancel payload_corrected payload_reanchor
 TESTS += $(PAYLOAD_TESTS:%=top_%)
 $(foreach t,$(PAYLOAD_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
