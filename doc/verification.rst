@@ -124,13 +124,15 @@ its limit and never improve in price. Time priority is checked only through
 the comparison with the model. The testbench itself is described in the
 Top-level testbench document, kept with its sources in ``dv/top``.
 
-Each commit request keeps its own copy of the shadow tables. In the commit
-tests the model predicts every add and modify under the epoch that the
-block's first record of it carries, and the scoreboard checks that all
-records and deltas of a message carry one epoch and that epochs never fall in
-sequence order, so every commit lands at a single message boundary. The
-other tests allow either epoch only within 16 cycles of a commit and keep
-traffic off the tables that it changes.
+Each commit request keeps its own copy of the shadow tables. In every
+top-level test the model predicts every add and modify under the epoch that
+the block's first record of it carries, because a message held in the
+ingress can be sequenced after a commit written long after it arrived. The
+scoreboard checks that all records and deltas of a message carry one
+epoch and that epochs never fall in sequence order, so every commit lands at
+a single message boundary. A re-anchor is modelled under the commits written
+before its ``GO`` write only, and a message ahead of it that runs under a
+commit written after ``GO`` fails the test.
 
 Deltas that may still include orders covered by a mass cancel are matched
 against every subset of those orders, found as reachable pairs of count and
@@ -188,14 +190,15 @@ a price near the touch (some crossing, some at a band edge and some outside
 the band), a lot, now and then a policy override, and participants, firms
 and STP keys from small pools so that own orders meet in every scope.
 ``random_all`` mixes all of it at once with commits of both tables that move
-instruments between open, halted and closed, re-anchors, bursts of mass
+instruments between open, halted and closed, under traffic on the changing
+tables, re-anchors, bursts of mass
 cancels in all four scopes, single-bit ECC errors, malformed messages and
 random backpressure on both egress streams. CI runs it on three seeds
 (``top_random_all_seed1`` to ``3``, 3,000 messages each), and
 ``top_random_all_long`` runs 40,000 messages outside CI.
-``random_commit_traffic`` runs the same mix without settling before a
-commit, with one to three commits in a row under traffic on the instruments
-and the participant that change (``top_random_commit_traffic_seed1`` to
+``random_commit_traffic`` runs the same mix with one to three commits in a
+row in half of its phases, some of which take a participant out of the
+table (``top_random_commit_traffic_seed1`` to
 ``3``, 700 messages each). ``top_commit_boundary`` sends 24 bursts of 12
 messages on an instrument and a participant whose tables change, with the
 commit written a little later in each burst.
@@ -245,11 +248,15 @@ The top-level tests are listed below. The last group runs only with
    * - Tables and re-anchor
      - ``top_commit_mid_sweep``, ``top_commit_load``,
        ``top_commit_boundary``, ``top_random_commit_traffic_seed1`` to
-       ``3``, ``top_reanchor``, ``top_reanchor_covered``
+       ``3``, ``top_reanchor``, ``top_reanchor_covered``,
+       ``top_commit_order_open``, ``top_commit_order_close``,
+       ``top_commit_order_before``, ``top_commit_order_waiting``
      - A commit during a long sweep, commits under full load within 64
-       cycles, commits under traffic on the changing tables, and re-anchors
+       cycles, commits under traffic on the changing tables, re-anchors
        while open and halted, in and out of band, and behind a mass cancel
-       that covers the whole side
+       that covers the whole side, and commits written just before and just
+       after a re-anchor ``GO`` that open, close or halt its instrument,
+       with messages held in the ingress
    * - Mass cancel and compaction
      - ``top_random_mass``, ``top_mass_cancel_race``,
        ``top_covered_orders``, ``top_covered_reuse``, ``top_covered_many``,

@@ -37,18 +37,14 @@ class ldw_env;
   // The model runs this many cycles behind the ingress, and the block's
   // records and deltas are checked one cycle after that, so every message a
   // record can belong to has been modelled before the record is compared.
-  int                           lag                     = 32;
+  int                           lag                   = 32;
   // A re-anchor waits for every filter opened before it, so a test that
   // queues mass cancels ahead of it needs more polls
-  int                           reanchor_polls          = 1000;
+  int                           reanchor_polls        = 1000;
 
-  // A message taken this many cycles before a commit write can still be
-  // sequenced after it.
-  int                           snapshot_bound          = 16;
-
-  ldw_event                     events             [$];
-  ldw_record                    seen_records       [$];
-  ldw_delta                     seen_deltas        [$];
+  ldw_event                     events           [$];
+  ldw_record                    seen_records     [$];
+  ldw_delta                     seen_deltas      [$];
   int                           next_index;
 
   // Terminal record of one order, for latency figures
@@ -56,14 +52,13 @@ class ldw_env;
   bit                    [ 7:0] watch_instrument;
   longint                       watch_cycle;
 
-  ldw_commit_window             commits            [$];
+  ldw_commit_window             commits          [$];
   bit                           commit_pending;
-  longint                       commit_clear_cycle;
 
-  // A message that may run under changed tables waits for the block's first
-  // sequenced record of it, whose epoch decides the tables it uses
+  // A message that reads the tables waits for the block's first sequenced
+  // record of it, whose epoch decides the tables it uses
   longint                       wait_start;
-  int                           epoch_timeout           = 4000;
+  int                           epoch_timeout         = 4000;
   int                           decided_old;
   int                           decided_new;
 
@@ -71,11 +66,11 @@ class ldw_env;
   ldw_tables                    replaced;
   longint                       replaced_cycle;
 
-  string                        errors             [$];
+  string                        errors           [$];
   bit                           started;
   int                           flip_words;
   int                           level_sets;
-  bit                    [15:0] counter_addresses  [$];
+  bit                    [15:0] counter_addresses[$];
 
   // Loopback feeds the model's own output back as the block's, which checks
   // the testbench without a design. Register accesses are skipped.
@@ -96,6 +91,7 @@ class ldw_env;
     axil             = new(axil_vif);
     model            = new(instr_count, part_count, bucket_count, level_count, oid_rows);
     sb               = new(model, instr_count);
+    sb.track_epochs  = 1'b1;
     builder          = new();
     stim_cover       = new();
     counter_layout();
@@ -200,58 +196,26 @@ class ldw_env;
 
   // Returns 0 while the message must wait for the block's epoch
   function bit run_event(ldw_event ev);
-    ldw_outcome       o;
-    ldw_commit_window window;
-    bit               either = 1'b0;
-    bit               decided = 1'b0;
-    int               seen;
     if (ev.is_reanchor) begin
       apply_commits_before(ev.stamp);
+      apply_commits_written_before(ev.stamp);
       ev.result = model.reanchor(ev.instrument, ev.side, ev.price);
       ev.done   = 1'b1;
       return 1'b1;
     end
-
     apply_commits_before(ev.stamp);
-    if (sb.track_epochs) return run_tracked(ev);
-    if (commits.size() > 0 && ev.stamp + snapshot_bound >= commits[0].write_cycle)
-      window = commits[0];
-    if (window != null) begin
-      either = 1'b1;
-      if (ev.msg.defect == FRAME_OK && !model.tables_agree(ev.msg)) begin
-        decided = 1'b1;
-        seen = loopback ? int'(model.epoch) + int'(ev.stamp > window.write_cycle) :
-            block_epoch(ev.msg);
-        if (seen < 0) begin
-          if (wait_start == 0) wait_start = ctrl.cycle;
-          if (ctrl.cycle - wait_start < epoch_timeout) return 1'b0;
-          error($sformatf("no record of message %s in a commit window", ev.msg.describe()));
-          seen = int'(window.old_epoch);
-        end
-        wait_start = 0;
-        if (8'(seen) == window.old_epoch + 8'd1) begin
-          apply_commit();
-          decided_new++;
-        end else begin
-          decided_old++;
-        end
-      end
-      sb.join_window(ev.msg.index, window.old_epoch, decided);
-    end
-
-    stim_cover.sample(ev.msg, model);
-    if (ev.msg.defect != FRAME_OK) o = model.framing(ev.msg, either);
-    else o = model.process(ev.msg, either);
-    sb.add_outcome(o);
-    if (show_expected) print_outcome(o);
-    if (loopback) echo(o);
-    return 1'b1;
+    return run_tracked(ev);
   endfunction
 
-  // With tracked epochs every message that reads the tables waits for its
-  // first record, whatever the commits, because a message taken long before
-  // a commit write can still be sequenced after it. The others take any
-  // epoch from the one in force when they were taken.
+  // A commit written before a GO write lands ahead of the re-anchor
+  function void apply_commits_written_before(longint stamp);
+    while (commits.size() > 0 && commits[0].write_cycle < stamp) apply_commit();
+  endfunction
+
+  // Every message that reads the tables waits for its first record, whatever
+  // the commits, because a message held in the ingress long before a commit
+  // write can still be sequenced after it. The others take any epoch from the
+  // one in force when they were taken up to the last one requested.
   function bit run_tracked(ldw_event ev);
     ldw_outcome o;
     bit         exact;
@@ -270,7 +234,7 @@ class ldw_env;
       end
       wait_start = 0;
       steps = int'(8'(seen - int'(model.epoch)));
-      if (steps > commits.size())
+      if (steps > commits.size()) begin
         error($sformatf(
               "message %s ran in epoch %0d, not one from %0d to %0d",
               ev.msg.describe(),
@@ -278,10 +242,15 @@ class ldw_env;
               model.epoch,
               model.latest_epoch()
               ));
-      else repeat (steps) apply_commit();
+      end else begin
+        check_reanchor_order(ev, steps);
+        repeat (steps) apply_commit();
+      end
+    end
 
-      // Messages on changed tables taken before the block showed the commit
-      // applied, on either side of it
+    // Messages on changed tables taken before the block showed the commit
+    // applied, on either side of it
+    if (exact) begin
       differ = replaced != null && ev.stamp <= replaced_cycle &&
           !model.tables_agree(ev.msg, replaced);
       if (commits.size() > 0 && !model.tables_agree(ev.msg)) decided_old++;
@@ -295,6 +264,19 @@ class ldw_env;
     if (show_expected) print_outcome(o);
     if (loopback) echo(o);
     return 1'b1;
+  endfunction
+
+  // A commit written after a GO write lands behind the re-anchor, so a
+  // message sequenced ahead of the re-anchor never runs under it
+  function void check_reanchor_order(ldw_event ev, int steps);
+    for (int c = 0; c < steps; c++)
+    foreach (events[e])
+    if (events[e].is_reanchor && events[e].stamp < commits[c].write_cycle)
+      error($sformatf(
+            "message %s ahead of a re-anchor ran in epoch %0d, of a commit written after GO",
+            ev.msg.describe(),
+            int'(model.epoch) + c + 1
+            ));
   endfunction
 
   function void print_outcome(ldw_outcome o);
@@ -470,13 +452,8 @@ class ldw_env;
     bit               [31:0] status;
     int                      polls = 0;
 
-    // Keep commit windows apart, so that a message lies in one at most
-    while (commit_clear_cycle != 0 && ctrl.cycle <= commit_clear_cycle + snapshot_bound)
-      @(posedge ctrl.clk);
-
     window.old_epoch   = model.request_commit();
     window.write_cycle = ctrl.cycle;
-    sb.new_window(window.old_epoch);
     commits.push_back(window);
     commit_pending = 1'b1;
     if (loopback) begin
@@ -495,7 +472,6 @@ class ldw_env;
       latency = int'((axil.last_read_time - axil.last_write_time) / CLOCK_PERIOD);
     end
     window.clear_cycle = ctrl.cycle;
-    commit_clear_cycle = ctrl.cycle;
     commit_pending     = 1'b0;
   endtask
 
@@ -660,10 +636,9 @@ class ldw_env;
     deltas.seen.delete();
     ingress.accepted.delete();
     commits.delete();
-    replaced           = null;
-    commit_pending     = 1'b0;
-    commit_clear_cycle = 0;
-    wait_start         = 0;
+    replaced       = null;
+    commit_pending = 1'b0;
+    wait_start     = 0;
   endfunction
 
   // Drives rst_n low from one falling edge for the given number of cycles

@@ -23,4 +23,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_delete_load.svh"
   `include "dv/top/ldw_tb_tests_free_order.svh"
   `include "dv/top/ldw_tb_tests_reanchor_order.svh"
+  `include "dv/top/ldw_tb_tests_commit_order.svh"
 endpackage

@@ -704,7 +704,7 @@ class ldw_test_commit_mid_sweep extends ldw_test;
     env.write_participant(1, 1'b1, POL_SKIP);
     env.send_now(builder.add(2, 1000, SIDE_BUY, 101, 600, 1, OT_LIMIT, POL_CANCEL_OLDEST, 10),
                  accepted);
-    env.wait_cycles(env.snapshot_bound + 8);
+    env.wait_cycles(24);
     env.commit(latency);
     $display("commit during the sweep took effect within %0d cycles", latency);
     if (latency > 64) env.error($sformatf("commit latency %0d cycles is above 64", latency));

@@ -84,12 +84,8 @@ virtual class ldw_test_ports extends ldw_test;
   // A commit with any value of CTRL, kept in step with the model as env.commit does
   task commit_write(bit [31:0] value, output ldw_commit_window window);
     window = new();
-    while (env.commit_clear_cycle != 0 &&
-           env.ctrl.cycle <= env.commit_clear_cycle + env.snapshot_bound)
-      @(posedge env.ctrl.clk);
-    window.old_epoch   = env.model.request_commit();
+    window.old_epoch = env.model.request_commit();
     window.write_cycle = env.ctrl.cycle;
-    env.sb.new_window(window.old_epoch);
     env.commits.push_back(window);
     env.commit_pending = 1'b1;
     env.write_reg(REG_CTRL, value);
@@ -112,9 +108,8 @@ virtual class ldw_test_ports extends ldw_test;
       end while (status[1]);
       latency = int'((env.axil.last_read_time - env.axil.last_write_time) / CLOCK_PERIOD);
     end
-    window.clear_cycle     = env.ctrl.cycle;
-    env.commit_clear_cycle = env.ctrl.cycle;
-    env.commit_pending     = 1'b0;
+    window.clear_cycle = env.ctrl.cycle;
+    env.commit_pending = 1'b0;
   endtask
 
   task commit_with(bit [31:0] value, output int latency);
@@ -865,8 +860,7 @@ endclass
 class ldw_test_commit_stalled extends ldw_test_ports;
   function new(ldw_env env);
     super.new(env, "commit_stalled");
-    env.sb.track_epochs = 1'b1;
-    env.epoch_timeout   = 40000;
+    env.epoch_timeout = 40000;
   endfunction
 
   task body();
@@ -1375,7 +1369,7 @@ class ldw_test_reanchor_busy extends ldw_test_ports;
     // The sweep is held by the report stream, then the instrument halts
     env.reports.ready.set(0);
     env.send_now(builder.add(4, 1000, SIDE_BUY, 103, 300, 1, OT_IOC), accepted);
-    env.wait_cycles(env.snapshot_bound + 8);
+    env.wait_cycles(24);
     env.write_instrument(4, STATE_HALTED, SCOPE_PARTICIPANT);
     env.commit(latency);
     reanchor_start(4, 0, 40, ev);
@@ -1633,7 +1627,7 @@ class ldw_test_reset_busy extends ldw_test_ports;
     env.reports.ready.set(0);
     env.deltas.ready.set(0);
     env.send(builder.add(4, 1000, SIDE_BUY, 103, 300, 1, OT_IOC));
-    env.wait_cycles(env.snapshot_bound + 8);
+    env.wait_cycles(24);
     env.write_instrument(4, STATE_HALTED, SCOPE_PARTICIPANT);
     env.commit(latency);
     env.write_reg(REG_REANCHOR_TARGET, 32'h4);
@@ -1681,8 +1675,7 @@ class ldw_test_commit_filters_full extends ldw_test_ports;
 
   function new(ldw_env env);
     super.new(env, "commit_filters_full");
-    env.sb.track_epochs = 1'b1;
-    env.epoch_timeout   = 40000;
+    env.epoch_timeout = 40000;
   endfunction
 
   task body();

@@ -485,7 +485,6 @@ class ldw_test_purge_load_commit extends ldw_test_purge_load;
 
   function new(ldw_env env);
     super.new(env, "purge_load_commit");
-    env.sb.track_epochs = 1'b1;
   endfunction
 
   task write_tables(int round, bit [7:0] target);

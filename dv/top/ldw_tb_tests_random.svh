@@ -275,18 +275,15 @@ class ldw_test_random_all extends ldw_test;
   ldw_stim_context stim;
   backdoor_ram_t   rams               [            $];
 
-  // Messages that may be sequenced on either side of a commit, or beside
-  // a re-anchor, keep off the instruments and the participant it touches
-  int              frozen_first                        = -1;
-  int              frozen_second                       = -1;
-  int              frozen_participant                  = -1;
+  // Messages beside a re-anchor keep off its instrument
+  int              frozen_instrument                   = -1;
 
   // Instrument for the next message, or for the next mass cancel, unless it
   // draws an unknown one
   int              chosen_instrument                   = -1;
   int              closed_instrument                   = -1;
 
-  // Commits land under traffic on the tables they change, with no settle
+  // Commits in a row, half of the phases, and participants that leave
   bit              commit_traffic;
   int              focus_first                         = -1;
   int              focus_second                        = -1;
@@ -301,7 +298,6 @@ class ldw_test_random_all extends ldw_test;
   function new(ldw_env env, string name = "random_all");
     super.new(env, name);
     void'($value$plusargs("messages=%d", messages));
-    if ($test$plusargs("track_epochs")) env.sb.track_epochs = 1'b1;
     instruments = env.instr_count < 8 ? env.instr_count : 8;
     stim        = new(env.model, env.builder, instruments);
   endfunction
@@ -316,9 +312,7 @@ class ldw_test_random_all extends ldw_test;
   task send_item(ldw_msg_item item);
     closed_instrument = $urandom_range(1) ? pick_instrument(STATE_CLOSED) : -1;
     if (!item.randomize() with {
-          instrument != frozen_first;
-          instrument != frozen_second;
-          participant != frozen_participant;
+          instrument != frozen_instrument;
           chosen_instrument < 0 || fault == FAULT_INSTRUMENT || instrument == chosen_instrument;
           msg_type != MSG_MASS_CANCEL || closed_instrument < 0 || fault == FAULT_INSTRUMENT ||
           instrument == closed_instrument;
@@ -357,44 +351,42 @@ class ldw_test_random_all extends ldw_test;
     env.commit(latency);
   endtask
 
-  // Traffic goes on during the commit, off the tables that change. The
-  // messages queued before the freeze are taken first, so none of them can
-  // fall in the window.
-  task commit_tables(ldw_stim_tables tables, int unsigned count);
-    bit committing = 1'b1;
-    int latency;
-
-    // Nothing on a changing table may be near the commit here
-    env.settle();
-    while (env.commits.size() > 0) @(posedge env.ctrl.clk);
+  // Shadow writes for one commit, and traffic aimed at what they change
+  task write_tables(ldw_stim_tables tables, bit participant_valid);
     env.write_instrument(tables.first, tables.first_state, tables.first_scope);
     env.write_instrument(tables.second, tables.second_state, tables.second_scope);
     if (tables.participant_change)
-      env.write_participant(int'(tables.participant), 1'b1, tables.policy);
-    frozen_first       = tables.first;
-    frozen_second      = tables.second;
-    frozen_participant = tables.participant_change ? int'(tables.participant) : -1;
-    wait_ingress_idle();
+      env.write_participant(int'(tables.participant), participant_valid, tables.policy);
+    focus_first       = tables.first;
+    focus_second      = tables.second;
+    focus_participant = tables.participant_change ? int'(tables.participant) : -1;
+  endtask
+
+  function void unfocus();
+    focus_first       = -1;
+    focus_second      = -1;
+    focus_participant = -1;
+  endfunction
+
+  // One commit, written at a random point of the traffic on its tables
+  task commit_tables(ldw_stim_tables tables, int unsigned count);
+    bit committing = 1'b1;
+    write_tables(tables, 1'b1);
     fork
       begin
-        env.wait_cycles(env.snapshot_bound + 1);
+        int latency;
+        env.wait_cycles($urandom_range(4 * count));
         env.commit(latency);
         if (latency > 64) env.error($sformatf("commit latency %0d cycles is above 64", latency));
+        traffic_commits++;
         committing = 1'b0;
       end
       begin
-        for (int n = 0; n < int'(count) && committing; n++) send_item(create_item());
-        while (committing) @(posedge env.ctrl.clk);
+        for (int n = 0; n < int'(count) || committing; n++) send_focus_item();
       end
     join
-    unfreeze();
+    unfocus();
   endtask
-
-  function void unfreeze();
-    frozen_first       = -1;
-    frozen_second      = -1;
-    frozen_participant = -1;
-  endfunction
 
   task random_commit(int unsigned count);
     ldw_stim_tables tables = new(instruments, stim.participants);
@@ -419,14 +411,7 @@ class ldw_test_random_all extends ldw_test;
           ldw_stim_tables_traffic tables = new(instruments, stim.participants);
           int                     latency;
           if (!tables.randomize()) env.error("table randomization failed");
-          env.write_instrument(tables.first, tables.first_state, tables.first_scope);
-          env.write_instrument(tables.second, tables.second_state, tables.second_scope);
-          if (tables.participant_change)
-            env.write_participant(int'(tables.participant), tables.participant_valid,
-                                  tables.policy);
-          focus_first       = tables.first;
-          focus_second      = tables.second;
-          focus_participant = tables.participant_change ? int'(tables.participant) : -1;
+          write_tables(tables, tables.participant_valid);
           env.wait_cycles(round == 0 ? $urandom_range(4 * count) : $urandom_range(48));
           env.commit(latency);
           if (latency > 64) env.error($sformatf("commit latency %0d cycles is above 64", latency));
@@ -438,9 +423,7 @@ class ldw_test_random_all extends ldw_test;
         for (int n = 0; n < int'(count) || committing; n++) send_focus_item();
       end
     join
-    focus_first       = -1;
-    focus_second      = -1;
-    focus_participant = -1;
+    unfocus();
   endtask
 
   task send_focus_item();
@@ -477,7 +460,7 @@ class ldw_test_random_all extends ldw_test;
       commit_tables(halt, phase.messages / 2);
       env.wait_cycles(env.lag + 1);
     end
-    frozen_first = target;
+    frozen_instrument = target;
     wait_ingress_idle();
     fork
       begin
@@ -487,7 +470,7 @@ class ldw_test_random_all extends ldw_test;
       end
       traffic(phase.messages / 2);
     join
-    unfreeze();
+    frozen_instrument = -1;
   endtask
 
   task random_flip(ldw_stim_phase phase);
@@ -506,7 +489,7 @@ class ldw_test_random_all extends ldw_test;
   function int pick_instrument(bit [1:0] state);
     int candidates[$];
     for (int i = 0; i < int'(instruments); i++) begin
-      if (i == frozen_first || i == frozen_second) continue;
+      if (i == frozen_instrument) continue;
       if (env.model.effective_state(i) == state) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
@@ -615,21 +598,19 @@ class ldw_test_random_all extends ldw_test;
              reanchor_results[REANCHOR_OUT_OF_BAND]);
     $display("%0d messages sent, %0d words flipped, %0d STP meetings sampled", sent,
              env.flip_words, env.stim_cover.stp_samples);
-    if (!commit_traffic) return;
     $display(
         "%0d commits under traffic, %0d messages on changed tables ran before one and %0d after",
         traffic_commits, env.decided_old, env.decided_new);
-    if (env.decided_old == 0 || env.decided_new == 0)
-      env.error("no commit window held messages on changed tables on both sides");
+    if (commit_traffic && (env.decided_old == 0 || env.decided_new == 0))
+      env.error("no commit held messages on changed tables on both sides");
   endtask
 endclass
 
 class ldw_test_commit_traffic extends ldw_test_random_all;
   function new(ldw_env env);
     super.new(env, "random_commit_traffic");
-    commit_traffic      = 1'b1;
-    env.sb.track_epochs = 1'b1;
-    messages            = 700;
+    commit_traffic = 1'b1;
+    messages       = 700;
     void'($value$plusargs("messages=%d", messages));
   endfunction
 endclass
@@ -705,7 +686,6 @@ class ldw_test_commit_boundary extends ldw_test;
 
   function new(ldw_env env);
     super.new(env, "commit_boundary");
-    env.sb.track_epochs = 1'b1;
   endfunction
 
   // Each set turns the crossing buy below into another outcome: a trade, an

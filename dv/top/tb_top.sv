@@ -247,6 +247,7 @@ module tb_top #(
     if (test == null) test = make_delete_load_test(test_name, env);
     if (test == null) test = make_free_order_test(test_name, env);
     if (test == null) test = make_reanchor_order_test(test_name, env);
+    if (test == null) test = make_commit_order_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

@@ -161,3 +161,9 @@ REANCHOR_ORDER_TESTS := reanchor_order_offsets reanchor_order_rejects reanchor_o
 TESTS += $(REANCHOR_ORDER_TESTS:%=top_%)
 $(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(REANCHOR_ORDER_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Commits written around a re-anchor GO, with messages held in the ingress
+COMMIT_ORDER_TESTS := commit_order_open commit_order_close commit_order_before commit_order_waiting
+TESTS += $(COMMIT_ORDER_TESTS:%=top_%)
+$(foreach t,$(COMMIT_ORDER_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(COMMIT_ORDER_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
