@@ -55,6 +55,10 @@ class ldw_env;
   ldw_commit_window             commits          [$];
   bit                           commit_pending;
 
+  // Outcomes in model order, for a test that counts them
+  bit                           keep_outcomes;
+  ldw_outcome                   outcomes         [$];
+
   // A message that reads the tables waits for the block's first sequenced
   // record of it, whose epoch decides the tables it uses
   longint                       wait_start;
@@ -261,6 +265,7 @@ class ldw_env;
     if (ev.msg.defect != FRAME_OK) o = model.framing(ev.msg, !exact);
     else o = model.process(ev.msg, !exact);
     sb.add_outcome(o);
+    if (keep_outcomes) outcomes.push_back(o);
     if (show_expected) print_outcome(o);
     if (loopback) echo(o);
     return 1'b1;
@@ -636,6 +641,7 @@ class ldw_env;
     deltas.seen.delete();
     ingress.accepted.delete();
     commits.delete();
+    outcomes.delete();
     replaced       = null;
     commit_pending = 1'b0;
     wait_start     = 0;

@@ -112,6 +112,7 @@ virtual class ldw_test_commit_order extends ldw_test_reanchor_order;
     reanchor_finish(ev);
     check_result(ev, expected);
     report("GO, then commit", new_state, held, ev, latency);
+    if (!held) check_latency(latency);
 
     // Behind the commit the new state and the new band hold
     send_probes(3);
@@ -147,6 +148,14 @@ virtual class ldw_test_commit_order extends ldw_test_reanchor_order;
     check_epoch();
     rounds++;
   endtask
+
+  // With nothing held in the ingress the re-anchor is sequenced at once, so
+  // the commit behind it lands within the usual 64 cycles
+  function void check_latency(int latency);
+    if (latency > 64)
+      env.error($sformatf(
+                "commit written after GO with nothing held took %0d cycles, above 64", latency));
+  endfunction
 
   function void report(string order, bit [1:0] new_state, bit held, ldw_event ev, int latency);
     string messages = held ? "messages held" : "nothing held";
@@ -248,8 +257,8 @@ endclass
 
 // The re-anchor is sequenced behind a mass cancel that covers the sells
 // below the new band and then waits for its filter to close. The commit
-// that opens the instrument lands in that wait, and the re-anchor is still
-// applied against the halted state.
+// that opens the instrument must land in that wait, within 64 cycles, and
+// the re-anchor is still applied against the halted state.
 class ldw_test_commit_order_waiting extends ldw_test_commit_order;
   function new(ldw_env env);
     super.new(env, "commit_order_waiting");
@@ -275,6 +284,7 @@ class ldw_test_commit_order_waiting extends ldw_test_commit_order;
     check_result(ev, REANCHOR_APPLIED);
     $display("GO behind a covering mass cancel, then commit: result %0d, commit in %0d cycles",
              ev.result, latency);
+    check_latency(latency);
     send_band_probes();
     env.settle();
     check_epoch();

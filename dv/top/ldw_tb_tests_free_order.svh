@@ -68,8 +68,11 @@ virtual class ldw_test_free_order extends ldw_test;
   longint              done_seen[bit            [ 63:0]];
   longint              tapped_cycle                           = -1;
 
+  // Held streams keep the first record of a message back for longer than
+  // the model's usual wait for its epoch
   function new(ldw_env env, string name);
     super.new(env, name);
+    env.epoch_timeout = 40000;
   endfunction
 
   // Planning
@@ -583,21 +586,23 @@ virtual class ldw_test_free_order extends ldw_test;
     end
   endfunction
 
-  // The model takes at most one message a cycle here, because a message is
-  // four beats long and no test tracks epochs, so every outcome is seen
+  // The model may take several messages in one cycle after waiting for an
+  // epoch, so its outcomes are queued by the environment
   task watch_outcomes();
     ldw_outcome last;
+    env.keep_outcomes = 1'b1;
     forever begin
       @(posedge env.ctrl.clk);
-      if (env.model.out == null || env.model.out == last) continue;
-      last = env.model.out;
-      if (last_index >= 0 && last.index != last_index + 1)
-        env.error(
-            $sformatf(
-            "message #%0d modelled after #%0d, so the counts miss some", last.index, last_index));
-      last_index = last.index;
-      outcomes++;
-      take(last);
+      while (env.outcomes.size() > 0) begin
+        last = env.outcomes.pop_front();
+        if (last_index >= 0 && last.index != last_index + 1)
+          env.error(
+              $sformatf(
+              "message #%0d modelled after #%0d, so the counts miss some", last.index, last_index));
+        last_index = last.index;
+        outcomes++;
+        take(last);
+      end
     end
   endtask
 
