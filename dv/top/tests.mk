@@ -173,3 +173,9 @@ $(foreach t,$(PAYLOAD_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
 TESTS += top_level_age
 top_level_age_TB := tb_ldw_top
 top_level_age_ARGS := +seed=1 +test=level_age
+
+# Commits written around a re-anchor GO, with messages held in the ingress
+COMMIT_ORDER_TESTS := commit_order_open commit_order_close commit_order_before commit_order_waiting
+TESTS += $(COMMIT_ORDER_TESTS:%=top_%)
+$(foreach t,$(COMMIT_ORDER_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(COMMIT_ORDER_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
