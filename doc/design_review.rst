@@ -1307,3 +1307,150 @@ ingress unit tests. ``top_reanchor_behind_ingress`` failed as described in row
 53 until its poll limit was raised, and then passed. ``make lint-verilator`` and ``make lint-slang`` pass, and the changed RTL
 and testbench files pass the format check. ``make elab``, the other top-level
 tests, the mutants, formal, synthesis and layout were not run for this review.
+
+Commit order, payload check bits, level age and hold budget review
+------------------------------------------------------------------
+
+Four changes were reviewed from their plans and the requirements, with no RTL
+read: a commit written after a re-anchor ``GO`` lands after the re-anchor, the
+dispatch payload store gets SECDED, the level server's issue stage gets an age
+hold, and the port hold budgets are timed against the clock at a reference
+flop. The review ran while the RTL was being written, so its findings were
+fixed in that RTL before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - cfg releases a commit written after ``GO`` only once the re-anchor has
+       issued. A re-anchor that is sequenced and then waits for two open
+       filters holds the commit for about 3,000 cycles, and the epoch change
+       reaches every instrument that late, against 64 cycles.
+     - High
+     - Dispatch sends cfg a registered pulse (``reanchor.sequenced``) in the
+       cycle after the command takes its snapshot, and cfg releases the
+       parked commit on it or at the result.
+     - ``cfg_commit_sequenced``, ``top_commit_order_waiting``
+   * - 56
+     - A ``FAULT_HALT`` clear written after ``GO`` takes effect at once. The
+       re-anchor of an instrument that software is reopening after a fault
+       then sees it open and is refused.
+     - Low
+     - The specification (Band re-anchor) says that only commits are ordered
+       behind a re-anchor, so software waits for ``DONE`` before it clears
+       the fault halt.
+     - No test, because the rule binds software
+   * - 57
+     - Both words of a payload slot are damaged. The re-anchor flag read from
+       either copy can be wrong, so a re-anchor ends as a message and
+       ``BUSY`` never clears, or an add ends as a re-anchor.
+     - Medium
+     - Each slot keeps its re-anchor flag and message type in flops, and the
+       specification says what a slot with both words damaged gives.
+     - ``dispatch_ecc_both_words``
+   * - 58
+     - A corrected error in one payload word and an uncorrectable one in the
+       other give one event. A model written from "every error is counted"
+       expects two.
+     - Low
+     - The specification states one event per slot read, of the worse kind,
+       counted once.
+     - ``dispatch_ecc_add``, ``dispatch_ecc_corrected``,
+       ``top_payload_corrected`` (one word at a time). The mixed pattern is
+       not tested at the top level
+   * - 59
+     - The walk's per-level time in simulation (80 cycles) was summed from the
+       old answer window. With answers near 56 and 59 cycles a long sweep
+       fails ``a_response_time`` on legal behaviour, and the walk proof's
+       limit and depth no longer fit.
+     - Medium
+     - See the level age rows of the README's known issues and the walk and
+       level proofs of ``make formal``
+     - ``make formal`` (``ldw_walk``, ``ldw_level``)
+   * - 60
+     - Hold timed against a reference flop assumes balanced partition roots,
+       while setup stays timed from each partition's clock port. A path from
+       a shallow partition into a deep one then passes both sign-offs and
+       still misses setup by the difference of the two insertions.
+     - High
+     - The change was withdrawn, and the hold budgets are timed from the
+       clock port again. Timing setup against the reference as well needs
+       another form for the pass-through and bucket limits, because OpenSTA
+       adds the reference insertion to an input delay but not to the required
+       time of a path delay (see the README's known issues).
+     - ``make pnr-recheck PART=update_start`` on a layout made under the
+       withdrawn budgets: -58.1 ps of hold at the slow corner under the
+       current SDC
+   * - 61
+     - The minimum delays were given against the falling edge at the
+       reference flop, whose insertion can differ from the rising edge's that
+       the flops capture on.
+     - Medium
+     - Withdrawn with row 60
+     - None needed
+
+Shared-word fault review
+------------------------
+
+One reviewer read the requirements and the rule that a word which can hold
+state of several instruments halts every instrument, with the age rule for the
+level server. These findings are in the plan. The RTL of rows 62 to 66 is not
+built yet, so they stand in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 62
+     - A lookup meets a damaged hash set and leaves it. The recovery's level
+       delete faults on the set and leaves a ghost best price, and an empty
+       damaged set faults every later add that hashes to it.
+     - High
+     - Any operation that reads a set that does not decode writes it back
+       empty, and a delete whose only bad word is its set is carried out.
+     - Not built. A top-level test of a damaged set holding levels of two
+       instruments, met first by a lookup
+   * - 63
+     - A free level record takes a double-bit flip. The scan cannot tell its
+       owner or whether it is free, and pushes it onto the free stack twice.
+     - High
+     - Valid bit, instrument, side and price form a codeword of their own. A
+       record whose identity is lost halts every instrument, is counted and
+       stays off the free stack until a block reset.
+     - Not built. A top-level test with a flip in a free record and in a live
+       record's identity, then recovery and a burst of creates
+   * - 64
+     - An order cut off behind a damaged link keeps its order-ID entry, which
+       kicks carry past the recovery's search while other instruments trade,
+       and a late cancel acts on a reused level record.
+     - High
+     - The removal of a recovered instrument's order-ID entries also finds
+       entries that kicks and stash moves carry behind it.
+     - Not built. ``top_damage_link_cut`` and ``top_damage_attr_valid`` stand
+       in the known failures
+   * - 65
+     - One shared-word error halts all 256 instruments, and 256 mass cancels
+       take a pool circle each.
+     - High
+     - One mass-cancel scope takes every fault-halted instrument in one pass,
+       and a cut free list is counted and halts nothing.
+     - Not built
+   * - 66
+     - A damaged payload of a queued message cannot name its order, and a
+       damaged re-anchor never sets ``DONE``.
+     - High
+     - Kind, order ID, sequence number and the re-anchor flag survive a
+       damaged payload, and a damaged re-anchor ends with result 4.
+     - ``dispatch_ecc_*``, ``top_payload_add``, ``top_payload_cancel``,
+       ``top_payload_corrected``, ``top_payload_reanchor``
