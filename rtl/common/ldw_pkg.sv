@@ -349,6 +349,13 @@ package ldw_pkg;
     logic [LEVEL_TOTAL_W-1:0] total_quantity;
   } level_rec_t;
 
+  // Bucket chain of a level, freed once the level's delete is answered OK
+  typedef struct packed {
+    bucket_t                  head;
+    bucket_t                  tail;
+    logic [CHAIN_COUNT_W-1:0] count;
+  } chain_t;
+
 
   // RAM identifiers in ECC events and the error log
   typedef enum logic [RAM_ID_W-1:0] {

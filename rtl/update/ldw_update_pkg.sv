@@ -82,13 +82,6 @@ package ldw_update_pkg;
     logic [CHAIN_COUNT_W-1:0] count;
   } bucket_cmd_t;
 
-  // Bucket chain of a level being deleted, freed once the delete is answered OK
-  typedef struct packed {
-    bucket_t                  head;
-    bucket_t                  tail;
-    logic [CHAIN_COUNT_W-1:0] count;
-  } chain_t;
-
   // Everything one phase of a context asks for
   typedef struct packed {
     logic             oid_valid;

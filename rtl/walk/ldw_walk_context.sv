@@ -109,7 +109,7 @@ module ldw_walk_context
   walk_bucket_op_t                                emit_op;
   logic                                           emit_free_valid;
   logic                                           emit_free_ready;
-  walk_chain_t                                    emit_free_chain;
+  chain_t                                         emit_free_chain;
   logic                                           emit_lvl_valid;
   logic                                           emit_lvl_ready;
   walk_level_write_t                              emit_lvl_req;
@@ -119,7 +119,7 @@ module ldw_walk_context
 
   // Chain frees held for their level's delete answer. The pointers carry a
   // wrap bit above the index.
-  walk_chain_t                                    hold_chain        [HOLD_DEPTH];
+  chain_t                                         hold_chain        [HOLD_DEPTH];
   logic              [            HOLD_DEPTH-1:0] hold_ok;
   logic              [            HOLD_INDEX_W:0] hold_write;
   logic              [            HOLD_INDEX_W:0] hold_answer;
@@ -441,7 +441,7 @@ module ldw_walk_context
   assign release_fire = release_valid && (!release_push || op_in_ready);
 
   always_comb begin
-    walk_chain_t chain;
+    chain_t chain;
     chain = hold_chain[hold_release[HOLD_INDEX_W-1:0]];
     release_op = '0;
     release_op.free = 1'b1;

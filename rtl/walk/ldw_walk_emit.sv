@@ -32,7 +32,7 @@ module ldw_walk_emit
     output walk_bucket_op_t   op,
     output logic              free_valid,
     input  logic              free_ready,
-    output walk_chain_t       free_chain,
+    output chain_t            free_chain,
     output logic              lvl_valid,
     input  logic              lvl_ready,
     output walk_level_write_t lvl_req,

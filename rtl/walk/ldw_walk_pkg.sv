@@ -98,13 +98,6 @@ package ldw_walk_pkg;
     logic [CHAIN_COUNT_W-1:0]      count;
   } walk_bucket_op_t;
 
-  // Chain of an emptied level, freed once the level's delete is answered
-  typedef struct packed {
-    bucket_t                  head;
-    bucket_t                  tail;
-    logic [CHAIN_COUNT_W-1:0] count;
-  } walk_chain_t;
-
   // Level write or delete, expanded with the command's fields at the port
   typedef struct packed {
     logic        remove;
