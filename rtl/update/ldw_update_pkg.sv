@@ -218,6 +218,12 @@ package ldw_update_pkg;
     logic        emptied;
   } removal_t;
 
+  // Bucket request of a new order, and whether it opens a new bucket
+  typedef struct packed {
+    bucket_cmd_t bkt;
+    logic        alloc;
+  } placement_t;
+
   // Rest at a level, or create the level first
   typedef struct packed {
     logic        bkt_valid;
@@ -392,37 +398,40 @@ package ldw_update_pkg;
   endfunction
 
   // New order into a slot of the tail (BKT_INSERT) or of a fresh bucket (BKT_ALLOC)
-  function automatic bucket_cmd_t place_request(instr_t instrument, level_t level,
-                                                level_rec_t record, logic level_exists,
-                                                slot_attr_t attr, qty_t quantity);
-    bucket_cmd_t req;
-    logic        has_chain;
+  function automatic placement_t place_request(instr_t instrument, level_t level,
+                                               level_rec_t record, logic level_exists,
+                                               slot_attr_t attr, qty_t quantity);
+    placement_t placement;
+    logic       has_chain;
     has_chain = level_exists && (record.bucket_count != '0);
-    if (has_chain && (record.tail_free != '0)) begin
-      req = bucket_request(BKT_INSERT, instrument, record.tail);
-      req.slot = first_free(record.tail_free);
+    placement.alloc = !has_chain || (record.tail_free == '0);
+    if (placement.alloc) begin
+      placement.bkt = bucket_request(BKT_ALLOC, instrument, '0);
+      placement.bkt.prev_valid = has_chain;
+      placement.bkt.prev = record.tail;
     end else begin
-      req = bucket_request(BKT_ALLOC, instrument, '0);
-      req.prev_valid = has_chain;
-      req.prev = record.tail;
+      placement.bkt = bucket_request(BKT_INSERT, instrument, record.tail);
+      placement.bkt.slot = first_free(record.tail_free);
     end
-    req.level = level;
-    req.attr = attr;
-    req.status.valid = 1'b1;
-    req.status.quantity = quantity;
-    return req;
+    placement.bkt.level = level;
+    placement.bkt.attr = attr;
+    placement.bkt.status.valid = 1'b1;
+    placement.bkt.status.quantity = quantity;
+    return placement;
   endfunction
 
   // The order rests at the level it found, or the level is created first
   function automatic rest_t rest_step(logic found, level_t level, level_rec_t record,
                                       instr_t instrument, side_e side, price_t price,
                                       slot_attr_t attr, qty_t quantity);
-    rest_t rest;
+    rest_t      rest;
+    placement_t placement;
     rest = '0;
     if (found) begin
+      placement = place_request(instrument, level, record, 1'b1, attr, quantity);
       rest.bkt_valid = 1'b1;
-      rest.bkt = place_request(instrument, level, record, 1'b1, attr, quantity);
-      rest.alloc = (record.bucket_count == '0) || (record.tail_free == '0);
+      rest.bkt = placement.bkt;
+      rest.alloc = placement.alloc;
       rest.state = ST_REST_PLACE;
     end else begin
       rest.lvl_valid = 1'b1;

@@ -31,9 +31,11 @@ module ldw_update_rest
     level_rec_t merged;
     handle_t new_handle;
     record_t record;
+    placement_t placement;
 
     old_removal = '0;
     rest = '0;
+    placement = '0;
     placed = '0;
     merged = '0;
     new_handle = '0;
@@ -67,12 +69,13 @@ module ldw_update_rest
 
       ST_REST_CREATE: begin
         if (kept.first.status == LVL_OK) begin
+          placement = place_request(tok.msg.instrument, kept.first.level, '0, 1'b0, order_attr,
+                                    order.quantity);
           next.created = 1'b1;
           next.own_level = kept.first.level;
-          next.placed_alloc = 1'b1;
+          next.placed_alloc = placement.alloc;
           phase.bkt_valid = 1'b1;
-          phase.bkt = place_request(tok.msg.instrument, kept.first.level, '0, 1'b0, order_attr,
-                                    order.quantity);
+          phase.bkt = placement.bkt;
           state_next = ST_REST_PLACE;
         end else begin
           state_next = ST_FINISH;

@@ -249,7 +249,6 @@ were not run again either.
 | A stricter scoreboard fails two random tests | A scoreboard that carries the exact covered orders each delta leaves and checks the epoch and place of every removal delta (kept on the branch `scoreboard-exact`) passed every top-level test under the z3 stimulus, but under the present Yices stimulus it reports `delta epoch: no reading of the open deltas allows the epoch` for removal deltas in `top_random_commit_traffic_seed2` and `top_random_all_seed3`. Whether the scoreboard or the design is wrong there has not been decided, so main keeps the earlier scoreboard. The same branch fixes the tracked-epoch neighbour check, which never stepped, because the simulator's `prev` and `next` on an associative array return nothing from a key that is not present |
 | The scoreboard accepts a `MASS_CANCEL` record in any epoch from its mass cancel's to the latest | The record table gives the epoch of the message that produced the record, which for a removal met by a later message is that message's epoch. The range is looser than that rule |
 | The dispatch payload store has no check bits | The architecture puts SECDED on every RAM word, and dispatch holds the messages that wait for their instrument in a RAM of 16 payloads (a fakeram macro in synthesis) without it, so a flipped bit there changes a message without a trace. Adding it needs an error-log source, a RAM identifier and a way to end the damaged message with `FAULT` in the executor. The specification (Storage errors) names the RAMs that carry SECDED |
-| Two packages define the same chain record | `chain_t` of the executor's package and `walk_chain_t` of the walk's package hold the same head, tail and count, and the executor's rest step repeats the decision of `place_request` whether a new bucket is needed. One record in `ldw_pkg` and one decision would serve both |
 | Verilator 5.052 draws `dist` buckets as hard constraints | A `with` constraint that contradicts a `dist` makes `randomize()` fail, so derived stimulus classes set weights instead (Top-level testbench, Random stimulus) |
 | A release that dispatch passed straight through to the executor would lose a message | Dispatch frees a tag one cycle after its release, so a token for it comes two cycles later at the earliest. Only the checker assertion that a token names an idle context guards this |
 | The bucket and walk proofs need long time limits on a loaded machine | Measured under `taskset -c 0,1` with a load average between 7 and 20, the bucket's bounded check took 704 s and the walk's 591 s, so their limits are 2,400 s and 3,600 s. Beside the tests in the two-core CI runs the walk proof took 1,640 s at 9511cac and 1,047 s at 607969c. Its limit of 3,600 s is 2.2 times the longer of these, less than the three times that the limits are set to |
