@@ -78,6 +78,7 @@ rtl/cfg/ldw_cfg.sv
 rtl/report/ldw_report_merge.sv
 rtl/report/ldw_report.sv
 rtl/update/ldw_update_pkg.sv
+rtl/update/ldw_update_step_pkg.sv
 rtl/update/ldw_update_first.sv
 rtl/update/ldw_update_start.sv
 rtl/update/ldw_update_rest.sv

@@ -7,6 +7,7 @@
 module ldw_update
   import ldw_pkg::*;
   import ldw_update_pkg::*;
+  import ldw_update_step_pkg::*;
 #(
     parameter int QUEUE_DEPTH = 2,
     parameter int FREE_DEPTH  = 4

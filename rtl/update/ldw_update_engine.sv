@@ -5,6 +5,7 @@
 module ldw_update_engine
   import ldw_pkg::*;
   import ldw_update_pkg::*;
+  import ldw_update_step_pkg::*;
 (
     input logic clk,
 

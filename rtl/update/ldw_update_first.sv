@@ -2,6 +2,7 @@
 module ldw_update_first
   import ldw_pkg::*;
   import ldw_update_pkg::*;
+  import ldw_update_step_pkg::*;
 (
     input token_t token,
 

@@ -4,6 +4,7 @@
 module ldw_update_rest
   import ldw_pkg::*;
   import ldw_update_pkg::*;
+  import ldw_update_step_pkg::*;
 (
     input state_e     state,
     input token_t     tok,

@@ -13,6 +13,7 @@ UPDATE_RTL_FILES := \
   rtl/common/ldw_dlt_if.sv \
   rtl/common/ldw_reanchor_if.sv \
   rtl/update/ldw_update_pkg.sv \
+  rtl/update/ldw_update_step_pkg.sv \
   rtl/common/ldw_rr_arbiter.sv \
   rtl/common/ldw_fifo_flop.sv \
   rtl/update/ldw_update_first.sv \
