@@ -84,5 +84,7 @@ rtl/update/ldw_update_start.sv
 rtl/update/ldw_update_rest.sv
 rtl/update/ldw_update_engine.sv
 rtl/update/ldw_update_context.sv
+rtl/update/ldw_update_bucket_port.sv
+rtl/update/ldw_update_walk_port.sv
 rtl/update/ldw_update.sv
 rtl/top/ldw_top.sv

@@ -7,7 +7,6 @@
 module ldw_update
   import ldw_pkg::*;
   import ldw_update_pkg::*;
-  import ldw_update_step_pkg::*;
 #(
     parameter int QUEUE_DEPTH = 2,
     parameter int FREE_DEPTH  = 4
@@ -63,6 +62,8 @@ module ldw_update
   logic             [TAG_COUNT-1:0] ctx_free_valid;
   chain_t           [TAG_COUNT-1:0] ctx_free_chain;
   logic             [TAG_COUNT-1:0] ctx_free_accept;
+  instr_t           [TAG_COUNT-1:0] ctx_instrument;
+  logic             [TAG_COUNT-1:0] ctx_bkt_wait;
 
   logic             [TAG_COUNT-1:0] ctx_walk_request;
   logic             [TAG_COUNT-1:0] ctx_walk_grant;
@@ -348,141 +349,29 @@ module ldw_update
   assign level.rsp_ready = 1'b1;
   assign ctx_lvl_accept = level.req_ready ? lvl_onehot : '0;
 
-  // Pending frees. A chain whose delete was answered OK waits here for the
-  // bucket port, so its context can move on at once.
-  typedef struct packed {
-    tag_t   tag;
-    instr_t instrument;
-    chain_t chain;
-  } free_entry_t;
+  // Pending frees and bucket port
+  for (genvar t = 0; t < TAG_COUNT; t++) begin : g_bucket_port
+    assign ctx_instrument[t] = ctx_tok[t].msg.instrument;
+    assign ctx_bkt_wait[t]   = ctx_pending[t].bkt_wait;
+  end
 
-  logic                                   free_push_valid;
-  tag_t                                   free_push_tag;
-  logic        [           TAG_COUNT-1:0] free_push_onehot;
-  logic                                   free_room;
-  logic                                   free_head_valid;
-  free_entry_t                            free_head;
-  logic                                   free_issue;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(FREE_DEPTH+1)-1:0] free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // A chain free waits until its phase's own bucket write has left the
-  // context. Otherwise a write held back by a busy store can reach a bucket
-  // that the free has already returned, because bkt_wait only covers requests
-  // that are at the store.
-  ldw_rr_arbiter #(
-      .COUNT(TAG_COUNT)
-  ) u_free_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (ctx_free_valid & ~ctx_bkt_valid),
-      .accept      (free_push_valid && free_room),
-      .grant_valid (free_push_valid),
-      .grant_index (free_push_tag),
-      .grant_onehot(free_push_onehot)
+  ldw_update_bucket_port #(
+      .FREE_DEPTH(FREE_DEPTH)
+  ) u_bucket_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bucket         (bucket),
+      .ctx_free_valid (ctx_free_valid),
+      .ctx_free_chain (ctx_free_chain),
+      .ctx_instrument (ctx_instrument),
+      .ctx_free_accept(ctx_free_accept),
+      .ctx_bkt_valid  (ctx_bkt_valid),
+      .ctx_bkt_cmd    (ctx_bkt_cmd),
+      .ctx_bkt_wait   (ctx_bkt_wait),
+      .ctx_bkt_accept (ctx_bkt_accept),
+      .free_busy      (free_busy),
+      .free_tag       (free_tag)
   );
-
-  assign ctx_free_accept = free_room ? free_push_onehot : '0;
-
-  ldw_fifo_flop #(
-      .WIDTH($bits(free_entry_t)),
-      .DEPTH(FREE_DEPTH)
-  ) u_free_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(free_push_valid),
-      .s_ready(free_room),
-      .s_data({
-        free_push_tag, ctx_tok[free_push_tag].msg.instrument, ctx_free_chain[free_push_tag]
-      }),
-      .m_valid(free_head_valid),
-      .m_ready(free_issue),
-      .m_data(free_head),
-      .count(free_count)
-  );
-
-  // Bucket port. The winner goes through a register slice, so the server's
-  // access mux and pending table start from a flop. A pending free goes
-  // first, but only while no request of its tag is at the store, and one at
-  // a time, so its answer is the only one on that tag and can be dropped.
-  logic                        bkt_grant_valid;
-  tag_t                        bkt_grant;
-  logic        [TAG_COUNT-1:0] bkt_onehot;
-  logic                        bkt_context_go;
-  logic                        bkt_slice_open;
-  logic                        bkt_slice_valid;
-  tag_t                        bkt_slice_tag;
-  bucket_cmd_t                 bkt_slice_cmd;
-  bucket_cmd_t                 free_cmd;
-  logic                        free_answer;
-
-  assign bkt_slice_open = !bkt_slice_valid || bucket.req_ready;
-  assign free_issue = bkt_slice_open && free_head_valid && !free_busy
-      && !ctx_pending[free_head.tag].bkt_wait;
-
-  // A request on the tag of the free in flight waits for the free's answer
-  assign bkt_context_go = bkt_slice_open && !free_issue
-      && !(free_busy && bkt_grant_valid && (bkt_grant == free_tag));
-
-  ldw_rr_arbiter #(
-      .COUNT(TAG_COUNT)
-  ) u_bucket_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (ctx_bkt_valid),
-      .accept      (bkt_grant_valid && bkt_context_go),
-      .grant_valid (bkt_grant_valid),
-      .grant_index (bkt_grant),
-      .grant_onehot(bkt_onehot)
-  );
-
-  assign ctx_bkt_accept = bkt_context_go ? bkt_onehot : '0;
-
-  always_comb begin
-    free_cmd = bucket_request(BKT_FREE_CHAIN, free_head.instrument, free_head.chain.head);
-    free_cmd.tail = free_head.chain.tail;
-    free_cmd.count = free_head.chain.count;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bkt_slice_valid <= 1'b0;
-    end else if (bkt_slice_open) begin
-      bkt_slice_valid <= (bkt_grant_valid && bkt_context_go) || free_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (free_issue) begin
-      bkt_slice_tag <= free_head.tag;
-      bkt_slice_cmd <= free_cmd;
-    end else if (bkt_grant_valid && bkt_context_go) begin
-      bkt_slice_tag <= bkt_grant;
-      bkt_slice_cmd <= ctx_bkt_cmd[bkt_grant];
-    end
-  end
-
-  assign free_answer = bucket.rsp_valid && free_busy && (bucket.rsp.tag == free_tag);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_busy <= 1'b0;
-    end else if (free_issue) begin
-      free_busy <= 1'b1;
-    end else if (free_answer) begin
-      free_busy <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (free_issue) free_tag <= free_head.tag;
-  end
-
-  assign bucket.req_valid = bkt_slice_valid;
-  assign bucket.req = bucket_wide(bkt_slice_cmd, bkt_slice_tag);
-  assign bucket.rsp_ready = 1'b1;
 
   // Record queue
   typedef struct packed {
@@ -599,76 +488,18 @@ module ldw_update
   assign token.release_valid = release_grant_valid;
   assign token.release_tag   = release_grant;
 
-  // Walk ports. A granted context is bound to one walk port until its
-  // response returns, and the command is built as the port is bound.
-  logic                       walk_grant_valid;
-  tag_t                       walk_grant;
-  logic      [ TAG_COUNT-1:0] walk_onehot;
-  logic                       walk_assign;
-  logic                       walk_to_second;
-  logic      [WALK_COUNT-1:0] walk_busy;
-  logic      [WALK_COUNT-1:0] walk_pending;
-  tag_t      [WALK_COUNT-1:0] walk_owner;
-  walk_cmd_t [WALK_COUNT-1:0] walk_cmd;
-  logic      [WALK_COUNT-1:0] walk_cmd_taken;
-  logic      [WALK_COUNT-1:0] walk_rsp_taken;
-
-  ldw_rr_arbiter #(
-      .COUNT(TAG_COUNT)
-  ) u_walk_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (ctx_walk_request),
-      .accept      (walk_assign),
-      .grant_valid (walk_grant_valid),
-      .grant_index (walk_grant),
-      .grant_onehot(walk_onehot)
+  // Walk ports
+  ldw_update_walk_port u_walk_port (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .walk0             (walk0),
+      .walk1             (walk1),
+      .ctx_walk_request  (ctx_walk_request),
+      .ctx_tok           (ctx_tok),
+      .ctx_order         (ctx_order),
+      .ctx_walk_grant    (ctx_walk_grant),
+      .ctx_walk_rsp_valid(ctx_walk_rsp_valid),
+      .ctx_walk_rsp      (ctx_walk_rsp)
   );
-
-  assign walk_assign = walk_grant_valid && (walk_busy != '1);
-  assign walk_to_second = walk_busy[0];
-  assign ctx_walk_grant = walk_assign ? walk_onehot : '0;
-
-  assign walk0.cmd_valid = walk_pending[0];
-  assign walk0.cmd = walk_cmd[0];
-  assign walk0.rsp_ready = 1'b1;
-  assign walk1.cmd_valid = walk_pending[1];
-  assign walk1.cmd = walk_cmd[1];
-  assign walk1.rsp_ready = 1'b1;
-
-  assign walk_cmd_taken = {walk1.cmd_valid && walk1.cmd_ready, walk0.cmd_valid && walk0.cmd_ready};
-  assign walk_rsp_taken = {walk1.rsp_valid && walk_busy[1], walk0.rsp_valid && walk_busy[0]};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_busy <= '0;
-      walk_pending <= '0;
-      walk_owner <= '0;
-    end else begin
-      for (int w = 0; w < WALK_COUNT; w++) begin
-        if (walk_cmd_taken[w]) walk_pending[w] <= 1'b0;
-        if (walk_rsp_taken[w]) walk_busy[w] <= 1'b0;
-      end
-      if (walk_assign) begin
-        walk_busy[walk_to_second] <= 1'b1;
-        walk_pending[walk_to_second] <= 1'b1;
-        walk_owner[walk_to_second] <= walk_grant;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_assign) begin
-      walk_cmd[walk_to_second] <=
-          walk_command(walk_grant, ctx_tok[walk_grant], ctx_order[walk_grant]);
-    end
-  end
-
-  for (genvar t = 0; t < TAG_COUNT; t++) begin : g_walk_return
-    assign ctx_walk_rsp_valid[t] = (walk_rsp_taken[0] && walk_owner[0] == TAG_W'(t))
-        || (walk_rsp_taken[1] && walk_owner[1] == TAG_W'(t));
-    assign ctx_walk_rsp[t] = (walk_rsp_taken[1] && walk_owner[1] == TAG_W'(t))
-        ? walk1.rsp : walk0.rsp;
-  end
 
 endmodule

@@ -287,9 +287,9 @@ bind ldw_update ldw_update_checker u_update_checker (
     .ctx_port_event (ctx_oid_accept | ctx_lvl_accept | ctx_bkt_accept | ctx_free_accept | ctx_rec_accept
         | ctx_dlt_accept | ctx_reanchor_accept | ctx_walk_grant | ctx_oid_rsp_valid
         | ctx_lvl_rsp_valid | ctx_bkt_rsp_valid | ctx_walk_rsp_valid),
-    .bkt_slice_valid(bkt_slice_valid),
-    .bkt_slice_tag(bkt_slice_tag),
-    .bkt_slice_op(bkt_slice_cmd.op),
+    .bkt_slice_valid(u_bucket_port.bkt_slice_valid),
+    .bkt_slice_tag(u_bucket_port.bkt_slice_tag),
+    .bkt_slice_op(u_bucket_port.bkt_slice_cmd.op),
     .free_busy(free_busy),
     .free_tag(free_tag),
     .start_rec_valid(start_rec_valid),
@@ -332,6 +332,6 @@ bind ldw_update ldw_update_checker u_update_checker (
     .walk1_cmd(walk1.cmd),
     .walk1_rsp_valid(walk1.rsp_valid),
     .walk1_rsp_tag(walk1.rsp.tag),
-    .walk_busy(walk_busy),
-    .walk_owner(walk_owner)
+    .walk_busy(u_walk_port.walk_busy),
+    .walk_owner(u_walk_port.walk_owner)
 );

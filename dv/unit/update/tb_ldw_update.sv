@@ -87,8 +87,9 @@ module tb_ldw_update;
       for (int t = 0; t < TAG_COUNT; t++) begin
         $display("context %0d state %0d settled %b", t, dut.ctx_state[t], dut.ctx_settled[t]);
       end
-      $display("walk busy %b pending %b owner %0d %0d", dut.walk_busy, dut.walk_pending,
-               dut.walk_owner[0], dut.walk_owner[1]);
+      $display("walk busy %b pending %b owner %0d %0d", dut.u_walk_port.walk_busy,
+               dut.u_walk_port.walk_pending, dut.u_walk_port.walk_owner[0],
+               dut.u_walk_port.walk_owner[1]);
       $finish;
     end
   end
@@ -140,10 +141,11 @@ module tb_ldw_update;
   // The DUT's slice content after this edge, so the registered ready can
   // be low in the first cycle the write sits there
   function automatic logic slice_next_write();
-    if (!dut.bkt_slice_open) return dut.bkt_slice_valid && dut.bkt_slice_cmd.op == BKT_WRITE;
-    if (dut.free_issue) return 1'b0;
-    return dut.bkt_grant_valid && dut.bkt_context_go
-        && dut.ctx_bkt_cmd[dut.bkt_grant].op == BKT_WRITE;
+    if (!dut.u_bucket_port.bkt_slice_open)
+      return dut.u_bucket_port.bkt_slice_valid && dut.u_bucket_port.bkt_slice_cmd.op == BKT_WRITE;
+    if (dut.u_bucket_port.free_issue) return 1'b0;
+    return dut.u_bucket_port.bkt_grant_valid && dut.u_bucket_port.bkt_context_go
+        && dut.ctx_bkt_cmd[dut.u_bucket_port.bkt_grant].op == BKT_WRITE;
   endfunction
 
   function automatic logic write_held();
@@ -2002,7 +2004,7 @@ module tb_ldw_update;
     write_hold_armed = 1'b0;
     reset_leave();
     repeat (40) @(posedge clk);
-    if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
+    if (dut.u_bucket_port.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
       $display("ERROR frees survived the reset");
       errors++;
     end
@@ -2076,9 +2078,11 @@ module tb_ldw_update;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.free_push_valid && !dut.free_room) queue_full_waits++;
-      if (dut.free_count > free_count_peak) free_count_peak = dut.free_count;
-      if (dut.free_busy && dut.bkt_grant_valid && dut.bkt_grant == dut.free_tag) tag_reuse_waits++;
+      if (dut.u_bucket_port.free_push_valid && !dut.u_bucket_port.free_room) queue_full_waits++;
+      if (dut.u_bucket_port.free_count > free_count_peak)
+        free_count_peak = dut.u_bucket_port.free_count;
+      if (dut.free_busy && dut.u_bucket_port.bkt_grant_valid && dut.u_bucket_port.bkt_grant == dut.free_tag)
+        tag_reuse_waits++;
       if (dut.free_busy && dut.ctx_bkt_valid[dut.free_tag]) same_tag_waits++;
     end
   end
@@ -2173,7 +2177,7 @@ module tb_ldw_update;
         errors++;
       end
     end
-    if (dut.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
+    if (dut.u_bucket_port.free_count != 0 || dut.ctx_free_valid != '0 || dut.free_busy) begin
       $display("ERROR frees still pending in the executor at the end");
       errors++;
     end
@@ -2840,9 +2844,9 @@ module tb_ldw_update;
     if (free_reset) begin
       held_delete_burst(7, 1'b1);
       repeat (30) @(posedge clk);
-      if (dut.free_count != 4 || dut.ctx_free_valid == '0) begin
+      if (dut.u_bucket_port.free_count != 4 || dut.ctx_free_valid == '0) begin
         $display("ERROR %0d frees queued before the reset, want 4 and more waiting",
-                 dut.free_count);
+                 dut.u_bucket_port.free_count);
         errors++;
       end
       reset_drops_frees();

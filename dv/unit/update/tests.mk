@@ -21,6 +21,8 @@ UPDATE_RTL_FILES := \
   rtl/update/ldw_update_rest.sv \
   rtl/update/ldw_update_engine.sv \
   rtl/update/ldw_update_context.sv \
+  rtl/update/ldw_update_bucket_port.sv \
+  rtl/update/ldw_update_walk_port.sv \
   rtl/update/ldw_update.sv \
   rtl/update/ldw_update_checker.sv \
   rtl/common/ldw_rr_arbiter_checker.sv
