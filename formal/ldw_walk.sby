@@ -11,7 +11,7 @@ vcd_sim on
 abc bmc3
 
 [script]
-read_slang --top ldw_walk_formal -DSYNTHESIS ldw_pkg.sv ldw_walk_pkg.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_ram_1p.sv ldw_walk_if.sv ldw_bucket_walk_if.sv ldw_level_if.sv ldw_oid_del_if.sv ldw_rec_if.sv ldw_dlt_if.sv ldw_stp.sv ldw_walk_front.sv ldw_walk_fill.sv ldw_walk_emit.sv ldw_walk_context.sv ldw_walk_formal.sv
+read_slang --top ldw_walk_formal -DSYNTHESIS ldw_pkg.sv ldw_walk_pkg.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_ram_1p.sv ldw_walk_if.sv ldw_bucket_walk_if.sv ldw_level_if.sv ldw_oid_del_if.sv ldw_rec_if.sv ldw_dlt_if.sv ldw_stp.sv ldw_walk_front.sv ldw_walk_fill.sv ldw_walk_emit.sv ldw_walk_ports.sv ldw_walk_context.sv ldw_walk_formal.sv
 prep -top ldw_walk_formal
 flatten
 cutpoint ldw_walk_formal/w:u_context.actions
@@ -43,5 +43,6 @@ opt_clean
 ../rtl/walk/ldw_walk_front.sv
 ../rtl/walk/ldw_walk_fill.sv
 ../rtl/walk/ldw_walk_emit.sv
+../rtl/walk/ldw_walk_ports.sv
 ../rtl/walk/ldw_walk_context.sv
 ldw_walk_formal.sv

@@ -40,6 +40,7 @@ rtl/stp/ldw_stp.sv
 rtl/walk/ldw_walk_front.sv
 rtl/walk/ldw_walk_fill.sv
 rtl/walk/ldw_walk_emit.sv
+rtl/walk/ldw_walk_ports.sv
 rtl/walk/ldw_walk_context.sv
 rtl/walk/ldw_walk_share.sv
 rtl/walk/ldw_walk.sv

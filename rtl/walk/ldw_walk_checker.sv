@@ -275,7 +275,7 @@ bind ldw_walk_context ldw_walk_checker #(
     .lvl_ready    (lvl.req_ready),
     .lvl_req      (lvl.req),
     .lvl_rsp_valid(lvl.rsp_valid),
-    .expect_valid (expect_valid),
+    .expect_valid (u_ports.expect_valid),
     .del_valid    (del.valid),
     .del_ready    (del.ready),
     .del_row      (del.row),
