@@ -338,7 +338,8 @@ the server's request word, which costs no logic. The server reads only the
 named slot for an insert and a slot write, and slot 0 for an allocation, and
 only the named status word is enabled for writing. Every bucket operation
 waits for its response, so a tag is never released while its request is in
-the slice.
+the slice. The bucket port and its queue of pending chain frees are in
+``ldw_update_bucket_port``, and the two walk ports in ``ldw_update_walk_port``.
 
 Records and deltas do not wait in the contexts. A step writes its record beat
 into a two-entry record queue and its one or two deltas into one entry of a
@@ -609,7 +610,8 @@ slots 2 and 3, before the consume bits are known and only picks among the
 sums afterwards, so every prefix has at most one adder behind its pick.
 
 The back end sends its records, deletes, deltas and level writes through
-small FIFOs, one per port. An entry carries only what changes from bucket to
+small FIFOs, one per port, which ``ldw_walk_ports`` holds together with the
+held chain frees and the choice of each port's next request. An entry carries only what changes from bucket to
 bucket: a record holds its outcome (trade, mass cancel or STP), the two end
 flags, the resting order ID, one 32-bit value and the quantity, and the level
 price is held once per beat. The command's fields (epoch, instrument,
