@@ -40,6 +40,7 @@ rtl/stp/ldw_stp.sv
 rtl/walk/ldw_walk_front.sv
 rtl/walk/ldw_walk_fill.sv
 rtl/walk/ldw_walk_emit.sv
+rtl/walk/ldw_walk_ports.sv
 rtl/walk/ldw_walk_context.sv
 rtl/walk/ldw_walk_share.sv
 rtl/walk/ldw_walk.sv
@@ -87,10 +88,13 @@ rtl/cfg/ldw_cfg.sv
 rtl/report/ldw_report_merge.sv
 rtl/report/ldw_report.sv
 rtl/update/ldw_update_pkg.sv
+rtl/update/ldw_update_step_pkg.sv
 rtl/update/ldw_update_first.sv
 rtl/update/ldw_update_start.sv
 rtl/update/ldw_update_rest.sv
 rtl/update/ldw_update_engine.sv
 rtl/update/ldw_update_context.sv
+rtl/update/ldw_update_bucket_port.sv
+rtl/update/ldw_update_walk_port.sv
 rtl/update/ldw_update.sv
 rtl/top/ldw_top.sv
