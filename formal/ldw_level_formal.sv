@@ -73,8 +73,6 @@ module ldw_level_formal
   logic [PORT_COUNT-1:0] refused;
   logic [PORT_COUNT-1:0] rsp_valid;
   logic hold;
-  logic [PORT_COUNT-1:0] waited;
-  logic [PORT_COUNT-1:0] others_busy;
 
   assign take = {
     prg_if.req_valid && prg_if.req_ready,
@@ -85,21 +83,6 @@ module ldw_level_formal
   assign pop = rsp_valid & rsp_ready;
   assign refused = rsp_valid & ~rsp_ready;
   assign hold = u_level.ecc_hold;
-
-  // A port's head waits on another port while an operation of that port was
-  // issued in this cycle or is still in the pipeline
-  always_comb begin
-    for (int p = 0; p < PORT_COUNT; p++) begin
-      others_busy[p] = u_level.u_issue.grant != '0 && !u_level.u_issue.grant[p];
-      for (int k = 1; k < LAST_STAGE; k++) begin
-        if (u_level.stages[k].valid && u_level.stages[k].op.port != PORT_W'(p)) begin
-          others_busy[p] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign waited = u_level.u_issue.head_valid & ~u_level.u_issue.grant & others_busy;
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
     logic [COUNT_W-1:0] outstanding;
@@ -128,7 +111,7 @@ module ldw_level_formal
           if (pop[p] && ahead != '0) begin
             ahead <= ahead - 1'b1;
           end
-          if (!hold && !refused[p] && !waited[p] && age != '1) begin
+          if (!hold && !refused[p] && age != '1) begin
             age <= age + 1'b1;
           end
         end else if (take[p] && pick[p]) begin

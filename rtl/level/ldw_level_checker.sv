@@ -49,6 +49,8 @@ module ldw_level_checker
     input logic                                           issue_valid,
     input logic       [  PORT_COUNT-1:0]                  head_valid,
     input logic       [  PORT_COUNT-1:0]                  grant,
+    input logic                                           hold_valid,
+    input logic       [      PORT_W-1:0]                  hold_port,
     input logic       [             7:0]                  events_dropped
 );
 
@@ -165,27 +167,18 @@ module ldw_level_checker
   a_no_event_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) events_dropped == '0);
 
+  // Age hold: only the held port issues, and its head was the one that aged
+  a_hold_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_valid |-> (grant & ~(PORT_COUNT'(1) << hold_port)) == '0);
+
+  a_hold_head_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> head_valid[hold_port]);
+
   // Answer time. A request is answered SHORT_LIMIT cycles after it was
-  // taken, LONG_LIMIT for a next or delete. The worst case is a request
-  // behind one of its own port on the same side, which in turn waits for a
-  // delete of that port issued the cycle before the request was taken: 8 + 9
-  // cycles to issue, then 7 or 10 through the pipeline. Cycles of ECC hold,
-  // cycles in which the port refuses an answer and cycles in which the head
-  // of the port waits while another port has an operation issued or in the
-  // pipeline do not count.
-  logic [PORT_COUNT-1:0] others_busy;
-
-  always_comb begin
-    for (int p = 0; p < PORT_COUNT; p++) begin
-      others_busy[p] = grant != '0 && !grant[p];
-      for (int k = 1; k < LAST_STAGE; k++) begin
-        if (stages[k].valid && stages[k].op.port != PORT_W'(p)) begin
-          others_busy[p] = 1'b1;
-        end
-      end
-    end
-  end
-
+  // taken, LONG_LIMIT for a next or delete. Every cycle counts except those
+  // of ECC hold and those in which the port refuses an answer. The derivation
+  // is in the verification plan, under Level answer time.
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_answer
     typedef struct {
       int unsigned stamp;
@@ -199,8 +192,7 @@ module ldw_level_checker
     int unsigned front_age;
     int unsigned front_limit;
 
-    assign counts = !ecc_hold && !(rsp_valid[p] && !rsp_ready[p])
-        && !(head_valid[p] && !grant[p] && others_busy[p]);
+    assign counts = !ecc_hold && !(rsp_valid[p] && !rsp_ready[p]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -255,11 +247,11 @@ bind ldw_level ldw_level_checker #(
     .in_flight     (u_issue.in_flight),
     .stages        (stages),
     .hash_write4   (hash_write4),
-    .hash_read1    (stages[1].valid && uses_hash_key(stages[1].op.op)),
+    .hash_read1    (stages[1].valid && ldw_level_pkg::uses_hash_key(stages[1].op.op)),
     .hash_read6    (track6.lookup_read),
     .side_write4   (side_write4),
     .side_write9   (side_write9),
-    .side_read1    (stages[1].valid && uses_side(stages[1].op.op)),
+    .side_read1    (stages[1].valid && ldw_level_pkg::uses_side(stages[1].op.op)),
     .bitmap_write4 (bitmap_write4),
     .bitmap_read1  (stages[1].valid && stages[1].op.op inside {LVL_CREATE, LVL_DELETE, LVL_NEXT}),
     .bitmap_read3  (second_read3),
@@ -278,5 +270,7 @@ bind ldw_level ldw_level_checker #(
     .issue_valid   (u_issue.issue.valid),
     .head_valid    (u_issue.head_valid),
     .grant         (u_issue.grant),
+    .hold_valid    (u_issue.hold_valid),
+    .hold_port     (u_issue.hold_port),
     .events_dropped(events_dropped)
 );

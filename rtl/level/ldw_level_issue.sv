@@ -16,6 +16,7 @@ module ldw_level_issue
     /* verilator lint_on VARHIDDEN */
     parameter int SET_W = 12,
     parameter int RSP_COUNT_W = 4,
+    parameter int AGE_LIMIT = 8,
     localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
 ) (
     input  logic                                           clk,
@@ -242,8 +243,54 @@ module ldw_level_issue
     end
   end
 
-  // Round robin
+  // Head age. A head with no answer credit waits on its own client, so it
+  // may age but takes the hold only once it has a credit. While it waits no
+  // credit is lost, so a hold is never taken by a head that cannot go.
+  localparam int AGE_W = $clog2(AGE_LIMIT + 1);
+
+  logic [PORT_COUNT-1:0][AGE_W-1:0] head_age;
+  logic [PORT_COUNT-1:0] aged;
   logic [PORT_W-1:0] last_grant;
+  logic hold_valid;
+  logic [PORT_W-1:0] hold_port;
+  logic hold_next_valid;
+  logic [PORT_W-1:0] hold_next_port;
+  logic [PORT_COUNT-1:0] allowed;
+
+  always_comb begin
+    for (int p = 0; p < PORT_COUNT; p++) begin
+      aged[p] = head_valid[p] && head_age[p] == AGE_W'(AGE_LIMIT) && in_flight[p] < rsp_free[p];
+    end
+  end
+
+  // Age hold, taken in round-robin order
+  logic aged_any;
+  logic [PORT_W-1:0] aged_port;
+
+  always_comb begin
+    aged_any  = 1'b0;
+    aged_port = '0;
+    for (int offset = PORT_COUNT; offset >= 1; offset--) begin
+      logic [PORT_W-1:0] p;
+      p = PORT_W'((int'(last_grant) + offset) % PORT_COUNT);
+      if (aged[p]) begin
+        aged_any  = 1'b1;
+        aged_port = p;
+      end
+    end
+  end
+
+  assign hold_next_valid = hold_valid || aged_any;
+  assign hold_next_port  = hold_valid ? hold_port : aged_port;
+
+  always_comb begin
+    allowed = '1;
+    if (hold_next_valid) begin
+      allowed = PORT_COUNT'(1) << hold_next_port;
+    end
+  end
+
+  // Round robin
   logic [PORT_COUNT-1:0] grant;
   logic [PORT_W-1:0] grant_port;
 
@@ -253,7 +300,7 @@ module ldw_level_issue
     for (int offset = PORT_COUNT; offset >= 1; offset--) begin
       int p;
       p = (int'(last_grant) + offset) % PORT_COUNT;
-      if (eligible[p]) begin
+      if (eligible[p] && allowed[p]) begin
         grant = PORT_COUNT'(1) << p;
         grant_port = PORT_W'(p);
       end
@@ -298,7 +345,19 @@ module ldw_level_issue
       side_reserved <= '0;
       bitmap_reserved <= '0;
       last_grant <= '0;
+      hold_valid <= 1'b0;
+      hold_port <= '0;
+      head_age <= '0;
     end else begin
+      hold_valid <= hold_next_valid && !grant[hold_next_port];
+      hold_port  <= hold_next_port;
+      for (int p = 0; p < PORT_COUNT; p++) begin
+        if (!head_valid[p] || grant[p]) begin
+          head_age[p] <= '0;
+        end else if (head_age[p] != AGE_W'(AGE_LIMIT)) begin
+          head_age[p] <= head_age[p] + 1'b1;
+        end
+      end
       hash_reserved   <= (hash_reserved | (issue.valid ? hash_slots(chosen.op) : '0)) >> 1;
       side_reserved   <= (side_reserved | (issue.valid ? side_slots(chosen.op) : '0)) >> 1;
       bitmap_reserved <= (bitmap_reserved | (issue.valid ? bitmap_slots(chosen.op) : '0)) >> 1;

@@ -1143,6 +1143,53 @@ module tb_level;
              events_seen, hold_cycles);
   endtask
 
+  // Two walk nexts every five cycles with a purge read in the fifth. Between
+  // them they take every slot a create needs, so without the age hold the
+  // update create below waits for as long as the pattern lasts. The pattern
+  // keeps running until the create is answered, and the watchdog ends a
+  // starved run.
+  task automatic test_starve();
+    level_t walk_level;
+    level_t purge_level;
+    level_t spare_level;
+    level_rsp_t rsp;
+    level_req_t next_req;
+    level_req_t read_req;
+    longint start;
+    longint create_taken;
+    longint create_answered;
+    longint upd_accepted;
+    longint upd_responses;
+    int phase;
+    create(2, SIDE_SELL, 100, walk_level);
+    create(2, SIDE_SELL, 140, spare_level);
+    create(3, SIDE_BUY, 60, purge_level);
+    next_req = level_env::make_req(LVL_NEXT, 2, SIDE_SELL, 100);
+    read_req = level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, purge_level);
+    upd_accepted = env.clients[0].accepted;
+    upd_responses = env.clients[0].responses;
+    create_taken = -1;
+    create_answered = -1;
+    watchdog_limit = cycle + 3000;
+    start = cycle;
+    while (create_answered < 0) begin
+      @(negedge clk);
+      phase = int'((cycle - start) % 5);
+      if (phase == 0 || phase == 1) env.clients[1].send(next_req);
+      if (phase == 4) env.clients[2].send(read_req);
+      // Let the pattern settle before the create arrives
+      if (cycle - start == 23) env.clients[0].send(create_req(5, SIDE_BUY, 300));
+      if (create_taken < 0 && env.clients[0].accepted != upd_accepted) create_taken = cycle;
+      if (env.clients[0].responses != upd_responses) create_answered = cycle;
+    end
+    wait_idle();
+    watchdog_limit = cycle + 400000;
+    $display("%s: create answered %0d cycles after it was taken", test_name,
+             create_answered - create_taken);
+    simple_op(LVL_LOOKUP, 5, SIDE_BUY, 300, rsp);
+    if (rsp.status != LVL_OK) env.model.error("create not found after the pattern");
+  endtask
+
   // Reset in mid-traffic, then an operation waiting for the first cycle after the clear
   task automatic test_reset();
     level_rsp_t rsp;
@@ -1206,6 +1253,7 @@ module tb_level;
       "reset": test_reset();
       "next_delete": test_next_delete(1500);
       "delete_fault": test_delete_fault();
+      "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
     wait_idle();

@@ -21,6 +21,8 @@ LEVEL_RTL_FILES := \
   rtl/level/ldw_level_respond.sv \
   rtl/level/ldw_level_events.sv \
   rtl/level/ldw_level_result.sv \
+  rtl/level/ldw_level_rams.sv \
+  rtl/level/ldw_level_decide.sv \
   rtl/level/ldw_level.sv \
   rtl/level/ldw_level_checker.sv
 
@@ -35,7 +37,7 @@ $(call add_tb,tb_level,tb_level,$(LEVEL_TB_FILES),$(LEVEL_TB_FLAGS))
 $(call add_tb,tb_level_full,tb_level,$(LEVEL_TB_FILES), \
   $(LEVEL_TB_FLAGS) -GINSTR_COUNT=256 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096)
 
-LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete \
+LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete starve \
   delete_fault
 
 $(call add_tests,level,tb_level,$(LEVEL_TESTS))
