@@ -4,7 +4,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 37
+bmc: depth 69
 vcd_sim on
 
 [engines]

@@ -3,8 +3,8 @@ module ldw_level_formal
   import ldw_pkg::*;
   import ldw_level_pkg::*;
 #(
-    parameter int SHORT_LIMIT = 24,
-    parameter int LONG_LIMIT  = 27
+    parameter int SHORT_LIMIT = 56,
+    parameter int LONG_LIMIT  = 59
 ) (
     input logic                        clk,
     input logic       [PORT_COUNT-1:0] req_valid,
@@ -14,7 +14,7 @@ module ldw_level_formal
 );
 
   localparam int COUNT_W = 4;
-  localparam int AGE_W = 6;
+  localparam int AGE_W = 7;
 
   ldw_level_if upd_if ();
   ldw_level_if walk_if ();

@@ -4,7 +4,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 113
+bmc: depth 209
 vcd_sim on
 
 [engines]

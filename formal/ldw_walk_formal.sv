@@ -4,14 +4,14 @@ module ldw_walk_formal
 #(
     parameter int CHAIN_LIMIT = 2,
     parameter int SHORT_MIN = 8,
-    parameter int SHORT_MAX = 24,
+    parameter int SHORT_MAX = 56,
     parameter int LONG_MIN = 11,
-    parameter int LONG_MAX = 27,
+    parameter int LONG_MAX = 59,
     parameter int PORT_STALL = 5,
     parameter int RECORD_STALL = 7,
     parameter int WRITE_STALL = 1,
     parameter int READ_STALL = 7,
-    parameter int RESPONSE_LIMIT = 110
+    parameter int RESPONSE_LIMIT = 206
 ) (
     input logic                                clk,
     input walk_cmd_t                           cmd,

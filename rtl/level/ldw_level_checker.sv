@@ -8,8 +8,8 @@ module ldw_level_checker
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     parameter  int RSP_COUNT_W  = 4,
-    parameter  int SHORT_LIMIT  = 24,
-    parameter  int LONG_LIMIT   = 27,
+    parameter  int SHORT_LIMIT  = 56,
+    parameter  int LONG_LIMIT   = 59,
     localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
 ) (
     input logic                                           clk,
