@@ -434,7 +434,9 @@ about four times in five.
 Inside ``ldw_level`` every operation goes down one fixed pipeline.
 ``ldw_level_issue`` picks one port head per cycle, ``ldw_level_ports`` drives
 the hash, side and bitmap RAMs in the stages each operation owns,
-``ldw_level_result`` carries the search result from stage 4 to stage 9,
+``ldw_level_rams`` holds those RAMs and the level records,
+``ldw_level_decide`` takes the stage 3 decisions and registers the stage 4
+writes, ``ldw_level_result`` carries the search result from stage 4 to stage 9,
 ``ldw_level_events`` turns the ECC flags of every read into events, and
 ``ldw_level_respond`` queues the answers per port. No operation uses both the
 price and the level of its request, so the input queues keep the two in one
@@ -442,6 +444,25 @@ field, and an operation that neither names nor finds a level (a range query,
 for example) answers with level 0. The hash port serves either the key read of
 stage 1 or the search lookup of stage 6 in any cycle, so the rows of stage 3
 and stage 8 never meet and one tag compare serves both.
+
+The issue stage picks round robin among the heads that may go, and a head
+may wait while other ports keep taking the RAM slots, hash sets or side it
+needs. For example, two walk nexts every five cycles with a purge read in the
+fifth leave no cycle in which an update create can issue. So each port's head
+has an age, the number of cycles it has waited. Once a head has waited 8
+cycles and has an answer credit, its port takes the age hold, and nothing
+else issues until that head has. A head that waits only on a delete ahead of
+it on its side waits at most 8 cycles, so ordinary hazards seldom raise the
+hold. Only one port holds it at a time, taken in round-robin order, and the
+held head always gets through: the clients take every answer (their
+``rsp_ready`` is tied high), and every other reason for it to wait (an older
+operation's rows or slots, the pool refill, ECC hold) clears within a few
+cycles once nothing new issues.
+
+With the hold, a request is answered within 56 cycles of being taken, 59 for
+a next or delete, counting every cycle except those of ECC hold and those in
+which the client refuses an answer. ECC hold is left out because its length
+depends on how many errors the RAMs return.
 
 A delete is carried out whenever the words it reads decode, even when its hash
 set no longer holds the level. When the key names another level, which happens

@@ -420,14 +420,14 @@ Each unit is checked at small sizes by a harness in ``formal/``.
        clients write only buckets they own and free only real chains)
      - Bounded, depth 16
    * - ``ldw_level``
-     - A request is answered within 24 cycles of being taken, 27 for
+     - A request is answered within 56 cycles of being taken, 59 for
        a next or delete, not counting the cycles named under Level answer
        time (two instruments, four levels, two sets per bank)
-     - Bounded, depth 37
+     - Bounded, depth 69
    * - ``ldw_walk``
-     - A walk context answers a command within 110 cycles, for a sweep of
+     - A walk context answers a command within 206 cycles, for a sweep of
        one level of at most two buckets, in the environment described below
-     - Bounded, depth 113, which decides the first command after
+     - Bounded, depth 209, which decides the first command after
        reset
    * - ``ldw_fifo``
      - Both FIFO implementations keep every entry exactly once and in order
@@ -495,42 +495,56 @@ A head waits while an older operation will still write a row it reads. After
 a create or set-anchor, the same instrument and side wait until it has passed
 stage 3, and after a delete until it has passed stage 8. A lookup, create or
 delete also waits while a create or delete of the same hash set is in stages 1
-to 3. The worst case within one port is a request taken just after a delete
-of its port issued, behind a request of the same side:
+to 3, and any head waits while a RAM slot it needs is taken. So once nothing
+new issues, a head can go within 9 cycles of the last issue. Other ports can
+keep a head waiting without limit, though. For example, a next uses the hash
+port 6 cycles and the bitmap port 1 and 3 cycles after issue, so a create
+cannot issue 2 or 5 cycles after a next, and two nexts of the walk every five
+cycles, with a purge read in the fifth, keep an update create waiting. The
+age hold of the issue stage, described in Ludlow-STP architecture under Storage servers,
+ends that: a head that has waited 8 cycles with an answer credit holds every
+other port until it has issued.
+
+In the proof's environment the purge port only reads, and a read neither
+waits on nor holds up another operation's rows or slots. The worst case is
+then a request behind one of its own port, both waiting on the update and
+walk ports in turn:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cycles after the request was taken
-   * - The delete ahead issues
-     - -1
-   * - The request ahead issues, once the delete has passed stage 8
+   * - The request ahead becomes the head and starts to age
+     - 0
+   * - It is aged, while another port holds and waits on older operations
      - 8
-   * - The request issues, once the one ahead has passed stage 8
-     - 17
+   * - That port issues, the purge read issues, then the request ahead
+       once the other port's operation has passed stage 8
+     - 16, 17, 25
+   * - The request becomes the head, the two other ports hold again in turn
+     - 26 to 35
+   * - The request is aged and issues once the last of them has passed
+       stage 8
+     - 43
    * - Its answer is valid (7 or 10 cycles after issue)
-     - 24, or 27 for a next or delete
+     - 50, or 53 for a next or delete
 
-So with the answer port ready, a request is answered within 24 cycles,
-27 for a next or delete. The checker and the proof leave three kinds of
-cycle out of this count:
+The checker and the proof use 56 and 59, which keeps a few cycles of margin
+over this count. They leave two kinds of cycle out:
 
 * Cycles in which the port refuses an answer. Each one delays the answers
   behind it by one cycle, through the port's answer FIFO and its credits.
+  A head without a credit ages but does not take the hold, so a client that
+  refuses answers never stops another port.
 * Cycles of ECC hold. Nothing issues while an ECC event queue holds two or
   more events, and how long that lasts depends on how many errors the RAMs
   return.
-* Cycles in which the port's head waits while another port's operation
-  issues or is in stages 1 to 8. Other ports can hold a head without limit.
-  For example, a next uses the hash port 6 cycles and the bitmap port 1 and 3
-  cycles after issue, so a create cannot issue 2 or 5 cycles after a next.
-  Two nexts of the walk every five cycles, with a purge read in the fifth,
-  keep an update create waiting for as long as they last.
 
-In the system only one tag or the purge holds an instrument at a time, so
-another port seldom holds the side of a request, while hash sets and RAM
-slots are shared by all instruments.
+When the purge also deletes, as it does in the system, a third port can
+hold the head on its side, and the same steps allow up to 68, or 71 for a next or
+delete. In the system only one tag or the purge holds an instrument at a
+time, so no other port holds the side of a request.
 
 The proof runs the server with two instruments, four levels and two sets per
 bank. The RAMs return free read data and ECC flags, so every status, search
@@ -538,10 +552,11 @@ result and ECC event is possible. The update port may send any operation,
 the walk port reads, writes, nexts and deletes, and the purge port reads. The
 proof follows one request per port, picked freely, and checks the count above
 every cycle until its answer is valid. The clear ends four cycles after
-reset, so depth 37 decides every next or delete taken in the first five
-cycles after it and every other request taken in the first eight. That
-covers the worst case in the table, whose first delete is taken in the first
-cycle after the clear.
+reset, so depth 69 decides every next or delete taken in the first five
+cycles after it and every other request taken in the first eight.
+
+The unit test ``level_starve`` runs the pattern above until the create is
+answered, and its watchdog stops a starved run.
 
 Walk response time
 ~~~~~~~~~~~~~~~~~~
@@ -549,8 +564,8 @@ Walk response time
 The walk proof runs one context, ``ldw_walk_context``, with the other
 context and the servers' other clients replaced by the stalls they can cause
 at its ports. The level server answers in order, anywhere in the window that
-Level answer time gives: a read or write 8 to 24 cycles after it was
-taken and a next or delete 11 to 27. A level that is entered has at most
+Level answer time gives: a read or write 8 to 56 cycles after it was
+taken and a next or delete 11 to 59. A level that is entered has at most
 two buckets and no second level crosses. The classifier's actions and the
 stage B difference are left free, so the proof covers every mix of trades,
 skips and stops. The response port is always ready.
@@ -582,10 +597,10 @@ skips and stops. The response port is always ready.
        waits at most three cycles, and a context 3 + 1 + 3
 
 The proof starts from reset and gives the context one command in the first
-cycle after it, so depth 113 decides that command completely. A
+cycle after it, so depth 209 decides that command completely. A
 context takes a command only once it has drained, and a drained context
 differs from one out of reset in data registers only, so the first command
-stands for every later one. The proven bound is 110 cycles. The context
+stands for every later one. The proven bound is 206 cycles. The context
 answers only once every level answer is back, so the bound already includes
 the answer of the last level delete. The chain of a deleted level is freed
 only after that answer, so the free follows it on the bucket port. The proof

@@ -22,7 +22,7 @@ module ldw_level_formal
   ldw_ecc_if ecc_if ();
   logic clear_done;
 
-  // Reset in the first cycle. The clear ends four cycles later, so depth 37
+  // Reset in the first cycle. The clear ends four cycles later, so depth 69
   // decides every next or delete taken in the first five cycles after it and
   // every other request taken in the first eight.
   logic initial_cycle = 1'b1;
@@ -66,8 +66,10 @@ module ldw_level_formal
     assume (req[PORT_PRG].op == LVL_READ);
   end
 
-  // Answer time of one request per port, picked freely. The RAMs return free
-  // data and ECC flags, so every status, search result and ECC hold can occur.
+  // Answer time of one request per port, picked freely. Every cycle counts
+  // but those of ECC hold and those in which the port refuses an answer. The
+  // RAMs return free data and ECC flags, so every status, search result and
+  // ECC hold can occur.
   logic [PORT_COUNT-1:0] take;
   logic [PORT_COUNT-1:0] pop;
   logic [PORT_COUNT-1:0] refused;

@@ -177,8 +177,11 @@ module ldw_level_checker
 
   // Answer time. A request is answered SHORT_LIMIT cycles after it was
   // taken, LONG_LIMIT for a next or delete. Every cycle counts except those
-  // of ECC hold and those in which the port refuses an answer. The derivation
-  // is in the verification plan, under Level answer time.
+  // of ECC hold and those in which the port refuses an answer. The worst case
+  // is a request behind one of its own port, where each of the two ages for
+  // 8 cycles and then waits for the two other ports to issue in turn under
+  // the age hold, each holding it for up to 9 cycles: 43 cycles to issue,
+  // then 7 or 10 through the pipeline, with a few cycles of margin.
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_answer
     typedef struct {
       int unsigned stamp;
