@@ -434,7 +434,6 @@ about four times in five.
 Inside ``ldw_level`` every operation goes down one fixed pipeline.
 ``ldw_level_issue`` picks one port head per cycle, ``ldw_level_ports`` drives
 the hash, side and bitmap RAMs in the stages each operation owns,
-``ldw_level_rams`` holds those RAMs and the level records,
 ``ldw_level_decide`` takes the stage 3 decisions and registers the stage 4
 writes, ``ldw_level_result`` carries the search result from stage 4 to stage 9,
 ``ldw_level_events`` turns the ECC flags of every read into events, and

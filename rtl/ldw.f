@@ -34,7 +34,6 @@ rtl/level/ldw_level_ports.sv
 rtl/level/ldw_level_respond.sv
 rtl/level/ldw_level_events.sv
 rtl/level/ldw_level_result.sv
-rtl/level/ldw_level_rams.sv
 rtl/level/ldw_level_decide.sv
 rtl/level/ldw_level.sv
 rtl/walk/ldw_walk_pkg.sv

@@ -30,7 +30,9 @@ module ldw_level
 
   localparam int SET_W = $clog2(LEVEL_SETS);
   localparam int INSTR_ADDR_W = $clog2(INSTR_COUNT);
+  localparam int SIDE_ROWS = 2 * INSTR_COUNT;
   localparam int SIDE_ADDR_W = INSTR_ADDR_W + 1;
+  localparam int BITMAP_ROWS = SIDE_ROWS * BITMAP_WORDS;
   localparam int BITMAP_ADDR_W = SIDE_ADDR_W + WORD_INDEX_W;
   localparam int POOL_ADDR_W = (LEVEL_COUNT > 1) ? $clog2(LEVEL_COUNT) : 1;
   localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1);
@@ -187,41 +189,70 @@ module ldw_level
   logic pool_corrected;
   logic pool_uncorrectable;
 
-  ldw_level_rams #(
-      .INSTR_COUNT(INSTR_COUNT),
-      .LEVEL_COUNT(LEVEL_COUNT),
-      .LEVEL_SETS (LEVEL_SETS)
-  ) u_rams (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .hash_en             (hash_en),
-      .hash_we             (hash_we),
-      .hash_addr           (hash_addr),
-      .hash_wdata          (hash_wdata),
-      .hash_rdata          (hash_rdata),
-      .hash_corrected      (hash_corrected),
-      .hash_uncorrectable  (hash_uncorrectable),
-      .side_en             (side_en),
-      .side_we             (side_we),
-      .side_addr           (side_addr),
-      .side_wdata          (side_wdata),
-      .side_rdata          (side_rdata),
-      .side_corrected      (side_corrected),
-      .side_uncorrectable  (side_uncorrectable),
-      .bitmap_en           (bitmap_en),
-      .bitmap_we           (bitmap_we),
-      .bitmap_addr         (bitmap_addr),
-      .bitmap_wdata        (bitmap_wdata),
-      .bitmap_rdata        (bitmap_rdata),
-      .bitmap_corrected    (bitmap_corrected),
-      .bitmap_uncorrectable(bitmap_uncorrectable),
-      .pool_en             (pool_en),
-      .pool_we             (pool_we),
-      .pool_addr           (pool_addr),
-      .pool_wdata          (pool_wdata),
-      .pool_rdata          (pool_rdata),
-      .pool_corrected      (pool_corrected),
-      .pool_uncorrectable  (pool_uncorrectable)
+  for (genvar b = 0; b < LEVEL_BANKS; b++) begin : g_bank
+    ldw_ram_secded #(
+        .DEPTH(LEVEL_SETS),
+        .DATA_WIDTH($bits(hash_set_t)),
+        .REGISTER_OUTPUT(1'b1)
+    ) u_hash (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .en           (hash_en[b]),
+        .we           (hash_we[b]),
+        .addr         (hash_addr[b]),
+        .wdata        (hash_wdata[b]),
+        .rdata        (hash_rdata[b]),
+        .corrected    (hash_corrected[b]),
+        .uncorrectable(hash_uncorrectable[b])
+    );
+  end
+
+  ldw_ram_secded #(
+      .DEPTH(SIDE_ROWS),
+      .DATA_WIDTH($bits(side_row_t)),
+      .REGISTER_OUTPUT(1'b1)
+  ) u_side (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .en           (side_en),
+      .we           (side_we),
+      .addr         (side_addr),
+      .wdata        (side_wdata),
+      .rdata        (side_rdata),
+      .corrected    (side_corrected),
+      .uncorrectable(side_uncorrectable)
+  );
+
+  ldw_ram_secded #(
+      .DEPTH(BITMAP_ROWS),
+      .DATA_WIDTH(BITMAP_WORD_BITS),
+      .REGISTER_OUTPUT(1'b1)
+  ) u_bitmap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .en           (bitmap_en),
+      .we           (bitmap_we),
+      .addr         (bitmap_addr),
+      .wdata        (bitmap_wdata),
+      .rdata        (bitmap_rdata),
+      .corrected    (bitmap_corrected),
+      .uncorrectable(bitmap_uncorrectable)
+  );
+
+  ldw_ram_secded #(
+      .DEPTH(LEVEL_COUNT),
+      .DATA_WIDTH($bits(level_rec_t)),
+      .REGISTER_OUTPUT(1'b1)
+  ) u_records (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .en           (pool_en),
+      .we           (pool_we),
+      .addr         (pool_addr),
+      .wdata        (pool_wdata),
+      .rdata        (pool_rdata),
+      .corrected    (pool_corrected),
+      .uncorrectable(pool_uncorrectable)
   );
 
   track_t track[LAST_STAGE:4];

@@ -1032,7 +1032,7 @@ module tb_level;
         int address;
         dirty   = start_word_dirty.pop_front();
         address = start_word_address.pop_front();
-        if (dirty && u_dut.side_rdata.summary[u_dut.word_index3]) expect_read(5, address);
+        if (dirty && u_dut.word_live3) expect_read(5, address);
       end
 
       // Bitmap words

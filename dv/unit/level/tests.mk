@@ -21,7 +21,6 @@ LEVEL_RTL_FILES := \
   rtl/level/ldw_level_respond.sv \
   rtl/level/ldw_level_events.sv \
   rtl/level/ldw_level_result.sv \
-  rtl/level/ldw_level_rams.sv \
   rtl/level/ldw_level_decide.sv \
   rtl/level/ldw_level.sv \
   rtl/level/ldw_level_checker.sv
