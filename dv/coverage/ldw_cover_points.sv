@@ -332,8 +332,8 @@ endmodule
 bind ldw_level ldw_cover_level u_cover_level (
     .clk       (clk),
     .rst_n     (rst_n),
-    .create_ok (s3.valid && create_ok3),
-    .write_bank(set_write_bank3)
+    .create_ok (u_decide.s3.valid && u_decide.create_ok3),
+    .write_bank(u_decide.set_write_bank3)
 );
 
 bind ldw_level ldw_cover_ecc u_cover_ecc (
