@@ -472,7 +472,7 @@ whole one. The walk proof has more room than the others because it once took
    * - ``ldw_level``
      - 252 s
      - 81 s
-     - 900 s
+     - 5,400 s
    * - ``ldw_walk``
      - 591 s
      - 539 s
@@ -481,6 +481,11 @@ whole one. The walk proof has more room than the others because it once took
      - 3 s, 37 s
      - 1 s, 11 s
      - 120 s
+
+The times in the table were measured at depth 37 for ``ldw_level`` and
+depth 113 for ``ldw_walk``. At depth 69, ``ldw_level`` took 1,826 s of wall
+time (508 s of CPU time) on a machine with a load average near 25, so its
+limit is three times that wall time.
 
 Level answer time
 ~~~~~~~~~~~~~~~~~
@@ -603,9 +608,9 @@ differs from one out of reset in data registers only, so the first command
 stands for every later one. The proven bound is 206 cycles. The context
 answers only once every level answer is back, so the bound already includes
 the answer of the last level delete. The chain of a deleted level is freed
-only after that answer, so the free follows it on the bucket port. The proof
-passed in the two-core CI run at 607969c, so the free fits in the 110
-cycles.
+only after that answer, so the free follows it on the bucket port. With the
+earlier window of 24 and 27 cycles the same proof gave 110 cycles, and it
+passed in the two-core CI run at 607969c.
 
 ``a_response_time`` checks every command in every simulation. The check
 counts the cycles from the command to its answer and leaves out two kinds
@@ -613,9 +618,11 @@ of cycle, which lie outside the proof's environment:
 
 * Cycles in which a port refuses the walk for longer than its longest wait
   in the table above.
-* Cycles in which the oldest level request is older than the window allows
-  and is still not answered. This covers a level server held by ECC events,
-  by another port or by a slow answer port.
+* Cycles in which the oldest level request is older than the earlier
+  window (24 cycles, 27 for a next or delete) and is still not answered.
+  This covers a level server held by ECC events, by another port or by a
+  slow answer port. The check keeps that window and the 110 cycles the proof
+  gave for it.
 
 The count must stay below a bound that grows with the sweep's work:
 

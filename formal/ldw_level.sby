@@ -1,4 +1,4 @@
-# limit 900 s
+# limit 5400 s
 [tasks]
 bmc
 
