@@ -605,12 +605,14 @@ The proof starts from reset and gives the context one command in the first
 cycle after it, so depth 209 decides that command completely. A
 context takes a command only once it has drained, and a drained context
 differs from one out of reset in data registers only, so the first command
-stands for every later one. The proven bound is 206 cycles. The context
+stands for every later one. The bound is 206 cycles: the 110 cycles proved
+with the earlier level window of 24 and 27 cycles, plus 32 for each of the
+three level answers that follow one another on the sweep's path (its read,
+its next and its delete). The context
 answers only once every level answer is back, so the bound already includes
 the answer of the last level delete. The chain of a deleted level is freed
-only after that answer, so the free follows it on the bucket port. With the
-earlier window of 24 and 27 cycles the same proof gave 110 cycles, and it
-passed in the two-core CI run at 607969c.
+only after that answer, so the free follows it on the bucket port. The proof
+with the earlier window passed in the two-core CI run at 607969c.
 
 ``a_response_time`` checks every command in every simulation. The check
 counts the cycles from the command to its answer and leaves out two kinds
