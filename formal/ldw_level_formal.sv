@@ -3,8 +3,8 @@ module ldw_level_formal
   import ldw_pkg::*;
   import ldw_level_pkg::*;
 #(
-    parameter int SHORT_LIMIT = 24,
-    parameter int LONG_LIMIT  = 27
+    parameter int SHORT_LIMIT = 56,
+    parameter int LONG_LIMIT  = 59
 ) (
     input logic                        clk,
     input logic       [PORT_COUNT-1:0] req_valid,
@@ -14,7 +14,7 @@ module ldw_level_formal
 );
 
   localparam int COUNT_W = 4;
-  localparam int AGE_W = 6;
+  localparam int AGE_W = 7;
 
   ldw_level_if upd_if ();
   ldw_level_if walk_if ();
@@ -22,7 +22,7 @@ module ldw_level_formal
   ldw_ecc_if ecc_if ();
   logic clear_done;
 
-  // Reset in the first cycle. The clear ends four cycles later, so depth 37
+  // Reset in the first cycle. The clear ends four cycles later, so depth 69
   // decides every next or delete taken in the first five cycles after it and
   // every other request taken in the first eight.
   logic initial_cycle = 1'b1;
@@ -66,15 +66,15 @@ module ldw_level_formal
     assume (req[PORT_PRG].op == LVL_READ);
   end
 
-  // Answer time of one request per port, picked freely. The RAMs return free
-  // data and ECC flags, so every status, search result and ECC hold can occur.
+  // Answer time of one request per port, picked freely. Every cycle counts
+  // but those of ECC hold and those in which the port refuses an answer. The
+  // RAMs return free data and ECC flags, so every status, search result and
+  // ECC hold can occur.
   logic [PORT_COUNT-1:0] take;
   logic [PORT_COUNT-1:0] pop;
   logic [PORT_COUNT-1:0] refused;
   logic [PORT_COUNT-1:0] rsp_valid;
   logic hold;
-  logic [PORT_COUNT-1:0] waited;
-  logic [PORT_COUNT-1:0] others_busy;
 
   assign take = {
     prg_if.req_valid && prg_if.req_ready,
@@ -85,21 +85,6 @@ module ldw_level_formal
   assign pop = rsp_valid & rsp_ready;
   assign refused = rsp_valid & ~rsp_ready;
   assign hold = u_level.ecc_hold;
-
-  // A port's head waits on another port while an operation of that port was
-  // issued in this cycle or is still in the pipeline
-  always_comb begin
-    for (int p = 0; p < PORT_COUNT; p++) begin
-      others_busy[p] = u_level.u_issue.grant != '0 && !u_level.u_issue.grant[p];
-      for (int k = 1; k < LAST_STAGE; k++) begin
-        if (u_level.stages[k].valid && u_level.stages[k].op.port != PORT_W'(p)) begin
-          others_busy[p] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign waited = u_level.u_issue.head_valid & ~u_level.u_issue.grant & others_busy;
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
     logic [COUNT_W-1:0] outstanding;
@@ -128,7 +113,7 @@ module ldw_level_formal
           if (pop[p] && ahead != '0) begin
             ahead <= ahead - 1'b1;
           end
-          if (!hold && !refused[p] && !waited[p] && age != '1) begin
+          if (!hold && !refused[p] && age != '1) begin
             age <= age + 1'b1;
           end
         end else if (take[p] && pick[p]) begin
