@@ -432,9 +432,9 @@ Each unit is checked at small sizes by a harness in ``formal/``.
        time (two instruments, four levels, two sets per bank)
      - Bounded, depth 69
    * - ``ldw_walk``
-     - A walk context answers a command within 206 cycles, for a sweep of
+     - A walk context answers a command within 110 cycles, for a sweep of
        one level of at most two buckets, in the environment described below
-     - Bounded, depth 209, which decides the first command after
+     - Bounded, depth 113, which decides the first command after
        reset
    * - ``ldw_fifo``
      - Both FIFO implementations keep every entry exactly once and in order
@@ -575,9 +575,9 @@ Walk response time
 
 The walk proof runs one context, ``ldw_walk_context``, with the other
 context and the servers' other clients replaced by the stalls they can cause
-at its ports. The level server answers in order, anywhere in the window that
-Level answer time gives: a read or write 8 to 56 cycles after it was
-taken and a next or delete 11 to 59. A level that is entered has at most
+at its ports. The level server answers in order, a read or write 8 to 24
+cycles after it was taken and a next or delete 11 to 27, which is its window
+when no port holds the age hold. A level that is entered has at most
 two buckets and no second level crosses. The classifier's actions and the
 stage B difference are left free, so the proof covers every mix of trades,
 skips and stops. The response port is always ready.
@@ -609,17 +609,19 @@ skips and stops. The response port is always ready.
        waits at most three cycles, and a context 3 + 1 + 3
 
 The proof starts from reset and gives the context one command in the first
-cycle after it, so depth 209 decides that command completely. A
-context takes a command only once it has drained, and a drained context
-differs from one out of reset in data registers only, so the first command
-stands for every later one. The bound is 206 cycles: the 110 cycles proved
-with the earlier level window of 24 and 27 cycles, plus 32 for each of the
-three level answers that follow one another on the sweep's path (its read,
-its next and its delete). The context
-answers only once every level answer is back, so the bound already includes
-the answer of the last level delete. The chain of a deleted level is freed
-only after that answer, so the free follows it on the bucket port. The proof
-with the earlier window passed in the two-core CI run at 607969c.
+cycle after it, so depth 113 decides that command completely. A context takes
+a command only once it has drained, and a drained context differs from one out
+of reset in data registers only, so the first command stands for every later
+one. The context answers only once every level answer is back, so the bound of
+110 cycles already includes the answer of the last level delete. The chain of
+a deleted level is freed only after that answer, so the free follows it on the
+bucket port.
+
+The proof does not cover answers in the wider window that the age hold allows
+(up to 56 and 59 cycles). With three level answers on the sweep's path (its
+read, its next and its delete), each up to 32 cycles later, the bound would be
+206 cycles. That figure is derived, not proven, because the proof at depth 209
+did not finish in 94 minutes.
 
 ``a_response_time`` checks every command in every simulation. The check
 counts the cycles from the command to its answer and leaves out two kinds
