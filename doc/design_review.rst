@@ -1370,9 +1370,14 @@ fixed in that RTL before it was merged.
        fails ``a_response_time`` on legal behaviour, and the walk proof's
        limit and depth no longer fit.
      - Medium
-     - See the level age rows of the README's known issues and the walk and
-       level proofs of ``make formal``
-     - ``make formal`` (``ldw_walk``, ``ldw_level``)
+     - The walk proof keeps the level window without an age hold (24 and 27
+       cycles, 110 cycles at depth 113), and ``a_response_time`` already
+       leaves out the cycles in which a level answer is later than that
+       window, so it does not fire on the wider answers. The walk bound with
+       age holds (206 cycles) is derived and stands in the known issues,
+       because the proof at depth 209 did not finish in 94 minutes.
+     - ``make formal`` (``ldw_walk``, and ``ldw_level`` at 56 and 59 cycles,
+       depth 69), ``level_starve``
    * - 60
      - Hold timed against a reference flop assumes balanced partition roots,
        while setup stays timed from each partition's clock port. A path from
