@@ -1,33 +1,43 @@
 // Open readings of an instrument's level deltas
 
-// Covered orders that a delta shows still resting at its level, counted
-// over those covered before a message index
-class ldw_resting_mark;
-  int     below;
-  int     count;
-  longint total;
+// Every count of covered orders still resting at one level that the deltas so
+// far allow, one byte per class of the level's covered-order list. Classes
+// added after the set was built rest in full.
+class ldw_resting_set;
+  int    known;
+  bit    vectors  [bit [255:0]];
+  string signature;
+
+  function void seal();
+    signature = $sformatf("%0d", known);
+    foreach (vectors[v]) signature = {signature, $sformatf(":%h", v)};
+  endfunction
 endclass
 
 // One way to read the deltas that are still open: each one is either the
-// waiting message's own delta or a background removal
+// waiting message's own delta or a removal of covered orders
 class ldw_delta_reading;
-  bit              own            [$];
-  ldw_resting_mark marks          [$];
-  int              position;
-  bit              taken[bit           [40:0]];
-  ldw_delta        published[bit       [40:0]];
-  int              gone_before[bit     [40:0]];
-  ldw_resting_mark resting[bit         [40:0]];
+  bit             own          [$];
+  bit             among        [$];
+  ldw_resting_set after        [$];
+  int             position;
+  bit             in_message;
+  bit             taken[bit         [40:0]];
+  bit             met[bit           [40:0]];
+  ldw_delta       published[bit     [40:0]];
+  ldw_resting_set resting[bit       [40:0]];
 
   function ldw_delta_reading copy();
     ldw_delta_reading c = new();
-    c.own         = own;
-    c.marks       = marks;
-    c.position    = position;
-    c.taken       = taken;
-    c.published   = published;
-    c.gone_before = gone_before;
-    c.resting     = resting;
+    c.own        = own;
+    c.among      = among;
+    c.after      = after;
+    c.position   = position;
+    c.in_message = in_message;
+    c.taken      = taken;
+    c.met        = met;
+    c.published  = published;
+    c.resting    = resting;
     return c;
   endfunction
 
@@ -39,6 +49,7 @@ class ldw_delta_reading;
 endclass
 
 class ldw_reading_set;
-  ldw_delta         deltas  [$];
-  ldw_delta_reading readings[$];
+  int               instrument;
+  ldw_delta         deltas     [$];
+  ldw_delta_reading readings   [$];
 endclass

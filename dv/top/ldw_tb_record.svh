@@ -96,6 +96,9 @@ class ldw_delta;
   longint        seen_cycle;
   bit            side_invalid;
 
+  // Reported once for an epoch that no reading allows, then read without it
+  bit            epoch_waived;
+
   function void unpack(bit [127:0] bytes);
     side         = bytes[0];
     side_invalid = (bytes[7:1] != 0);

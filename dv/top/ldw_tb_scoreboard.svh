@@ -15,11 +15,60 @@ endclass
 
 // Orders covered at one level, with the index of the mass cancel that covered them
 class ldw_quantity_list;
-  bit [31:0] items     [$];
-  int        covered_by[$];
+  bit [31:0] items         [$];
+  int        covered_by    [$];
 
   // Mass cancels that delete the level with total and count 0 and remove no order
-  int        empty_by  [$];
+  int        empty_by      [$];
+
+  // Classes of equal index and quantity, by index, each mass cancel's empty
+  // level last. Orders of a new mass cancel only add classes at the end.
+  int        class_index   [$];
+  bit [31:0] class_quantity[$];
+  int        class_orders  [$];
+  bit        class_empty   [$];
+  int        derived_size       = -1;
+
+  function void derive();
+    int orders[bit [64:0]];
+    bit [64:0] key;
+    if (derived_size == items.size() + empty_by.size()) return;
+    derived_size = items.size() + empty_by.size();
+    foreach (items[i]) begin
+      key = {32'(covered_by[i]), 1'b0, items[i]};
+      orders[key] = orders.exists(key) ? orders[key] + 1 : 1;
+    end
+    foreach (empty_by[i]) begin
+      key = {32'(empty_by[i]), 1'b1, 32'd0};
+      orders[key] = orders.exists(key) ? orders[key] + 1 : 1;
+    end
+    class_index.delete();
+    class_quantity.delete();
+    class_orders.delete();
+    class_empty.delete();
+    foreach (orders[key]) begin
+      class_index.push_back(int'(key[64:33]));
+      class_empty.push_back(key[32]);
+      class_quantity.push_back(key[31:0]);
+      class_orders.push_back(orders[key]);
+    end
+  endfunction
+
+  function void drop(int position);
+    for (int i = items.size() - 1; i >= 0; i--)
+    if (!class_empty[position] && covered_by[i] == class_index[position] &&
+        items[i] == class_quantity[position]) begin
+      items.delete(i);
+      covered_by.delete(i);
+    end
+    for (int i = empty_by.size() - 1; i >= 0; i--)
+    if (class_empty[position] && empty_by[i] == class_index[position]) empty_by.delete(i);
+    derived_size = -1;
+  endfunction
+endclass
+
+class ldw_index_set;
+  bit items[int];
 endclass
 
 // Life of one order as seen on the report stream
@@ -75,21 +124,21 @@ class ldw_scoreboard;
   int unsigned             instr_count;
 
   ldw_record_queue         expected[int];
-  ldw_record               unordered          [ $];
-  ldw_record               mass_cancels[bit         [103:0]];
-  ldw_record               mass_done[bit            [ 31:0]];
-  int                      mass_open[bit            [ 31:0]];
+  ldw_record               unordered             [ $];
+  ldw_record               mass_cancels[bit            [103:0]];
+  ldw_record               mass_done[bit               [ 31:0]];
+  int                      mass_open[bit               [ 31:0]];
   ldw_group_queue          groups[int];
-  bit               [47:0] published_total[bit      [ 40:0]];
-  bit               [15:0] published_count[bit      [ 40:0]];
-  int                      published_index[bit      [ 40:0]];
-  ldw_quantity_list        covered[bit              [ 40:0]];
-  ldw_delta                last_seen[bit            [ 40:0]];
-  ldw_life                 lives[bit                [ 71:0]];
+  bit               [47:0] published_total[bit         [ 40:0]];
+  bit               [15:0] published_count[bit         [ 40:0]];
+  int                      published_index[bit         [ 40:0]];
+  ldw_quantity_list        covered[bit                 [ 40:0]];
+  ldw_delta                last_seen[bit               [ 40:0]];
+  ldw_life                 lives[bit                   [ 71:0]];
 
   // The older of two orders with one ID, after its order-ID entry was lost
-  ldw_life                 older_lives[bit          [ 71:0]];
-  int                      zero_deltas[bit          [ 40:0]];
+  ldw_life                 older_lives[bit             [ 71:0]];
+  int                      zero_deltas[bit             [ 40:0]];
 
   // Commit windows by the epoch they leave: the message indices seen under
   // the old and the new epoch, and the window of each message in one
@@ -106,31 +155,46 @@ class ldw_scoreboard;
   // Instruments whose book the model no longer knows (after a storage
   // fault), checked by rule from then on, with their messages by sequence
   bit                      by_rule[int];
-  ldw_msg                  rule_msgs[bit            [ 63:0]];
-  bit                      rule_faulted[bit         [ 63:0]];
+  ldw_msg                  rule_msgs[bit               [ 63:0]];
+  bit                      rule_faulted[bit            [ 63:0]];
   int                      faults_seen;
   longint                  rule_records;
   longint                  rule_deltas;
-  ldw_delta                rule_last_seen[bit       [ 40:0]];
+  ldw_delta                rule_last_seen[bit          [ 40:0]];
 
-  string                   errors             [ $];
-  int                      max_errors                         = 20;
-  int                      subset_limit                       = 1 << 18;
+  string                   errors                [ $];
+  int                      max_errors                            = 20;
+  int                      subset_limit                          = 1 << 20;
   int                      widest_search;
   longint                  records_checked;
   longint                  deltas_checked;
   longint                  purge_deltas;
   longint                  trades_seen;
   int                      capacity_rejects;
-  int                      type_seen          [16];
-  int                      reject_seen        [32];
-  int                      policy_seen        [ 8];
+  int                      type_seen             [16];
+  int                      reject_seen           [32];
+  int                      policy_seen           [ 8];
 
-  // Deltas whose reading is still open, by instrument
+  // Deltas whose reading is still open, by instrument, and what the
+  // deltas taken so far decided: the states of each level's covered orders,
+  // whether the first waiting message has sent a delta, the levels where it
+  // met covered orders, and the last message whose deltas are all taken
   ldw_reading_set          pending[int];
-  ldw_resting_mark         resting[bit              [ 40:0]];
-  int                      proven_gone[bit          [ 40:0]];
-  int                      reading_limit                      = 4096;
+  ldw_resting_set          decided[bit                 [ 40:0]];
+  bit                      group_started[int];
+  bit                      group_met[bit               [ 40:0]];
+  int                      last_group_index[int];
+  bit                      ignore_epochs;
+
+  // Messages that keep their place in their instrument's order, with the
+  // side an add or modify sweeps
+  bit               [ 7:0] msg_epoch[int];
+  bit                      msg_either[int];
+  bit                      msg_meet_side[int];
+  bit               [71:0] msg_named[int];
+  ldw_index_set            instrument_msgs[int];
+  bit               [40:0] covered_level[bit           [ 71:0]];
+  int                      reading_limit                         = 4096;
   int                      widest_reading;
   int                      longest_pending;
 
@@ -154,8 +218,16 @@ class ldw_scoreboard;
     covered.delete();
     last_seen.delete();
     pending.delete();
-    resting.delete();
-    proven_gone.delete();
+    decided.delete();
+    group_started.delete();
+    group_met.delete();
+    last_group_index.delete();
+    msg_epoch.delete();
+    msg_either.delete();
+    msg_meet_side.delete();
+    msg_named.delete();
+    covered_level.delete();
+    instrument_msgs.delete();
     lives.delete();
     older_lives.delete();
     zero_deltas.delete();
@@ -204,6 +276,19 @@ class ldw_scoreboard;
       if (!expected.exists(o.instrument)) expected[o.instrument] = new();
       expected[o.instrument].items.push_back(o.records[i]);
     end
+    if (o.records.size() > 0) begin
+      bit meets = 1'b0;
+      bit side = 1'b0;
+      foreach (o.records[i]) begin
+        if (o.records[i].rec_type != REC_ACK_ADD && o.records[i].rec_type != REC_ACK_MODIFY)
+          continue;
+        meets = 1'b1;
+        side  = !o.records[i].flags[2];
+      end
+      note_message(o.instrument, o.index, o.records[0].epoch, o.records[0].epoch_either, meets,
+                   side, o.msg.msg_type >= MSG_ADD && o.msg.msg_type <= MSG_MODIFY, order_key(
+                   o.instrument, o.msg.order_id));
+    end
     foreach (o.unordered[i]) unordered.push_back(o.unordered[i]);
     foreach (o.mass_cancels[i]) begin
       ldw_record r = o.mass_cancels[i];
@@ -226,6 +311,7 @@ class ldw_scoreboard;
         covered[o.covered[i].level].empty_by.push_back(o.index);
         continue;
       end
+      covered_level[o.covered[i].order] = o.covered[i].level;
       covered[o.covered[i].level].items.push_back(o.covered[i].quantity);
       covered[o.covered[i].level].covered_by.push_back(o.index);
     end
@@ -247,31 +333,38 @@ class ldw_scoreboard;
 
   // Epoch check for a message that may sit on either side of a commit. The
   // epochs of a window's messages must step once, in sequence order.
-  function bit epoch_ok(bit [7:0] expected_epoch, bit either, int msg_index, bit [7:0] seen);
+  // A peek checks without recording the epoch.
+  function bit epoch_ok(bit [7:0] expected_epoch, bit either, int msg_index, bit [7:0] seen,
+                        bit peek = 1'b0);
     int old_epoch;
-    if (track_epochs) return epoch_in_order(expected_epoch, either, msg_index, seen);
+    if (track_epochs) return epoch_in_order(expected_epoch, either, msg_index, seen, peek);
     if (!either) return seen == expected_epoch;
     old_epoch = window_of.exists(msg_index) ? window_of[msg_index] : int'(expected_epoch);
     if (window_exact.exists(msg_index) && seen != expected_epoch) return 1'b0;
-    if (!window_old.exists(old_epoch)) new_window(old_epoch);
+    if (!window_old.exists(old_epoch)) begin
+      if (peek) return seen == 8'(old_epoch) || seen == 8'(old_epoch + 1);
+      new_window(old_epoch);
+    end
     if (seen == 8'(old_epoch)) begin
       if (msg_index >= window_new[old_epoch]) return 1'b0;
-      if (msg_index > window_old[old_epoch]) window_old[old_epoch] = msg_index;
+      if (!peek && msg_index > window_old[old_epoch]) window_old[old_epoch] = msg_index;
       return 1'b1;
     end
     if (seen == 8'(old_epoch + 1)) begin
       if (msg_index <= window_old[old_epoch]) return 1'b0;
-      if (msg_index < window_new[old_epoch]) window_new[old_epoch] = msg_index;
+      if (!peek && msg_index < window_new[old_epoch]) window_new[old_epoch] = msg_index;
       return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // Either means any epoch from the expected one up to the last requested
-  function bit epoch_in_order(bit [7:0] expected_epoch, bit either, int msg_index, bit [7:0] seen);
+  function bit epoch_in_order(bit [7:0] expected_epoch, bit either, int msg_index, bit [7:0] seen,
+                              bit peek = 1'b0);
     longint value = model.epoch_count(seen);
     int     neighbour = msg_index;
     int     oldest;
+    bit     ordered;
     if (!either && seen != expected_epoch) return 1'b0;
     if (value < model.epoch_count(expected_epoch)) return 1'b0;
     if (epoch_of.exists(msg_index)) return epoch_of[msg_index] == value;
@@ -279,14 +372,12 @@ class ldw_scoreboard;
     // The simulator's prev and next step only from an index that is present,
     // so the message is entered before its neighbours are looked up
     epoch_of[msg_index] = value;
-    if (epoch_of.prev(neighbour) && epoch_of[neighbour] > value) begin
-      epoch_of.delete(msg_index);
-      return 1'b0;
-    end
+    ordered = !(epoch_of.prev(neighbour) && epoch_of[neighbour] > value);
     neighbour = msg_index;
-    if (epoch_of.next(neighbour) && epoch_of[neighbour] < value) begin
+    if (ordered) ordered = !(epoch_of.next(neighbour) && epoch_of[neighbour] < value);
+    if (peek || !ordered) begin
       epoch_of.delete(msg_index);
-      return 1'b0;
+      return ordered;
     end
     if (epoch_of.num() > 16384 && epoch_of.first(oldest)) epoch_of.delete(oldest);
     return 1'b1;
@@ -609,217 +700,394 @@ class ldw_scoreboard;
 
   // Deltas from the block
 
-  // A delta may still include covered orders that the block has not removed
-  // yet (mass cancels sequenced before the reference_index message), and a
-  // background delta may already lack orders covered after it. The subsets are
-  // searched as reachable (count, sum) pairs, which stays small because the
-  // quantities are small. A search that grows past the limit cannot decide,
-  // so it fails.
+  // Covered orders only ever leave, and every removal gives its level a
+  // delta, so each reading carries the set of states the covered orders of a
+  // level can be in. A state gives the orders still resting in each class of
+  // equal covering index and quantity, which is all a later delta can tell
+  // apart. A delta shows the model's totals plus the covered orders still
+  // resting that the model has taken out (covered before the reference
+  // message), less those taken out by the block but not yet by the model
+  // (covered at or after it). The states are searched depth first, bounded
+  // by what the classes left can still add, and a search that grows past
+  // the limit cannot decide, so it fails.
   //
-  // Orders covered before gone_before are known to be gone. A background
-  // delta must show those after the reference removed, and it leaves at a
-  // boundary after its mass cancel, so it cannot have removed an order
-  // covered at or after removable_before (the message whose deltas are still
-  // awaited).
-  function bit subset_matches(bit [40:0] k, int count, longint total, int reference_index,
-                              bit background, int gone_before = 0,
-                              int removable_before = 32'h7fff_ffff);
-    bit     reachable[bit [95:0]];
-    bit     next     [bit [95:0]];
-    int     counts   [$];
-    longint sums     [$];
-    if (covered.exists(k))
-      foreach (covered[k].items[i]) begin
-        if (covered[k].covered_by[i] < gone_before) begin
-          if (background && covered[k].covered_by[i] >= reference_index) begin
-            count++;
-            total += longint'(covered[k].items[i]);
-          end
-        end else if (covered[k].covered_by[i] < reference_index) begin
-          counts.push_back(1);
-          sums.push_back(longint'(covered[k].items[i]));
-        end else if (background && covered[k].covered_by[i] < removable_before) begin
-          counts.push_back(-1);
-          sums.push_back(-longint'(covered[k].items[i]));
-        end
-      end
-    if (count == 0 && total == 0) return 1'b1;
+  // An own delta may show orders covered before its message removed, because
+  // the message can have met them. A removal must take out at least one
+  // covered order. At a boundary between messages it is the background
+  // removal of a mass cancel, with that mass cancel's epoch, or a message
+  // between the boundaries met the orders and sent it with its own epoch.
+  // Among a message's deltas it can only be that message's, at a level of
+  // the side it sweeps.
+  function ldw_resting_set advance(ldw_quantity_list l, ldw_resting_set from, ldw_delta d,
+                                   int base_count, longint base_total, int reference_index,
+                                   int boundary, bit removal, bit mass_ok[$], int met_bound);
+    ldw_resting_set         to = new();
+    int                     n = l.class_index.size();
+    int                     need_count;
+    longint                 need_total;
+    int                     low                      [33];
+    int                     high                     [33];
+    int                     value                    [33];
+    int                     count_sum                [33];
+    longint                 total_sum                [33];
+    int                     min_count                [33];
+    int                     max_count                [33];
+    longint                 min_total                [33];
+    longint                 max_total                [33];
+    bit             [255:0] starts                   [ $];
+    bit             [255:0] start;
+    bit             [255:0] v;
+    int                     depth;
+    int                     weight;
+    int                     count;
+    longint                 total;
+    int                     orders = 0;
+    longint                 steps = 0;
 
-    if (counts.size() > widest_search) widest_search = counts.size();
-    reachable[{32'(0), 64'(0)}] = 1'b1;
-    foreach (counts[i]) begin
-      next = reachable;
-      foreach (reachable[state]) begin
-        int     bits = int'(state[95:64]) + counts[i];
-        longint sum = longint'(state[63:0]) + sums[i];
-        next[{32'(bits), 64'(sum)}] = 1'b1;
-      end
-      reachable = next;
-      if (reachable.num() > subset_limit) begin
+    if (n > 32) begin
+      error($sformatf("level %h: %0d classes of covered orders, more than a state holds", d.key(), n
+            ));
+      return null;
+    end
+    need_count = int'(d.count) - base_count;
+    need_total = longint'(d.total) - base_total;
+    foreach (l.class_index[i]) begin
+      if (l.class_orders[i] > 255) begin
         error($sformatf(
-              "level %h: %0d covered orders, subset search stopped at %0d states",
-              k,
-              counts.size(),
-              reachable.num()
+              "level %h: %0d covered orders in one class, more than a state holds",
+              d.key(),
+              l.class_orders[i]
               ));
-        return 1'b0;
+        return null;
+      end
+      if (l.class_empty[i]) continue;
+      if (l.class_index[i] >= reference_index) begin
+        need_count += l.class_orders[i];
+        need_total += longint'(l.class_quantity[i]) * l.class_orders[i];
+      end
+      if (l.class_index[i] < boundary) orders += l.class_orders[i];
+    end
+    if (orders > widest_search) widest_search = orders;
+
+    // Classes the set did not know yet rest in full
+    if (from == null) begin
+      start = 0;
+      foreach (l.class_orders[i]) start[8*i+:8] = 8'(l.class_orders[i]);
+      starts.push_back(start);
+    end else begin
+      foreach (from.vectors[u]) begin
+        start = u;
+        for (int i = from.known; i < n; i++) start[8*i+:8] = 8'(l.class_orders[i]);
+        starts.push_back(start);
       end
     end
-    return reachable.exists({32'(count), 64'(total)});
-  endfunction
 
-  // A message delta that shows none of the covered orders at its level proves
-  // them gone, so they leave the search.
-  function void prune_covered(bit [40:0] k, int reference_index);
-    if (!covered.exists(k)) return;
-    for (int i = covered[k].items.size() - 1; i >= 0; i--) begin
-      if (covered[k].covered_by[i] < reference_index) begin
-        covered[k].items.delete(i);
-        covered[k].covered_by.delete(i);
+    to.known = n;
+    foreach (starts[s]) begin
+      for (int i = 0; i < n; i++) begin
+        high[i] = int'(starts[s][8*i+:8]);
+        low[i]  = high[i];
+        if (l.class_index[i] < boundary && (removal || !l.class_empty[i])) low[i] = 0;
+      end
+      min_count[n] = 0;
+      max_count[n] = 0;
+      min_total[n] = 0;
+      max_total[n] = 0;
+      for (int i = n - 1; i >= 0; i--) begin
+        weight       = l.class_empty[i] ? 0 : 1;
+        min_count[i] = min_count[i+1] + weight * low[i];
+        max_count[i] = max_count[i+1] + weight * high[i];
+        min_total[i] = min_total[i+1] + longint'(weight * low[i]) * l.class_quantity[i];
+        max_total[i] = max_total[i+1] + longint'(weight * high[i]) * l.class_quantity[i];
+      end
+      if (need_count < min_count[0] || need_count > max_count[0] || need_total < min_total[0] ||
+          need_total > max_total[0])
+        continue;
+      if (n == 0) begin
+        if (!removal) to.vectors[0] = 1'b1;
+        continue;
+      end
+
+      depth        = 0;
+      value[0]     = high[0] + 1;
+      count_sum[0] = 0;
+      total_sum[0] = 0;
+      while (depth >= 0) begin
+        steps++;
+        if (steps > subset_limit) begin
+          error($sformatf(
+                "level %h: %0d covered orders, state search stopped after %0d steps",
+                d.key(),
+                orders,
+                steps
+                ));
+          return null;
+        end
+        value[depth]--;
+        if (value[depth] < low[depth]) begin
+          depth--;
+          continue;
+        end
+        weight = l.class_empty[depth] ? 0 : 1;
+        count  = count_sum[depth] + weight * value[depth];
+        total  = total_sum[depth] + longint'(weight * value[depth]) * l.class_quantity[depth];
+        if (need_count - count < min_count[depth+1] || need_count - count > max_count[depth+1] ||
+            need_total - total < min_total[depth+1] || need_total - total > max_total[depth+1])
+          continue;
+        if (depth < n - 1) begin
+          depth++;
+          count_sum[depth] = count;
+          total_sum[depth] = total;
+          value[depth]     = high[depth] + 1;
+          continue;
+        end
+        if (removal && !removes_ok(l, high, value, mass_ok, met_bound)) continue;
+        v = 0;
+        for (int i = 0; i < n; i++) v[8*i+:8] = 8'(value[i]);
+        to.vectors[v] = 1'b1;
       end
     end
-    for (int i = covered[k].empty_by.size() - 1; i >= 0; i--)
-    if (covered[k].empty_by[i] < reference_index) covered[k].empty_by.delete(i);
+    if (to.vectors.num() == 0) return null;
+    to.seal();
+    return to;
   endfunction
 
-  function bit value_ok(ldw_delta d, bit [15:0] count, bit [47:0] total, int reference_index,
-                        bit background, int gone_before = 0, int removable_before = 32'h7fff_ffff);
-    return subset_matches(
-        d.key(),
-        int'(d.count) - int'(count),
-        longint'(d.total) - longint'(total),
+  // A removal takes out at least one covered order, and some message can
+  // have sent it: a mass cancel whose orders it removed, or a later message
+  // below the bound that met them. Only a mass cancel deletes an empty level.
+  function bit removes_ok(ldw_quantity_list l, int high[33], int value[33], bit mass_ok[$],
+                          int met_bound);
+    bit removed = 1'b0;
+    bit marks = 1'b0;
+    int latest = -1;
+    foreach (l.class_index[i]) begin
+      if (value[i] >= high[i]) continue;
+      removed = 1'b1;
+      if (mass_ok[i]) return 1'b1;
+      if (l.class_empty[i]) marks = 1'b1;
+      if (l.class_index[i] > latest) latest = l.class_index[i];
+    end
+    return removed && !marks && latest < met_bound;
+  endfunction
+
+  // Whether some of the covered orders at k below the reference index, all
+  // resting, make up count and total (a removal must take one out)
+  function bit subset_matches(bit [40:0] k, int count, longint total, int reference_index,
+                              bit background);
+    ldw_delta d = new();
+    bit       mass_ok   [$];
+    if (!covered.exists(k)) return count == 0 && total == 0 && !background;
+    covered[k].derive();
+    d.instrument = k[40:33];
+    d.side       = k[32];
+    d.price      = k[31:0];
+    d.count      = 16'(count);
+    d.total      = 48'(total);
+    foreach (covered[k].class_index[i]) mass_ok.push_back(1'b1);
+    return advance(
+        covered[k],
+        null,
+        d,
+        0,
+        0,
+        reference_index,
         reference_index,
         background,
-        gone_before,
-        removable_before
-    );
+        mass_ok,
+        32'h7fff_ffff
+    ) != null;
   endfunction
 
-  // A background delta needs a covered order that it can have removed
-  function bit removal_possible(bit [40:0] k, int gone_before, int removable_before);
-    if (!covered.exists(k)) return 1'b0;
-    foreach (covered[k].covered_by[i])
-    if (covered[k].covered_by[i] >= gone_before && covered[k].covered_by[i] < removable_before)
-      return 1'b1;
-    foreach (covered[k].empty_by[i])
-    if (covered[k].empty_by[i] >= gone_before && covered[k].empty_by[i] < removable_before)
-      return 1'b1;
-    return 1'b0;
+  // Epoch and meeting side of a message that keeps its place in its
+  // instrument's order
+  function void note_message(int instrument, int index, bit [7:0] epoch, bit either, bit meets,
+                             bit meet_side, bit names = 1'b0, bit [71:0] named = 0);
+    msg_epoch[index]  = epoch;
+    msg_either[index] = either;
+    if (meets) msg_meet_side[index] = meet_side;
+    if (names) msg_named[index] = named;
+    if (!instrument_msgs.exists(instrument)) instrument_msgs[instrument] = new();
+    instrument_msgs[instrument].items[index] = 1'b1;
   endfunction
 
-  // Covered orders only leave, so a delta can show no more of them resting
-  // below an index than an earlier delta did, plus those covered between the
-  // two indices. A background delta has removed at least one of them.
-  function bit resting_ok(bit [40:0] k, int gone_before, ldw_resting_mark last,
-                          ldw_resting_mark now, bit background);
-    int     count;
-    longint total;
-    if (last == null || now == null) return 1'b1;
-    count = last.count - int'(background);
-    total = last.total;
-    foreach (covered[k].items[i]) begin
-      int c = covered[k].covered_by[i];
-      if (c >= gone_before && c >= last.below && c < now.below) begin
-        count++;
-        total += longint'(covered[k].items[i]);
-      end
+  function bit message_epoch(int index, bit [7:0] seen, bit waived);
+    if (waived || ignore_epochs) return 1'b1;
+    if (!msg_epoch.exists(index)) return 1'b0;
+    return epoch_ok(msg_epoch[index], msg_either[index], index, seen, 1'b1);
+  endfunction
+
+  // An add or modify meets covered orders on the side it sweeps, and an
+  // add, cancel or modify meets the covered order whose ID it names. A
+  // message sends one delta for each level, so not at a level it has a delta
+  // of its own at.
+  function bit can_meet(int index, bit [40:0] k, ldw_delta_group g);
+    bit meets = msg_meet_side.exists(index) && msg_meet_side[index] == k[32];
+    if (msg_named.exists(index) && covered_level.exists(msg_named[index]))
+      meets |= covered_level[msg_named[index]] == k;
+    if (!meets) return 1'b0;
+    return g == null || g.msg_index != index || !g.by_level.exists(k);
+  endfunction
+
+  // The latest message from first to last that can have met covered orders
+  // at the delta's level and sent it, or the lowest index when none can
+  function int meeting_message(int first, int last, ldw_delta d, ldw_delta_group waiting,
+                               ldw_delta_group previous);
+    int                  index = last;
+    bit           [40:0] k = d.key();
+    ldw_index_set        list;
+    if (!instrument_msgs.exists(int'(d.instrument))) return 32'h8000_0000;
+    list = instrument_msgs[int'(d.instrument)];
+
+    // The simulator steps only from an index that is present, so the walk
+    // starts from the last message
+    if (!list.items.last(index)) return 32'h8000_0000;
+    while (index > last) if (!list.items.prev(index)) return 32'h8000_0000;
+    while (index >= first) begin
+      if (can_meet(
+              index, k, waiting
+          ) && can_meet(
+              index, k, previous
+          ) && message_epoch(
+              index, d.epoch, d.epoch_waived
+          ))
+        return index;
+      if (!list.items.prev(index)) break;
     end
-    return now.count <= count && now.total <= total;
+    return 32'h8000_0000;
   endfunction
 
-  function int gone_at(bit [40:0] k);
-    return proven_gone.exists(k) ? proven_gone[k] : 0;
-  endfunction
+  // Covered orders that every state shows gone, below the published index,
+  // can no longer change a delta, so their classes are dropped
+  function void prune_covered(bit [40:0] k);
+    ldw_quantity_list         l;
+    ldw_resting_set           s;
+    ldw_resting_set           kept;
+    bit                       drop        [$];
+    bit               [255:0] v;
+    int                       slot;
+    int                       dropped = 0;
+    if (!covered.exists(k) || !decided.exists(k) || !published_index.exists(k)) return;
+    l = covered[k];
+    s = decided[k];
+    l.derive();
+    foreach (l.class_index[i]) begin
+      bit gone = i < s.known && l.class_index[i] < published_index[k];
+      if (gone) foreach (s.vectors[u]) if (u[8*i+:8] != 0) gone = 1'b0;
+      drop.push_back(gone);
+      dropped += int'(gone);
+    end
+    if (dropped == 0) return;
 
-  // None resting below the index proves those orders gone
-  function void note_resting(ldw_delta_reading n, bit [40:0] k, ldw_resting_mark mark);
-    int gone = 0;
-    n.marks.push_back(mark);
-    if (mark == null) return;
-    n.resting[k] = mark;
-    if (mark.count != 0 || mark.total != 0) return;
-    gone = n.gone_before.exists(k) ? n.gone_before[k] : gone_at(k);
-    if (gone < mark.below) n.gone_before[k] = mark.below;
-  endfunction
-
-  function int covered_below(bit [40:0] k, int index);
-    int n = 0;
-    if (covered.exists(k))
-      foreach (covered[k].covered_by[i]) n += int'(covered[k].covered_by[i] < index);
-    return n;
+    kept       = new();
+    kept.known = s.known - dropped;
+    foreach (s.vectors[u]) begin
+      v    = 0;
+      slot = 0;
+      for (int i = 0; i < s.known; i++) begin
+        if (drop[i]) continue;
+        v[8*slot+:8] = u[8*i+:8];
+        slot++;
+      end
+      kept.vectors[v] = 1'b1;
+    end
+    kept.seal();
+    for (int i = drop.size() - 1; i >= 0; i--) if (drop[i]) l.drop(i);
+    l.derive();
+    if (l.class_index.size() == 0) begin
+      covered.delete(k);
+      decided.delete(k);
+    end else begin
+      decided[k] = kept;
+    end
   endfunction
 
   // Two readings that leave the same state will accept the same deltas from
-  // here on, so only the first of them is kept. An index is compared by the
-  // covered orders below it, because orders covered later lie above every
-  // index held here.
+  // here on, so only the first of them is kept
   function string reading_state(ldw_delta_reading r);
-    string text = $sformatf("%0d", r.position);
-    int    below;
+    string text = $sformatf("%0d %0d", r.position, r.in_message);
     foreach (r.taken[k]) text = {text, $sformatf(" t%h", k)};
+    foreach (r.met[k]) text = {text, $sformatf(" m%h", k)};
     foreach (r.published[k]) text = {text, $sformatf(" p%h:%0d", k, r.published[k].msg_index)};
-    foreach (r.gone_before[k]) begin
-      below = covered_below(k, r.gone_before[k]);
-      if (below != 0) text = {text, $sformatf(" g%h:%0d", k, below)};
-    end
-    foreach (r.resting[k]) begin
-      below = covered_below(k, r.resting[k].below);
-      text = {
-        text, $sformatf(" r%h:%0d:%0d:%0d", k, below, r.resting[k].count, r.resting[k].total)
-      };
-    end
+    foreach (r.resting[k]) text = {text, $sformatf(" r%h:%s", k, r.resting[k].signature)};
     return text;
   endfunction
 
   // Readings of one more delta after r, the message's own delta first
   function void extend(ldw_delta_reading r, ldw_delta d, ref ldw_delta_reading next[$]);
-    bit [40:0] k = d.key();
-    int gone = 0;
-    int waiting_index = 32'h7fff_ffff;
-    ldw_delta_group g;
-    ldw_delta e;
-    ldw_delta_reading n;
-    ldw_resting_mark last;
-    ldw_resting_mark mark;
-    bit fits;
-    bit [47:0] base_total = 0;
-    bit [15:0] base_count = 0;
-    int base_index = -1;
+    bit               [40:0] k = d.key();
+    int                      instrument = int'(d.instrument);
+    int                      waiting_index = 32'h7fff_ffff;
+    int                      first = 0;
+    int                      met_bound = 32'h8000_0000;
+    ldw_quantity_list        l;
+    ldw_resting_set          from;
+    ldw_resting_set          after;
+    ldw_delta_group          g;
+    ldw_delta_group          previous;
+    ldw_delta                e;
+    ldw_delta_reading        n;
+    bit                      mass_ok                         [$];
+    bit                      fits;
+    bit               [47:0] base_total = 0;
+    bit               [15:0] base_count = 0;
+    int                      base_index = -1;
 
-    if (r.resting.exists(k)) last = r.resting[k];
-    else if (resting.exists(k)) last = resting[k];
-    gone = r.gone_before.exists(k) ? r.gone_before[k] : gone_at(k);
+    if (covered.exists(k)) begin
+      l = covered[k];
+      l.derive();
+      if (l.class_index.size() == 0) l = null;
+    end
+    if (r.resting.exists(k)) from = r.resting[k];
+    else if (decided.exists(k)) from = decided[k];
+    if (groups.exists(instrument)) begin
+      if (r.position < groups[instrument].items.size()) begin
+        g             = groups[instrument].items[r.position];
+        waiting_index = g.msg_index;
+      end
+      if (r.position > 0) previous = groups[instrument].items[r.position-1];
+    end
 
     // Own delta of the waiting message
-    if (groups.exists(d.instrument) && r.position < groups[d.instrument].items.size()) begin
-      g             = groups[d.instrument].items[r.position];
-      waiting_index = g.msg_index;
-      if (g.by_level.exists(k) && !r.taken.exists(k)) begin
-        e = g.by_level[k];
-        if (covered.exists(k)) begin
-          mark       = new();
-          mark.below = e.msg_index;
-          mark.count = int'(d.count) - int'(e.count);
-          mark.total = longint'(d.total) - longint'(e.total);
+    if (g != null && g.by_level.exists(k) && !r.taken.exists(k)) begin
+      e = g.by_level[k];
+      if (l == null) begin
+        fits = d.count == e.count && d.total == e.total;
+      end else begin
+        after = advance(
+            l,
+            from,
+            d,
+            int'(e.count),
+            longint'(e.total),
+            e.msg_index,
+            e.msg_index,
+            1'b0,
+            mass_ok,
+            met_bound
+        );
+        fits = after != null;
+      end
+      if (fits) begin
+        n = r.copy();
+        n.own.push_back(1'b1);
+        n.among.push_back(1'b0);
+        n.after.push_back(after);
+        if (after != null) n.resting[k] = after;
+        n.published[k] = e;
+        n.taken[k]     = 1'b1;
+        n.in_message   = 1'b1;
+        if (n.taken.num() == g.by_level.num()) begin
+          n.position++;
+          n.taken.delete();
+          n.met.delete();
+          n.in_message = 1'b0;
         end
-        fits = value_ok(d, e.count, e.total, e.msg_index, 1'b0, gone);
-        if (fits) fits = resting_ok(k, gone, last, mark, 1'b0);
-        if (fits) begin
-          n = r.copy();
-          n.own.push_back(1'b1);
-          note_resting(n, k, mark);
-          n.published[k] = e;
-          n.taken[k] = 1'b1;
-          if (n.taken.num() == g.by_level.num()) begin
-            n.position++;
-            n.taken.delete();
-          end
-          next.push_back(n);
-        end
+        next.push_back(n);
       end
     end
 
-    // Background removal against the level as last published
+    // Removal of covered orders, against the level as last published
+    if (l == null) return;
     if (r.published.exists(k)) begin
       base_total = r.published[k].total;
       base_count = r.published[k].count;
@@ -829,31 +1097,42 @@ class ldw_scoreboard;
       base_count = published_count[k];
       base_index = published_index[k];
     end
-    if (!removal_possible(k, gone, waiting_index)) return;
-    if (!value_ok(d, base_count, base_total, base_index, 1'b1, gone, waiting_index)) return;
-
-    // Resting orders below the waiting message, or below every covered order
-    // known so far when no message waits
-    mark       = new();
-    mark.below = waiting_index;
-    if (waiting_index == 32'h7fff_ffff) begin
-      mark.below = 0;
-      foreach (covered[k].covered_by[i])
-      if (covered[k].covered_by[i] >= mark.below) mark.below = covered[k].covered_by[i] + 1;
+    if (r.in_message) begin
+      foreach (l.class_index[i]) mass_ok.push_back(1'b0);
+      if (can_meet(
+              g.msg_index, k, g
+          ) && !r.met.exists(
+              k
+          ) && message_epoch(
+              g.msg_index, d.epoch, d.epoch_waived
+          ))
+        met_bound = g.msg_index;
+    end else begin
+      foreach (l.class_index[i])
+      mass_ok.push_back(message_epoch(l.class_index[i], d.epoch, d.epoch_waived));
+      if (previous != null) first = previous.msg_index;
+      else if (last_group_index.exists(instrument)) first = last_group_index[instrument];
+      met_bound = meeting_message(first, waiting_index, d, g, previous);
     end
-    mark.count = int'(d.count) - int'(base_count);
-    mark.total = longint'(d.total) - longint'(base_total);
-    foreach (covered[k].items[i]) begin
-      int c = covered[k].covered_by[i];
-      if (c >= base_index && c < mark.below) begin
-        mark.count++;
-        mark.total += longint'(covered[k].items[i]);
-      end
-    end
-    if (!resting_ok(k, gone, last, mark, 1'b1)) return;
+    after = advance(
+        l,
+        from,
+        d,
+        int'(base_count),
+        longint'(base_total),
+        base_index,
+        waiting_index,
+        1'b1,
+        mass_ok,
+        met_bound
+    );
+    if (after == null) return;
     n = r.copy();
     n.own.push_back(1'b0);
-    note_resting(n, k, mark);
+    n.among.push_back(r.in_message);
+    n.after.push_back(after);
+    n.resting[k] = after;
+    if (r.in_message) n.met[k] = 1'b1;
     next.push_back(n);
   endfunction
 
@@ -864,6 +1143,8 @@ class ldw_scoreboard;
     bit               states        [string];
     string            state;
 
+    start.in_message = group_started.exists(s.instrument);
+    foreach (group_met[k]) if (k[40:33] == 8'(s.instrument)) start.met[k] = 1'b1;
     s.readings.delete();
     s.readings.push_back(start);
     foreach (s.deltas[i]) begin
@@ -881,32 +1162,36 @@ class ldw_scoreboard;
   endfunction
 
   // Applies the reading of the oldest open delta
-  function void take(ldw_delta d, bit own, ldw_resting_mark mark);
+  function void take(ldw_delta d, bit own, ldw_resting_set after, bit among, bit prune = 1'b1);
     bit             [40:0] k = d.key();
+    int                    instrument = int'(d.instrument);
+    bit             [40:0] met_keys                        [$];
     ldw_delta_group        g;
     ldw_delta              e;
 
-    if (mark != null) begin
-      resting[k] = mark;
-      if (mark.count == 0 && mark.total == 0 && mark.below > gone_at(k))
-        proven_gone[k] = mark.below;
-    end
+    if (after != null) decided[k] = after;
     if (!own) begin
       purge_deltas++;
+      if (among) group_met[k] = 1'b1;
       return;
     end
-    g = groups[d.instrument].items[0];
+    g = groups[instrument].items[0];
     e = g.by_level[k];
     if (!epoch_ok(e.epoch, e.epoch_either, e.msg_index, d.epoch))
       error($sformatf("delta epoch: expected %s, seen %s", e.describe(), d.describe()));
     published_total[k] = e.total;
     published_count[k] = e.count;
     published_index[k] = e.msg_index;
+    if (prune) prune_covered(k);
 
-    // Orders proven gone below the new reference no longer count either way
-    prune_covered(k, gone_at(k) < e.msg_index ? gone_at(k) : e.msg_index);
     g.by_level.delete(k);
-    if (g.by_level.num() == 0) void'(groups[d.instrument].items.pop_front());
+    group_started[instrument] = 1'b1;
+    if (g.by_level.num() != 0) return;
+    void'(groups[instrument].items.pop_front());
+    last_group_index[instrument] = g.msg_index;
+    group_started.delete(instrument);
+    foreach (group_met[m]) if (m[40:33] == 8'(instrument)) met_keys.push_back(m);
+    foreach (met_keys[i]) group_met.delete(met_keys[i]);
   endfunction
 
   // Open deltas are taken once every reading left agrees on them
@@ -916,14 +1201,16 @@ class ldw_scoreboard;
       agreed = 1'b1;
       foreach (s.readings[i]) if (s.readings[i].own[0] != s.readings[0].own[0]) agreed = 1'b0;
       if (!agreed) return;
-      take(s.deltas.pop_front(), s.readings[0].own[0], s.readings[0].marks[0]);
+      take(s.deltas.pop_front(), s.readings[0].own[0], s.readings[0].after[0],
+           s.readings[0].among[0]);
       replay(s);
     end
   endfunction
 
   // Takes the reading that leaves the fewest message deltas missing
   function void close_set(ldw_reading_set s);
-    ldw_delta_reading best;
+    ldw_delta_reading        best;
+    bit               [40:0] touched[bit [40:0]];
     replay(s);
     if (s.readings.size() == 0) begin
       foreach (s.deltas[i]) error($sformatf("unexpected %s", s.deltas[i].describe()));
@@ -931,7 +1218,14 @@ class ldw_scoreboard;
       best = s.readings[0];
       foreach (s.readings[i])
       if (s.readings[i].own_count() > best.own_count()) best = s.readings[i];
-      foreach (s.deltas[i]) take(s.deltas[i], best.own[i], best.marks[i]);
+
+      // The states of the reading hold the class numbers of this moment, so
+      // nothing is pruned until the reading is taken in full
+      foreach (s.deltas[i]) begin
+        take(s.deltas[i], best.own[i], best.after[i], best.among[i], 1'b0);
+        touched[s.deltas[i].key()] = 1'b1;
+      end
+      foreach (touched[k]) prune_covered(k);
     end
     s.deltas.delete();
     replay(s);
@@ -969,9 +1263,10 @@ class ldw_scoreboard;
           ));
   endfunction
 
-  // A delta is the waiting message's own or a background removal, and equal
-  // totals can make both fit. Every reading of the instrument's open deltas
-  // is kept until later deltas or the end of the test rule all but one out.
+  // A delta is the waiting message's own or a removal of covered orders, and
+  // equal totals can make both fit. Every reading of the instrument's open
+  // deltas is kept until later deltas or the end of the test rule all but
+  // one out.
   function void on_delta(ldw_delta d);
     bit             [40:0] k = d.key();
     ldw_reading_set        s;
@@ -993,10 +1288,27 @@ class ldw_scoreboard;
     end
     last_seen[k] = d;
 
-    if (!pending.exists(d.instrument)) pending[d.instrument] = new();
+    if (!pending.exists(d.instrument)) begin
+      pending[d.instrument]            = new();
+      pending[d.instrument].instrument = int'(d.instrument);
+    end
     s = pending[d.instrument];
     s.deltas.push_back(d);
     replay(s);
+
+    // Deltas that fit only with other epochs are reported once and then read
+    // without their epochs, so that the deltas behind them still match
+    if (s.readings.size() == 0) begin
+      ignore_epochs = 1'b1;
+      replay(s);
+      ignore_epochs = 1'b0;
+      if (s.readings.size() > 0) begin
+        error($sformatf(
+              "delta epoch: no reading of the open deltas allows the epoch of %s", d.describe()));
+        foreach (s.deltas[i]) s.deltas[i].epoch_waived = 1'b1;
+        replay(s);
+      end
+    end
 
     // Left out when no reading explains it
     if (s.readings.size() == 0) begin
@@ -1053,9 +1365,11 @@ class ldw_scoreboard;
     if (groups.exists(instrument)) groups[instrument].items.delete();
     pending.delete(instrument);
     foreach (level_keys[i]) begin
-      resting.delete(level_keys[i]);
-      proven_gone.delete(level_keys[i]);
+      decided.delete(level_keys[i]);
+      group_met.delete(level_keys[i]);
     end
+    group_started.delete(instrument);
+    last_group_index.delete(instrument);
     by_rule.delete(instrument);
   endfunction
 

@@ -1,55 +1,83 @@
 // Scoreboard self-checks on hand-made delta streams
 
 // Ask level 100 of instrument 1 was published at message 10 with orders of
-// 1 and 2 lots, which the mass cancel at message 20 covers. The add at
-// message 30 is expected to leave one order of 2 lots there. Each stream is
-// fed to a scoreboard of its own, so the block plays no part and the errors
-// that the scoreboard prints here are the ones each case asks for.
+// 1 and 2 lots, which the mass cancel at message 20 covers. The sell at
+// message 30 is expected to leave one order of 2 lots there, and message 31
+// one order of 5 lots at ask 101. In some cases message 30 is a modify that
+// also empties ask 105, and bid 95 holds one covered order of 4 lots. Each
+// stream is fed to a scoreboard of its own, so the block plays no part and
+// the errors that the scoreboard prints here are the ones each case asks for.
+// In some cases message 25 is a cancel that names the covered 2-lot order
+// (order 7).
 class ldw_test_delta_readings extends ldw_test;
-  bit [7:0] instrument = 8'd1;
+  bit [7:0] instrument      = 8'd1;
+
+  // Epoch of messages 30 and 31, after a commit behind the mass cancel
+  bit [7:0] later_epoch;
+  bit       modify;
+  bit       bid_covered;
+  bit       cancel_covered;
 
   function new(ldw_env env);
     super.new(env, "delta_readings");
   endfunction
 
-  function ldw_delta delta(int price, int count, int total, int msg_index = 0);
+  function ldw_delta delta(int price, int count, int total, bit [7:0] epoch = 0, int msg_index = 0);
     ldw_delta d = new();
     d.instrument = instrument;
-    d.side       = SIDE_SELL[0];
+    d.side       = price < 100 ? SIDE_BUY[0] : SIDE_SELL[0];
     d.price      = 32'(price);
     d.count      = 16'(count);
     d.total      = 48'(total);
+    d.epoch      = epoch;
     d.msg_index  = msg_index;
     return d;
   endfunction
 
-  function ldw_scoreboard scoreboard(int second_covered_by);
-    ldw_model         model = new(env.instr_count, env.part_count, 64, 64, 64);
-    ldw_scoreboard    sb = new(model, env.instr_count);
+  function void publish_covered(ldw_scoreboard sb, int price, int count, int total,
+                                bit [31:0] quantities[$], int covered_by[$]);
+    ldw_delta         level = delta(price, 0, 0);
     ldw_quantity_list list = new();
-    ldw_delta_group   add = new();
-    ldw_delta         level = delta(100, 0, 0);
-    ldw_delta         plain = delta(101, 0, 0);
+    sb.published_total[level.key()] = 48'(total);
+    sb.published_count[level.key()] = 16'(count);
+    sb.published_index[level.key()] = 10;
+    foreach (quantities[i]) begin
+      list.items.push_back(quantities[i]);
+      list.covered_by.push_back(covered_by[i]);
+    end
+    sb.covered[level.key()] = list;
+  endfunction
+
+  function ldw_scoreboard scoreboard(int second_covered_by);
+    ldw_model       model = new(env.instr_count, env.part_count, 64, 64, 64);
+    ldw_scoreboard  sb = new(model, env.instr_count);
+    ldw_delta_group group = new();
 
     sb.max_errors = 1000;
-    sb.published_total[level.key()] = 3;
-    sb.published_count[level.key()] = 2;
-    sb.published_index[level.key()] = 10;
-    list.items.push_back(1);
-    list.covered_by.push_back(20);
-    list.items.push_back(2);
-    list.covered_by.push_back(second_covered_by);
-    sb.covered[level.key()] = list;
+    publish_covered(sb, 100, 2, 3, '{1, 2}, '{20, second_covered_by});
+    if (bid_covered) publish_covered(sb, 95, 1, 4, '{4}, '{20});
 
-    // The add, and a message at level 101, which has no covered order
-    add.msg_index = 30;
-    add.by_level[level.key()] = delta(100, 1, 2, 30);
+    // Sells at 10, 30 and 31, which sweep bids, and the mass cancels
+    sb.note_message(instrument, 10, 0, 1'b0, 1'b1, SIDE_BUY[0]);
+    sb.note_message(instrument, 20, 0, 1'b0, 1'b0, 1'b0);
+    sb.note_message(instrument, 30, later_epoch, 1'b0, 1'b1, SIDE_BUY[0]);
+    sb.note_message(instrument, 31, later_epoch, 1'b0, 1'b1, SIDE_BUY[0]);
+    sb.note_message(instrument, 40, later_epoch, 1'b0, 1'b0, 1'b0);
+    if (cancel_covered) begin
+      sb.note_message(instrument, 25, later_epoch, 1'b0, 1'b0, 1'b0, 1'b1, order_key(instrument, 7
+                      ));
+      sb.covered_level[order_key(instrument, 7)] = delta(100, 0, 0).key();
+    end
+
+    group.msg_index = 30;
+    group.by_level[delta(100, 0, 0).key()] = delta(100, 1, 2, later_epoch, 30);
+    if (modify) group.by_level[delta(105, 0, 0).key()] = delta(105, 0, 0, later_epoch, 30);
     sb.groups[instrument] = new();
-    sb.groups[instrument].items.push_back(add);
-    add = new();
-    add.msg_index = 31;
-    add.by_level[plain.key()] = delta(101, 1, 5, 31);
-    sb.groups[instrument].items.push_back(add);
+    sb.groups[instrument].items.push_back(group);
+    group = new();
+    group.msg_index = 31;
+    group.by_level[delta(101, 0, 0).key()] = delta(101, 1, 5, later_epoch, 31);
+    sb.groups[instrument].items.push_back(group);
     return sb;
   endfunction
 
@@ -113,6 +141,14 @@ class ldw_test_delta_readings extends ldw_test;
         '{delta(100, 1, 2), delta(100, 0, 0), delta(100, 1, 2), delta(100, 1, 2), delta(101, 1, 5)},
         "delta mismatch");
 
+    // The background delta leaves the 2-lot order, so the add's delta can
+    // show that one still resting but not the 1-lot order in its place
+    expect_stream("add's delta shows the order the background delta left",
+                  '{delta(100, 1, 2), delta(100, 2, 4), delta(100, 1, 2), delta(101, 1, 5)}, "");
+    expect_stream("add's delta shows the order the background delta removed",
+                  '{delta(100, 1, 2), delta(100, 2, 3), delta(101, 1, 5)}, "delta mismatch",
+                  "missing");
+
     // Deltas left out or added
     expect_stream("add's delta left out", '{delta(100, 1, 2), delta(100, 0, 0)}, "missing");
     expect_stream("extra delta at 101", '{delta(100, 1, 2), delta(101, 1, 5), delta(101, 1, 5)},
@@ -122,6 +158,58 @@ class ldw_test_delta_readings extends ldw_test;
     // removal cannot come before the add's delta
     expect_stream("removal before its mass cancel", '{delta(100, 1, 1)}, "delta mismatch",
                   "missing", 40);
+
+    // A commit between the mass cancel and the add. The first delta can only
+    // be the background removal of the 2-lot order, so it carries the mass
+    // cancel's epoch, and so does the removal of the 1-lot order after the add.
+    later_epoch = 8'd1;
+    expect_stream(
+        "background deltas in the mass cancel's epoch",
+        '{delta(100, 1, 1, 0), delta(100, 2, 3, 1), delta(100, 1, 2, 0), delta(101, 1, 5, 1)}, "");
+    expect_stream(
+        "background delta in the add's epoch",
+        '{delta(100, 1, 1, 1), delta(100, 2, 3, 1), delta(100, 1, 2, 0), delta(101, 1, 5, 1)},
+        "delta epoch");
+    expect_stream(
+        "background delta after the add in the add's epoch",
+        '{delta(100, 1, 1, 0), delta(100, 2, 3, 1), delta(100, 1, 2, 1), delta(101, 1, 5, 1)},
+        "delta epoch");
+
+    // With the cancel at 25 naming the 2-lot order, the first delta of the
+    // second case above is the cancel's own, in the cancel's epoch
+    cancel_covered = 1'b1;
+    expect_stream(
+        "removal by the cancel that names the order",
+        '{delta(100, 1, 1, 1), delta(100, 2, 3, 1), delta(100, 1, 2, 0), delta(101, 1, 5, 1)}, "");
+    cancel_covered = 1'b0;
+    later_epoch = 8'd0;
+
+    // Message 30 is a modify from ask 105. A background delta can come
+    // before its deltas, not between them.
+    modify = 1'b1;
+    expect_stream("background delta before the modify's deltas",
+                  '{delta(100, 1, 1), delta(105, 0, 0), delta(100, 2, 3), delta(101, 1, 5)}, "");
+    expect_stream("background delta among the modify's deltas",
+                  '{delta(105, 0, 0), delta(100, 1, 1), delta(100, 2, 3), delta(101, 1, 5)},
+                  "delta mismatch");
+
+    // The modify meets the covered bid, which its own delta for bid 95
+    // removes, in its own epoch, before or among its other deltas
+    bid_covered = 1'b1;
+    later_epoch = 8'd1;
+    expect_stream(
+        "modify meets a covered bid",
+        '{delta(105, 0, 0, 1), delta(95, 0, 0, 1), delta(100, 1, 2, 1), delta(101, 1, 5, 1)}, "");
+    expect_stream(
+        "modify meets a covered bid first",
+        '{delta(95, 0, 0, 1), delta(105, 0, 0, 1), delta(100, 1, 2, 1), delta(101, 1, 5, 1)}, "");
+    expect_stream(
+        "modify's bid delta in the mass cancel's epoch",
+        '{delta(105, 0, 0, 1), delta(95, 0, 0, 0), delta(100, 1, 2, 1), delta(101, 1, 5, 1)},
+        "delta epoch");
+    later_epoch = 8'd0;
+    bid_covered = 1'b0;
+    modify = 1'b0;
   endtask
 endclass
 
