@@ -124,21 +124,21 @@ class ldw_scoreboard;
   int unsigned             instr_count;
 
   ldw_record_queue         expected[int];
-  ldw_record               unordered             [ $];
-  ldw_record               mass_cancels[bit            [103:0]];
-  ldw_record               mass_done[bit               [ 31:0]];
-  int                      mass_open[bit               [ 31:0]];
+  ldw_record               unordered              [ $];
+  ldw_record               mass_cancels[bit             [103:0]];
+  ldw_record               mass_done[bit                [ 31:0]];
+  int                      mass_open[bit                [ 31:0]];
   ldw_group_queue          groups[int];
-  bit               [47:0] published_total[bit         [ 40:0]];
-  bit               [15:0] published_count[bit         [ 40:0]];
-  int                      published_index[bit         [ 40:0]];
-  ldw_quantity_list        covered[bit                 [ 40:0]];
-  ldw_delta                last_seen[bit               [ 40:0]];
-  ldw_life                 lives[bit                   [ 71:0]];
+  bit               [47:0] published_total[bit          [ 40:0]];
+  bit               [15:0] published_count[bit          [ 40:0]];
+  int                      published_index[bit          [ 40:0]];
+  ldw_quantity_list        covered[bit                  [ 40:0]];
+  ldw_delta                last_seen[bit                [ 40:0]];
+  ldw_life                 lives[bit                    [ 71:0]];
 
   // The older of two orders with one ID, after its order-ID entry was lost
-  ldw_life                 older_lives[bit             [ 71:0]];
-  int                      zero_deltas[bit             [ 40:0]];
+  ldw_life                 older_lives[bit              [ 71:0]];
+  int                      zero_deltas[bit              [ 40:0]];
 
   // Commit windows by the epoch they leave: the message indices seen under
   // the old and the new epoch, and the window of each message in one
@@ -155,35 +155,36 @@ class ldw_scoreboard;
   // Instruments whose book the model no longer knows (after a storage
   // fault), checked by rule from then on, with their messages by sequence
   bit                      by_rule[int];
-  ldw_msg                  rule_msgs[bit               [ 63:0]];
-  bit                      rule_faulted[bit            [ 63:0]];
+  ldw_msg                  rule_msgs[bit                [ 63:0]];
+  bit                      rule_faulted[bit             [ 63:0]];
   int                      faults_seen;
   longint                  rule_records;
   longint                  rule_deltas;
-  ldw_delta                rule_last_seen[bit          [ 40:0]];
+  ldw_delta                rule_last_seen[bit           [ 40:0]];
 
-  string                   errors                [ $];
-  int                      max_errors                            = 20;
-  int                      subset_limit                          = 1 << 20;
+  string                   errors                 [ $];
+  int                      max_errors                             = 20;
+  int                      subset_limit                           = 1 << 20;
   int                      widest_search;
   longint                  records_checked;
   longint                  deltas_checked;
   longint                  purge_deltas;
   longint                  trades_seen;
   int                      capacity_rejects;
-  int                      type_seen             [16];
-  int                      reject_seen           [32];
-  int                      policy_seen           [ 8];
+  int                      type_seen              [16];
+  int                      reject_seen            [32];
+  int                      policy_seen            [ 8];
 
   // Deltas whose reading is still open, by instrument, and what the
   // deltas taken so far decided: the states of each level's covered orders,
   // whether the first waiting message has sent a delta, the levels where it
   // met covered orders, and the last message whose deltas are all taken
   ldw_reading_set          pending[int];
-  ldw_resting_set          decided[bit                 [ 40:0]];
+  ldw_resting_set          decided[bit                  [ 40:0]];
   bit                      group_started[int];
-  bit                      group_met[bit               [ 40:0]];
+  bit                      group_met[bit                [ 40:0]];
   int                      last_group_index[int];
+  int                      last_record_index[int];
   bit                      ignore_epochs;
 
   // Messages that keep their place in their instrument's order, with the
@@ -193,8 +194,8 @@ class ldw_scoreboard;
   bit                      msg_meet_side[int];
   bit               [71:0] msg_named[int];
   ldw_index_set            instrument_msgs[int];
-  bit               [40:0] covered_level[bit           [ 71:0]];
-  int                      reading_limit                         = 4096;
+  bit               [40:0] covered_level[bit            [ 71:0]];
+  int                      reading_limit                          = 4096;
   int                      widest_reading;
   int                      longest_pending;
 
@@ -222,6 +223,7 @@ class ldw_scoreboard;
     group_started.delete();
     group_met.delete();
     last_group_index.delete();
+    last_record_index.delete();
     msg_epoch.delete();
     msg_either.delete();
     msg_meet_side.delete();
@@ -280,10 +282,13 @@ class ldw_scoreboard;
       bit meets = 1'b0;
       bit side = 1'b0;
       foreach (o.records[i]) begin
-        if (o.records[i].rec_type != REC_ACK_ADD && o.records[i].rec_type != REC_ACK_MODIFY)
-          continue;
-        meets = 1'b1;
-        side  = !o.records[i].flags[2];
+        if (o.records[i].rec_type == REC_ACK_ADD || o.records[i].rec_type == REC_ACK_MODIFY) begin
+          meets = 1'b1;
+          side  = !o.records[i].flags[2];
+        end else if (crossing_reject(o.records[i])) begin
+          meets = 1'b1;
+          side  = !order_side(o.msg);
+        end
       end
       note_message(o.instrument, o.index, o.records[0].epoch, o.records[0].epoch_either, meets,
                    side, o.msg.msg_type >= MSG_ADD && o.msg.msg_type <= MSG_MODIFY, order_key(
@@ -322,6 +327,20 @@ class ldw_scoreboard;
       if (!groups.exists(o.instrument)) groups[o.instrument] = new();
       groups[o.instrument].items.push_back(g);
     end
+  endfunction
+
+  // A post-only or halted add or modify looks for a cross before it is
+  // rejected, and removes the covered orders it meets on the way
+  function bit crossing_reject(ldw_record r);
+    return r.rec_type == REC_REJECT && (r.code == RJ_HALTED || r.code == RJ_POST_ONLY) &&
+        (r.detail == MSG_ADD || r.detail == MSG_MODIFY);
+  endfunction
+
+  // A modify keeps its order's side, whatever its own side field says
+  function bit order_side(ldw_msg m);
+    bit [71:0] k = order_key(m.instrument, m.order_id);
+    if (m.msg_type == MSG_MODIFY && model.orders.exists(k)) return model.orders[k].side;
+    return m.side[0];
   endfunction
 
   // An add can reuse the ID of a covered order before the block's record for
@@ -383,10 +402,30 @@ class ldw_scoreboard;
     return 1'b1;
   endfunction
 
-  // Background records carry the epoch of whoever removed the order, so any
-  // epoch from the mass cancel's own up to the last one requested is allowed.
-  function bit epoch_in_range(bit [7:0] first, bit [7:0] seen);
-    return 8'(seen - first) <= 8'(model.latest_epoch() - first);
+  // A MASS_CANCEL record carries the epoch of the message that produced it.
+  // Between two messages of its instrument that is the mass cancel itself,
+  // for a background removal after it was sequenced, or one of the two
+  // messages when it can have met the order. Among one message's records it
+  // can only be that message's.
+  function bit mass_record_ok(ldw_record e, ldw_record r);
+    int instrument = int'(r.instrument);
+    int earlier = last_record_index.exists(instrument) ? last_record_index[instrument] : -1;
+    int later = 32'h7fff_ffff;
+    if (expected.exists(instrument) && expected[instrument].items.size() > 0)
+      later = expected[instrument].items[0].msg_index;
+    if (earlier == later) return record_met(earlier, e, r);
+    if (later > e.msg_index && epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch, 1'b1))
+      return 1'b1;
+    return record_met(earlier, e, r) || record_met(later, e, r);
+  endfunction
+
+  // The message sweeps the order's side or names the order
+  function bit record_met(int index, ldw_record e, ldw_record r);
+    bit meets;
+    if (index <= e.msg_index || !msg_epoch.exists(index)) return 1'b0;
+    meets = msg_meet_side.exists(index) && msg_meet_side[index] == r.flags[2];
+    if (msg_named.exists(index)) meets |= msg_named[index] == order_key(r.instrument, r.order_id);
+    return meets && epoch_ok(msg_epoch[index], msg_either[index], index, r.epoch, 1'b1);
   endfunction
 
   // Records from the block
@@ -415,7 +454,8 @@ class ldw_scoreboard;
       end
       e = mass_cancels[k];
       d = e.diff(r);
-      if (d != "" || !epoch_in_range(e.epoch, r.epoch))
+      if (d == "" && !mass_record_ok(e, r)) d = " epoch";
+      if (d != "")
         error($sformatf(
               "mass-cancel record mismatch (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s",
               d,
@@ -486,6 +526,7 @@ class ldw_scoreboard;
       return;
     end
     e = expected[r.instrument].items.pop_front();
+    last_record_index[int'(r.instrument)] = e.msg_index;
     if (capacity_reject_allowed(e, r)) return;
     d = e.diff(r);
     if (d != "" || !epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch)) begin
@@ -1284,6 +1325,10 @@ class ldw_scoreboard;
     if (by_rule.exists(d.instrument)) begin
       rule_deltas++;
       rule_last_seen[k] = d;
+
+      // Messages, mass-cancel passes and compaction all carry the active
+      // epoch while no commit is in flight
+      if (d.epoch != model.epoch) error($sformatf("delta epoch by rule: %s", d.describe()));
       return;
     end
     last_seen[k] = d;
@@ -1370,6 +1415,7 @@ class ldw_scoreboard;
     end
     group_started.delete(instrument);
     last_group_index.delete(instrument);
+    last_record_index.delete(instrument);
     by_rule.delete(instrument);
   endfunction
 
