@@ -116,7 +116,8 @@ egress streams apply random backpressure and decode records and deltas, and
 an AXI4-Lite driver configures the block. The book model applies each message
 in sequence order and predicts every record and delta. The scoreboard compares
 them per instrument in order and checks by rule the records whose position is
-free (framing rejects, background mass-cancel records). Four invariants are
+not fixed (framing rejects, and mass-cancel records, whose epoch must fit
+their place). Four invariants are
 checked from the report stream alone: no trade between own orders in the
 scope of the record's epoch, quantity conservation per order, exactly one
 terminal record per ended order, and fills of one aggressor that never pass
@@ -132,31 +133,51 @@ sequence order, so every commit lands at a single message boundary. The
 other tests allow either epoch only within 16 cycles of a commit and keep
 traffic off the tables that it changes.
 
-Deltas that may still include orders covered by a mass cancel are matched
-against every subset of those orders, found as reachable pairs of count and
-total quantity, and a search that cannot finish fails the test.
-
 A delta on a level with covered orders can often be read in two ways: as the
-waiting message's own delta, or as a background removal at the boundary before
-it. For example, with covered orders of 1 and 2 lots at a level, the removal
-of the 1-lot order leaves 2 lots in one order, which is also what a following
-add of 2 lots is expected to leave. The scoreboard therefore keeps every
-reading of an instrument's undecided deltas and takes a delta only once all
-the readings left agree on it. A delta that fits no reading is reported, and
-at the end of the test the reading that leaves the fewest message deltas
-missing is taken. A background removal is accepted only for an order whose
-mass cancel was sequenced before the message whose deltas are awaited, and
-only at a level that still has such an order.
+waiting message's own delta, or as a removal of covered orders at the boundary
+before it. For example, with covered orders of 1 and 2 lots at a level, the
+removal of the 1-lot order leaves 2 lots in one order, which is also what a
+following add of 2 lots is expected to leave. The scoreboard therefore keeps
+every reading of an instrument's undecided deltas and takes a delta only once
+all the readings left agree on it. A delta that fits no reading is reported,
+and at the end of the test the reading that leaves the fewest message deltas
+missing is taken.
 
-Covered orders only ever leave, so each reading also carries how many covered
-orders, and how many lots of them, the last delta of a level showed still
-resting. A later delta may show no more than that, plus the orders covered in
-between, and a background delta must show at least one order fewer. A delta
-that shows none resting proves them gone, so later deltas must show them
-removed. Readings that end in the same state are merged, which keeps their
-number at one or two in the random tests. ``delta_readings`` feeds hand-made
-streams to a scoreboard of its own and checks that the right ones are accepted
-and that wrong values, left-out deltas and extra deltas are reported.
+Covered orders only ever leave, and every removal gives its level a delta, so
+each reading carries the set of states that the covered orders of every level
+can still be in. A state counts the orders still resting in each class of
+orders with the same mass cancel and quantity, because no delta can tell two
+such orders apart. A delta must show the model's totals with the covered
+orders of a state that the previous one reaches by removals alone, and a
+removal must take out at least one order. The states are found by a bounded
+depth-first search, and a search that cannot finish fails the test. The model
+does not say which covered orders a message meets, so a message's own delta
+may show any order covered before that message removed.
+
+A removal leaves between two messages of its instrument, after the mass cancel
+was sequenced. It is then either the background removal of a mass cancel and
+carries that mass cancel's epoch, or it was sent by a message between the two
+that met the orders, and carries that message's epoch. An add or modify meets
+covered orders on the side it sweeps, also when it is then rejected as a
+post-only or halted cross, and an add, cancel or modify meets the covered
+order whose ID it names. Among one message's deltas a removal can only be that
+message's. A delta that fits only with another epoch is reported as an epoch
+error. Readings that end in the same state are merged, which keeps their
+number at one or two in the random tests.
+
+The ``MASS_CANCEL`` records follow the same rule by their place on the report
+stream. Between two messages of the instrument a record carries the mass
+cancel's epoch, when the mass cancel came before that boundary, or the epoch of
+one of the two messages when that message can have met the order. Among one
+message's records it carries that message's epoch. ``delta_readings`` feeds
+hand-made delta and record streams to a scoreboard of its own and checks that
+the right ones are accepted and that wrong values, wrong epochs, removals out
+of place, left-out deltas and extra deltas are reported.
+
+On an instrument checked by rule after a storage fault, deltas must carry the
+active epoch, which is the specification's rule for a compaction delta with no
+mass cancel. The model does not predict compaction, so on an instrument that
+the model still follows a compaction delta is reported.
 
 The model follows the specification's storage-error rules when a test tells it
 which orders were hit: a damaged order leaves with the mass cancel that covers
@@ -339,7 +360,7 @@ The top-level tests are listed below. The last group runs only with
        commits through the epoch wrap
    * - Scoreboard
      - ``top_delta_readings``
-     - Hand-made delta streams fed to a scoreboard of its own
+     - Hand-made delta and record streams fed to a scoreboard of its own
    * - Outside CI
      - ``top_random_mix_long``, ``top_random_all_long``,
        ``top_sustained_rate_long``, ``top_sustained_rate_full``
