@@ -150,9 +150,11 @@ orders with the same mass cancel and quantity, because no delta can tell two
 such orders apart. A delta must show the model's totals with the covered
 orders of a state that the previous one reaches by removals alone, and a
 removal must take out at least one order. The states are found by a bounded
-depth-first search, and a search that cannot finish fails the test. The model
-does not say which covered orders a message meets, so a message's own delta
-may show any order covered before that message removed.
+depth-first search. Past its bound the level keeps one vector that bounds
+every state, and its later deltas are checked against subsets of those
+orders, as pairs of count and total. A search that cannot finish fails the
+test. The model does not say which covered orders a message meets, so a
+message's own delta may show any order covered before that message removed.
 
 A removal leaves between two messages of its instrument, after the mass cancel
 was sequenced. It is then either the background removal of a mass cancel and

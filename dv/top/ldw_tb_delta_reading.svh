@@ -8,8 +8,11 @@ class ldw_resting_set;
   bit    vectors  [bit [255:0]];
   string signature;
 
+  // One vector that bounds every state, once the exact states grew too many
+  bit    widened;
+
   function void seal();
-    signature = $sformatf("%0d", known);
+    signature = $sformatf("%0d%s", known, widened ? "w" : "");
     foreach (vectors[v]) signature = {signature, $sformatf(":%h", v)};
   endfunction
 endclass

@@ -166,6 +166,7 @@ class ldw_scoreboard;
   int                      max_errors                             = 20;
   int                      subset_limit                           = 1 << 20;
   int                      widest_search;
+  int                      widened_searches;
   longint                  records_checked;
   longint                  deltas_checked;
   longint                  purge_deltas;
@@ -823,6 +824,9 @@ class ldw_scoreboard;
       end
     end
 
+    if (from != null && from.widened)
+      return widen(l, starts, d, need_count, need_total, boundary, removal, mass_ok, met_bound);
+
     to.known = n;
     foreach (starts[s]) begin
       for (int i = 0; i < n; i++) begin
@@ -856,13 +860,8 @@ class ldw_scoreboard;
       while (depth >= 0) begin
         steps++;
         if (steps > subset_limit) begin
-          error($sformatf(
-                "level %h: %0d covered orders, state search stopped after %0d steps",
-                d.key(),
-                orders,
-                steps
-                ));
-          return null;
+          widened_searches++;
+          return widen(l, starts, d, need_count, need_total, boundary, removal, mass_ok, met_bound);
         end
         value[depth]--;
         if (value[depth] < low[depth]) begin
@@ -889,6 +888,83 @@ class ldw_scoreboard;
       end
     end
     if (to.vectors.num() == 0) return null;
+    to.seal();
+    return to;
+  endfunction
+
+  // Past the step limit the states of a level are widened to one vector that
+  // holds, class by class, the most orders any state leaves. A delta must
+  // then be reachable from it, which is searched as (count, total) pairs with
+  // the removal rules as flags: some order removed, one by a mass cancel in
+  // the delta's epoch, one that no meeting message can have removed. The
+  // vector is kept as it is, so from then on the level is checked against
+  // subsets of those orders rather than against the exact states.
+  function ldw_resting_set widen(ldw_quantity_list l, bit [255:0] starts[$], ldw_delta d,
+                                 int need_count, longint need_total, int boundary, bit removal,
+                                 bit mass_ok[$], int met_bound);
+    ldw_resting_set         to = new();
+    int                     n = l.class_index.size();
+    int                     low                      [33];
+    int                     high                     [33];
+    int                     least;
+    int                     weight;
+    int                     count;
+    longint                 total;
+    bit             [ 98:0] reach                    [bit  [98:0]];
+    bit             [ 98:0] next                     [bit  [98:0]];
+    bit             [  2:0] flags;
+    bit             [255:0] box = 0;
+    bit                     found = 1'b0;
+
+    for (int i = 0; i < n; i++) begin
+      high[i] = 0;
+      least   = 255;
+      foreach (starts[s]) begin
+        if (int'(starts[s][8*i+:8]) > high[i]) high[i] = int'(starts[s][8*i+:8]);
+        if (int'(starts[s][8*i+:8]) < least) least = int'(starts[s][8*i+:8]);
+      end
+      low[i] = (l.class_index[i] < boundary && (removal || !l.class_empty[i])) ? 0 : least;
+      box[8*i+:8] = 8'(high[i]);
+    end
+
+    reach[0] = 1'b1;
+    for (int i = 0; i < n; i++) begin
+      next.delete();
+      weight = l.class_empty[i] ? 0 : 1;
+      foreach (reach[state]) begin
+        for (int v = low[i]; v <= high[i]; v++) begin
+          count = int'(state[98:67]) + weight * v;
+          total = longint'(state[66:3]) + longint'(weight * v) * l.class_quantity[i];
+          if (count > need_count || total > need_total) break;
+          flags = state[2:0];
+          if (v < high[i]) begin
+            flags[0] = 1'b1;
+            if (mass_ok[i]) flags[1] = 1'b1;
+            if (l.class_empty[i] || l.class_index[i] >= met_bound) flags[2] = 1'b1;
+          end
+          next[{32'(count), 64'(total), flags}] = 1'b1;
+        end
+      end
+      reach = next;
+      if (reach.num() > subset_limit) begin
+        error($sformatf(
+              "level %h: %0d classes of covered orders, widened search stopped at %0d pairs",
+              d.key(),
+              n,
+              reach.num()
+              ));
+        return null;
+      end
+    end
+    foreach (reach[state]) begin
+      if (int'(state[98:67]) != need_count || longint'(state[66:3]) != need_total) continue;
+      flags = state[2:0];
+      if (!removal || (flags[0] && (flags[1] || !flags[2]))) found = 1'b1;
+    end
+    if (!found) return null;
+    to.known = n;
+    to.widened = 1'b1;
+    to.vectors[box] = 1'b1;
     to.seal();
     return to;
   endfunction
@@ -1019,8 +1095,9 @@ class ldw_scoreboard;
     end
     if (dropped == 0) return;
 
-    kept       = new();
-    kept.known = s.known - dropped;
+    kept         = new();
+    kept.known   = s.known - dropped;
+    kept.widened = s.widened;
     foreach (s.vectors[u]) begin
       v    = 0;
       slot = 0;
@@ -1436,6 +1513,10 @@ class ldw_scoreboard;
     $display("%s", text);
     $display("delta readings: up to %0d at once over up to %0d open deltas", widest_reading,
              longest_pending);
+    if (widened_searches != 0)
+      $display(
+          "covered-order states widened after %0d searches past the step limit", widened_searches
+      );
   endfunction
 
   function int outstanding();

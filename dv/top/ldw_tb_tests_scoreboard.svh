@@ -1,4 +1,4 @@
-// Scoreboard self-checks on hand-made delta streams
+// Scoreboard self-checks on hand-made delta and record streams
 
 // Ask level 100 of instrument 1 was published at message 10 with orders of
 // 1 and 2 lots, which the mass cancel at message 20 covers. The sell at
@@ -8,7 +8,8 @@
 // stream is fed to a scoreboard of its own, so the block plays no part and
 // the errors that the scoreboard prints here are the ones each case asks for.
 // In some cases message 25 is a cancel that names the covered 2-lot order
-// (order 7).
+// (order 7), and message 35 a buy in epoch 2 that is rejected as a halted
+// cross after meeting the covered asks.
 class ldw_test_delta_readings extends ldw_test;
   bit [7:0] instrument      = 8'd1;
 
@@ -17,6 +18,7 @@ class ldw_test_delta_readings extends ldw_test;
   bit       modify;
   bit       bid_covered;
   bit       cancel_covered;
+  bit       halted_buy;
 
   function new(ldw_env env);
     super.new(env, "delta_readings");
@@ -63,6 +65,7 @@ class ldw_test_delta_readings extends ldw_test;
     sb.note_message(instrument, 30, later_epoch, 1'b0, 1'b1, SIDE_BUY[0]);
     sb.note_message(instrument, 31, later_epoch, 1'b0, 1'b1, SIDE_BUY[0]);
     sb.note_message(instrument, 40, later_epoch, 1'b0, 1'b0, 1'b0);
+    if (halted_buy) sb.note_message(instrument, 35, 8'd2, 1'b0, 1'b1, SIDE_SELL[0]);
     if (cancel_covered) begin
       sb.note_message(instrument, 25, later_epoch, 1'b0, 1'b0, 1'b0, 1'b1, order_key(instrument, 7
                       ));
@@ -104,6 +107,75 @@ class ldw_test_delta_readings extends ldw_test;
       if (starts_with(sb.errors[i], expected)) wanted++;
       else if (!starts_with(sb.errors[i], allowed))
         foreach (kinds[j]) if (starts_with(sb.errors[i], kinds[j])) other++;
+    end
+    if (other != 0 || (expected != "") != (wanted != 0))
+      env.error($sformatf(
+                "scoreboard self-check %s: %0d errors of the expected kind, %0d others",
+                name,
+                wanted,
+                other
+                ));
+  endfunction
+
+  function ldw_record record(bit [7:0] rec_type, int msg_index, bit [7:0] epoch,
+                             bit [63:0] order_id = 0);
+    ldw_record r = new();
+    r.rec_type   = rec_type;
+    r.instrument = instrument;
+    r.epoch      = epoch;
+    r.msg_index  = msg_index;
+    r.order_id   = order_id == 0 ? 64'(msg_index) : order_id;
+    r.other      = 64'(msg_index);
+    case (rec_type)
+      REC_ACK_ADD: r.flags = FLAG_SIDE;
+      REC_REJECT: begin
+        r.flags  = FLAG_TERMINAL;
+        r.code   = RJ_HALTED;
+        r.detail = MSG_ADD;
+      end
+      REC_MASS_ACK: begin
+        r.order_id = 0;
+        r.price    = 1;
+      end
+      REC_MASS_CANCEL: begin
+        r.flags    = FLAG_TERMINAL | FLAG_SIDE;
+        r.other    = 1;
+        r.price    = 100;
+        r.quantity = 2;
+      end
+      default: ;
+    endcase
+    return r;
+  endfunction
+
+  // The same messages on the report stream, with the MASS_CANCEL record of
+  // the covered 2-lot order placed among them. Deltas and the lives of the
+  // orders are left out.
+  function void expect_records(string name, ldw_record stream[$], string expected);
+    ldw_scoreboard sb = scoreboard(20);
+    ldw_record mass = record(REC_MASS_CANCEL, 20, 0, 7);
+    ldw_life covered = new();
+    string kinds[4] = '{"mass-cancel record mismatch", "record mismatch", "unexpected", "missing"};
+    int wanted = 0;
+    int other = 0;
+
+    $display("delta_readings: %s, expecting %s", name, expected == "" ? "no error" : expected);
+    sb.groups.delete();
+    sb.expected[instrument] = new();
+    sb.expected[instrument].items.push_back(record(REC_MASS_ACK, 20, 0));
+    sb.expected[instrument].items.push_back(record(REC_ACK_ADD, 30, later_epoch));
+    sb.expected[instrument].items.push_back(record(REC_ACK_ADD, 31, later_epoch));
+    if (halted_buy) sb.expected[instrument].items.push_back(record(REC_REJECT, 35, 8'd2));
+    sb.mass_cancels[sb.mass_key(mass)] = mass;
+    sb.mass_open[1] = 1;
+    covered.quantity_in = 2;
+    sb.lives[order_key(instrument, 7)] = covered;
+    foreach (stream[i]) sb.on_record(stream[i]);
+    sb.lives.delete();
+    sb.final_check();
+    foreach (sb.errors[i]) begin
+      if (starts_with(sb.errors[i], expected)) wanted++;
+      else foreach (kinds[j]) if (starts_with(sb.errors[i], kinds[j])) other++;
     end
     if (other != 0 || (expected != "") != (wanted != 0))
       env.error($sformatf(
@@ -182,6 +254,63 @@ class ldw_test_delta_readings extends ldw_test;
         "removal by the cancel that names the order",
         '{delta(100, 1, 1, 1), delta(100, 2, 3, 1), delta(100, 1, 2, 0), delta(101, 1, 5, 1)}, "");
     cancel_covered = 1'b0;
+
+    // A halted buy rejected for crossing has met the covered asks on the way,
+    // so after message 31 their removal can carry its epoch 2
+    halted_buy = 1'b1;
+    expect_stream("removal by a halted buy rejected for crossing",
+                  '{delta(100, 3, 5, 1), delta(101, 1, 5, 1), delta(100, 1, 2, 2)}, "");
+    halted_buy = 1'b0;
+    expect_stream("removal in the epoch of no message that met the orders",
+                  '{delta(100, 3, 5, 1), delta(101, 1, 5, 1), delta(100, 1, 2, 2)}, "delta epoch");
+
+    // The MASS_CANCEL record of the 2-lot order, in the mass cancel's epoch
+    // between messages after the mass cancel, or in the halted buy's epoch
+    // next to its reject
+    expect_records("background record in the mass cancel's epoch",
+                   '{
+                       record(REC_MASS_ACK, 20, 0),
+                       record(REC_ACK_ADD, 30, 1),
+                       record(REC_MASS_CANCEL, 20, 0, 7),
+                       record(REC_ACK_ADD, 31, 1)
+                   },
+                   "");
+    expect_records("background record in the next add's epoch",
+                   '{
+                       record(REC_MASS_ACK, 20, 0),
+                       record(REC_ACK_ADD, 30, 1),
+                       record(REC_MASS_CANCEL, 20, 1, 7),
+                       record(REC_ACK_ADD, 31, 1)
+                   },
+                   "mass-cancel record mismatch");
+    expect_records("background record before its mass cancel",
+                   '{
+                       record(REC_MASS_CANCEL, 20, 0, 7),
+                       record(REC_MASS_ACK, 20, 0),
+                       record(REC_ACK_ADD, 30, 1),
+                       record(REC_ACK_ADD, 31, 1)
+                   },
+                   "mass-cancel record mismatch");
+    halted_buy = 1'b1;
+    expect_records("record before the halted buy's reject in its epoch",
+                   '{
+                       record(REC_MASS_ACK, 20, 0),
+                       record(REC_ACK_ADD, 30, 1),
+                       record(REC_ACK_ADD, 31, 1),
+                       record(REC_MASS_CANCEL, 20, 2, 7),
+                       record(REC_REJECT, 35, 2)
+                   },
+                   "");
+    expect_records("record in the halted buy's epoch away from its reject",
+                   '{
+                       record(REC_MASS_ACK, 20, 0),
+                       record(REC_ACK_ADD, 30, 1),
+                       record(REC_MASS_CANCEL, 20, 2, 7),
+                       record(REC_ACK_ADD, 31, 1),
+                       record(REC_REJECT, 35, 2)
+                   },
+                   "mass-cancel record mismatch");
+    halted_buy = 1'b0;
     later_epoch = 8'd0;
 
     // Message 30 is a modify from ask 105. A background delta can come
