@@ -5,7 +5,7 @@
 // added after the set was built rest in full.
 class ldw_resting_set;
   int    known;
-  bit    vectors  [bit [255:0]];
+  bit    vectors  [bit [511:0]];
   string signature;
 
   // One vector that bounds every state, once the exact states grew too many

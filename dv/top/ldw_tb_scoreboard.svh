@@ -71,6 +71,10 @@ class ldw_index_set;
   bit items[int];
 endclass
 
+class ldw_pair_set;
+  bit items[bit [95:0]];
+endclass
+
 // Life of one order as seen on the report stream
 class ldw_life;
   bit       [63:0] quantity_in;
@@ -767,18 +771,18 @@ class ldw_scoreboard;
     int                     n = l.class_index.size();
     int                     need_count;
     longint                 need_total;
-    int                     low                      [33];
-    int                     high                     [33];
-    int                     value                    [33];
-    int                     count_sum                [33];
-    longint                 total_sum                [33];
-    int                     min_count                [33];
-    int                     max_count                [33];
-    longint                 min_total                [33];
-    longint                 max_total                [33];
-    bit             [255:0] starts                   [ $];
-    bit             [255:0] start;
-    bit             [255:0] v;
+    int                     low                      [65];
+    int                     high                     [65];
+    int                     value                    [65];
+    int                     count_sum                [65];
+    longint                 total_sum                [65];
+    int                     min_count                [65];
+    int                     max_count                [65];
+    longint                 min_total                [65];
+    longint                 max_total                [65];
+    bit             [511:0] starts                   [ $];
+    bit             [511:0] start;
+    bit             [511:0] v;
     int                     depth;
     int                     weight;
     int                     count;
@@ -786,7 +790,7 @@ class ldw_scoreboard;
     int                     orders = 0;
     longint                 steps = 0;
 
-    if (n > 32) begin
+    if (n > 64) begin
       error($sformatf("level %h: %0d classes of covered orders, more than a state holds", d.key(), n
             ));
       return null;
@@ -897,15 +901,16 @@ class ldw_scoreboard;
   // then be reachable from it, which is searched as (count, total) pairs with
   // the removal rules as flags: some order removed, one by a mass cancel in
   // the delta's epoch, one that no meeting message can have removed. The
-  // vector is kept as it is, so from then on the level is checked against
-  // subsets of those orders rather than against the exact states.
-  function ldw_resting_set widen(ldw_quantity_list l, bit [255:0] starts[$], ldw_delta d,
+  // vector then keeps the most orders of each class that the delta allows,
+  // so from then on the level is checked against subsets of those orders
+  // rather than against the exact states.
+  function ldw_resting_set widen(ldw_quantity_list l, bit [511:0] starts[$], ldw_delta d,
                                  int need_count, longint need_total, int boundary, bit removal,
                                  bit mass_ok[$], int met_bound);
     ldw_resting_set         to = new();
     int                     n = l.class_index.size();
-    int                     low                      [33];
-    int                     high                     [33];
+    int                     low                      [65];
+    int                     high                     [65];
     int                     least;
     int                     weight;
     int                     count;
@@ -913,7 +918,7 @@ class ldw_scoreboard;
     bit             [ 98:0] reach                    [bit  [98:0]];
     bit             [ 98:0] next                     [bit  [98:0]];
     bit             [  2:0] flags;
-    bit             [255:0] box = 0;
+    bit             [511:0] box = 0;
     bit                     found = 1'b0;
 
     for (int i = 0; i < n; i++) begin
@@ -962,6 +967,7 @@ class ldw_scoreboard;
       if (!removal || (flags[0] && (flags[1] || !flags[2]))) found = 1'b1;
     end
     if (!found) return null;
+    box = tighten(l, low, high, need_count, need_total);
     to.known = n;
     to.widened = 1'b1;
     to.vectors[box] = 1'b1;
@@ -969,10 +975,75 @@ class ldw_scoreboard;
     return to;
   endfunction
 
+  // The most orders of each class that some pair of the others completes to
+  // the delta's count and total, from the pairs of the classes ahead of it
+  // and of those behind it
+  function bit [511:0] tighten(ldw_quantity_list l, int low[65], int high[65], int need_count,
+                               longint need_total);
+    int n = l.class_index.size();
+    ldw_pair_set leading[65];
+    ldw_pair_set trailing[65];
+    bit [511:0] box = 0;
+    bit [95:0] key;
+    int weight;
+    int count;
+    longint total;
+    bit fits;
+
+    leading[0] = new();
+    leading[0].items[0] = 1'b1;
+    for (int i = 0; i < n; i++) begin
+      weight = l.class_empty[i] ? 0 : 1;
+      leading[i+1] = new();
+      foreach (leading[i].items[state])
+      for (int v = low[i]; v <= high[i]; v++) begin
+        count = int'(state[95:64]) + weight * v;
+        total = longint'(state[63:0]) + longint'(weight * v) * l.class_quantity[i];
+        if (count > need_count || total > need_total) break;
+        leading[i+1].items[{32'(count), 64'(total)}] = 1'b1;
+      end
+    end
+    trailing[n] = new();
+    trailing[n].items[0] = 1'b1;
+    for (int i = n - 1; i >= 0; i--) begin
+      weight = l.class_empty[i] ? 0 : 1;
+      trailing[i] = new();
+      foreach (trailing[i+1].items[state])
+      for (int v = low[i]; v <= high[i]; v++) begin
+        count = int'(state[95:64]) + weight * v;
+        total = longint'(state[63:0]) + longint'(weight * v) * l.class_quantity[i];
+        if (count > need_count || total > need_total) break;
+        trailing[i].items[{32'(count), 64'(total)}] = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < n; i++) begin
+      weight = l.class_empty[i] ? 0 : 1;
+      for (int v = high[i]; v >= low[i]; v--) begin
+        fits = 1'b0;
+        foreach (leading[i].items[state]) begin
+          count = need_count - int'(state[95:64]) - weight * v;
+          total = need_total - longint'(state[63:0]) - longint'(weight * v) * l.class_quantity[i];
+          if (count < 0 || total < 0) continue;
+          key = {32'(count), 64'(total)};
+          if (trailing[i+1].items.exists(key)) begin
+            fits = 1'b1;
+            break;
+          end
+        end
+        if (fits) begin
+          box[8*i+:8] = 8'(v);
+          break;
+        end
+      end
+    end
+    return box;
+  endfunction
+
   // A removal takes out at least one covered order, and some message can
   // have sent it: a mass cancel whose orders it removed, or a later message
   // below the bound that met them. Only a mass cancel deletes an empty level.
-  function bit removes_ok(ldw_quantity_list l, int high[33], int value[33], bit mass_ok[$],
+  function bit removes_ok(ldw_quantity_list l, int high[65], int value[65], bit mass_ok[$],
                           int met_bound);
     bit removed = 1'b0;
     bit marks = 1'b0;
@@ -1080,7 +1151,7 @@ class ldw_scoreboard;
     ldw_resting_set           s;
     ldw_resting_set           kept;
     bit                       drop        [$];
-    bit               [255:0] v;
+    bit               [511:0] v;
     int                       slot;
     int                       dropped = 0;
     if (!covered.exists(k) || !decided.exists(k) || !published_index.exists(k)) return;
