@@ -940,7 +940,10 @@ These rules hold between the streams and within them:
   generation.
 * A ``MASS_CANCEL`` record produced by a post-only order or by an order on a
   halted instrument comes before that order's ``ACK_ADD`` or ``ACK_MODIFY``.
-  One produced by a sweep comes after it, in sweep order.
+  One produced by a sweep comes after it, in sweep order. An add or modify
+  that is then rejected with ``POST_ONLY`` or ``HALTED`` has still removed
+  the covered orders it met before the live order it crosses, and their
+  ``MASS_CANCEL`` records come before its ``REJECT``, in its epoch.
 * Records and deltas are on separate streams, and no order between them is
   given.
 * Messages on different instruments are processed in parallel, and their
