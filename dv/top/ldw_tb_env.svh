@@ -95,6 +95,7 @@ class ldw_env;
     axil             = new(axil_vif);
     model            = new(instr_count, part_count, bucket_count, level_count, oid_rows);
     sb               = new(model, instr_count);
+    sb.track_epochs  = 1'b1;
     builder          = new();
     stim_cover       = new();
     counter_layout();

@@ -144,8 +144,16 @@ class ldw_scoreboard;
   ldw_life                 older_lives[bit              [ 71:0]];
   int                      zero_deltas[bit              [ 40:0]];
 
-  // Every message's epoch, as a count of commits, from its first record or
-  // delta, which must not fall in sequence order
+  // Commit windows by the epoch they leave: the message indices seen under
+  // the old and the new epoch, and the window of each message in one
+  int                      window_old[int];
+  int                      window_new[int];
+  int                      window_of[int];
+  bit                      window_exact[int];
+
+  // Tracked epochs: every message's epoch, as a count of commits, from its
+  // first record or delta, which must not fall in sequence order
+  bit                      track_epochs;
   longint                  epoch_of[int];
 
   // Instruments whose book the model no longer knows (after a storage
@@ -234,7 +242,23 @@ class ldw_scoreboard;
     rule_msgs.delete();
     rule_faulted.delete();
     rule_last_seen.delete();
+    window_old.delete();
+    window_new.delete();
+    window_of.delete();
+    window_exact.delete();
     epoch_of.delete();
+  endfunction
+
+  function void new_window(int old_epoch);
+    window_old[old_epoch] = -1;
+    window_new[old_epoch] = 32'h7fff_ffff;
+  endfunction
+
+  // A message in a commit window. Decided means the model already took its
+  // epoch from the block, so its records must all carry exactly that one.
+  function void join_window(int msg_index, int old_epoch, bit decided);
+    window_of[msg_index] = old_epoch;
+    if (decided) window_exact[msg_index] = 1'b1;
   endfunction
 
   function void error(string text);
@@ -331,11 +355,31 @@ class ldw_scoreboard;
     return {r.other[31:0], order_key(r.instrument, r.order_id)};
   endfunction
 
-  // Epoch check of one record or delta. A peek checks without recording the
-  // epoch.
+  // Epoch check for a message that may sit on either side of a commit. The
+  // epochs of a window's messages must step once, in sequence order.
+  // A peek checks without recording the epoch.
   function bit epoch_ok(bit [7:0] expected_epoch, bit either, int msg_index, bit [7:0] seen,
                         bit peek = 1'b0);
-    return epoch_in_order(expected_epoch, either, msg_index, seen, peek);
+    int old_epoch;
+    if (track_epochs) return epoch_in_order(expected_epoch, either, msg_index, seen, peek);
+    if (!either) return seen == expected_epoch;
+    old_epoch = window_of.exists(msg_index) ? window_of[msg_index] : int'(expected_epoch);
+    if (window_exact.exists(msg_index) && seen != expected_epoch) return 1'b0;
+    if (!window_old.exists(old_epoch)) begin
+      if (peek) return seen == 8'(old_epoch) || seen == 8'(old_epoch + 1);
+      new_window(old_epoch);
+    end
+    if (seen == 8'(old_epoch)) begin
+      if (msg_index >= window_new[old_epoch]) return 1'b0;
+      if (!peek && msg_index > window_old[old_epoch]) window_old[old_epoch] = msg_index;
+      return 1'b1;
+    end
+    if (seen == 8'(old_epoch + 1)) begin
+      if (msg_index <= window_old[old_epoch]) return 1'b0;
+      if (!peek && msg_index < window_new[old_epoch]) window_new[old_epoch] = msg_index;
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Either means any epoch from the expected one up to the last requested
