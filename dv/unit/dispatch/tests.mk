@@ -16,6 +16,7 @@ DISPATCH_TB_FILES := \
   rtl/common/ldw_ecc_if.sv \
   rtl/common/ldw_ram_1p.sv \
   rtl/update/ldw_update_pkg.sv \
+  rtl/update/ldw_update_step_pkg.sv \
   rtl/update/ldw_update_first.sv \
   rtl/dispatch/ldw_dispatch_input.sv \
   rtl/dispatch/ldw_dispatch_queue.sv \
