@@ -695,6 +695,9 @@ class ldw_test_purge_load_random extends ldw_test_purge_load;
   endfunction
 
   task body();
+    // Report stalls of up to 100 cycles at 35% ready hold a message's first
+    // record back for longer than the usual wait
+    env.epoch_timeout = 40000;
     for (int n = 0; n < messages; n++) begin
       if (n % 400 == 0) begin
         case ($urandom_range(
