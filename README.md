@@ -107,7 +107,7 @@ of four slots). `top_sustained_rate_full` uses the full sizes.
 
 The rows that name a commit were measured on that commit and not repeated on
 the current RTL. Every other row comes from the `.ci/run` on a fresh clone
-named in the `.ci/run` row.
+named in the `.ci/run` row, and the commits after it change only this README.
 
 ## Layout
 
