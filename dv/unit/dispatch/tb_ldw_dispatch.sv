@@ -694,6 +694,14 @@ module tb_ldw_dispatch;
     purge_hold_max = 30;
   endtask
 
+  function automatic void expect_counts(input int events, input int faults);
+    if (ecc_events != events || faults_seen != faults) begin
+      $display("ERROR %0d ECC events and %0d faults, expected %0d and %0d", ecc_events,
+               faults_seen, events, faults);
+      errors++;
+    end
+  endfunction
+
   function automatic damage_t damaged(input msg_type_e msg_type, input int word, input int flips);
     damage_t d;
     d.msg = make_msg(1, msg_type);
@@ -1015,11 +1023,7 @@ module tb_ldw_dispatch;
           plan.push_back(damaged_reanchor(word, 1));
           damage_round(plan);
         end
-        if (ecc_events != 10 || faults_seen != 0) begin
-          $display("ERROR %0d ECC events and %0d faults, expected 10 and 0", ecc_events,
-                   faults_seen);
-          errors++;
-        end
+        expect_counts(10, 0);
       end
       "dispatch_ecc_add": begin
         // Two flipped bits in either word of an add, one with an ingress
@@ -1035,11 +1039,7 @@ module tb_ldw_dispatch;
           plan.push_back(rejected);
           damage_round(plan);
         end
-        if (ecc_events != 4 || faults_seen != 4) begin
-          $display("ERROR %0d ECC events and %0d faults, expected 4 and 4", ecc_events,
-                   faults_seen);
-          errors++;
-        end
+        expect_counts(4, 4);
       end
       "dispatch_ecc_cancel": begin
         damage_t plan[$];
@@ -1050,11 +1050,7 @@ module tb_ldw_dispatch;
           plan.push_back(damaged(MSG_CANCEL, word, 0));
           damage_round(plan);
         end
-        if (ecc_events != 4 || faults_seen != 4) begin
-          $display("ERROR %0d ECC events and %0d faults, expected 4 and 4", ecc_events,
-                   faults_seen);
-          errors++;
-        end
+        expect_counts(4, 4);
       end
       "dispatch_ecc_mass_cancel": begin
         // The filter opened at entry and stays with the purge model
@@ -1082,11 +1078,7 @@ module tb_ldw_dispatch;
           plan.push_back(damaged(MSG_CANCEL, word, 0));
           damage_round(plan);
         end
-        if (ecc_events != 2 || faults_seen != 2) begin
-          $display("ERROR %0d ECC events and %0d faults, expected 2 and 2", ecc_events,
-                   faults_seen);
-          errors++;
-        end
+        expect_counts(2, 2);
       end
       "dispatch_ecc_both_words": begin
         // Neither word of a re-anchor, an add or a cancel decodes, and both
@@ -1101,11 +1093,7 @@ module tb_ldw_dispatch;
         plan.push_back(damaged(MSG_CANCEL, BOTH_WORDS, 4));
         plan.push_back(damaged(MSG_ADD, 0, 0));
         damage_round(plan);
-        if (ecc_events != 3 || faults_seen != 3) begin
-          $display("ERROR %0d ECC events and %0d faults, expected 3 and 3", ecc_events,
-                   faults_seen);
-          errors++;
-        end
+        expect_counts(3, 3);
       end
       default: begin
         $display("ERROR unknown scenario %s", scenario);
