@@ -166,13 +166,15 @@ Dispatch
 --------
 
 Dispatch holds up to 16 queued messages in slots. When a message enters, its
-payload (the parsed message with its snapshot, 334 bits) is written once into
+payload (the parsed message with its snapshot, 325 bits) is written once into
 a single-port RAM at a free slot, and it never moves after that. The RAM word
-holds the payload as one SECDED codeword (344 bits) and a second codeword
-(154 bits) with a copy of the kind, order ID, sequence number, re-anchor flag
-and snapshot epoch, so a message whose payload codeword does not decode can
-still be ended with its ``FAULT`` record. The issue
-choice looks only at small slot headers in flops:
+holds the payload as one SECDED codeword (335 bits, in bits 334:0) and a
+second codeword (145 bits, in bits 479:335) with a copy of the order ID,
+sequence number and snapshot epoch, so a message whose payload codeword does
+not decode can still be ended with its ``FAULT`` record. The message kind and
+the re-anchor flag are kept in flops per slot and not in the RAM, so a damaged
+word can never turn a re-anchor into a message or the other way round. The
+issue choice looks only at small slot headers in flops:
 
 .. list-table::
    :header-rows: 1
@@ -197,9 +199,10 @@ choice looks only at small slot headers in flops:
 
 A slot is eligible when it is queued and its instrument is free. The eligible
 slot that no other eligible slot entered before is issued when a tag is free
-and the token port is empty or being taken. The choice covers every queued
-slot, not only the eight oldest. Two messages on one instrument are always
-eligible together or not at all, so the older one always goes first. For
+and the token register is empty or its token is being taken. The choice
+covers every queued slot, not only the eight oldest. Two messages on one
+instrument are always eligible together or not at all, so the older one always
+goes first. For
 example, with the purge holding instrument 0 and ten of its messages queued,
 a later message on instrument 1 is issued at once and the ten follow in order
 once the purge releases instrument 0.
@@ -213,13 +216,18 @@ watermark.
 The RAM has one port, so a message write takes the port and an issue waits
 for the next cycle. Ingress delivers at most one message in four cycles, so
 this costs at most one issue cycle in four. The read at issue puts the payload
-on the token port in the next cycle, straight from the RAM through the two
-decoders. When either codeword does not decode, the token carries
-``payload_fault`` and update's first phase ends the message, and the ECC event
-goes to cfg one cycle later. If update does not
-take the token in that cycle, a copy register holds the payload until it
-does. A message written in cycle n is issued in cycle n + 1 at the earliest
-and shown to update in cycle n + 2, as with a shifting queue.
+on the token port in the next cycle straight from the RAM word, without
+correction, when both codewords are free of errors. The decoders only decide
+``token.valid`` in that cycle. A word with any error, corrected or not, holds
+the token back one cycle, and the decoded payload goes on from the copy
+register instead, together with the ECC event to cfg. When either codeword
+does not decode, that token carries ``payload_fault`` and update's first phase
+ends the message. This keeps the decoders and the key-copy mux off the token
+port, which has only the partition's output budget. If update does not take
+the token, the copy register holds it until it does, and no other issue
+happens while the token is held or waiting for its decode. A message written
+in cycle n is issued in cycle n + 1 at the earliest and shown to update in
+cycle n + 2, as with a shifting queue, or in cycle n + 3 after an error.
 
 A message or re-anchor command first lands in the input register, where it
 takes its snapshot. The input register is backed by two one-entry skids, one

@@ -38,6 +38,7 @@ module ldw_dispatch
   tag_t                        free_tag;
   instr_t                      issue_instrument;
   logic          [INDEX_W-1:0] insert_index;
+  logic                        token_free;
   logic                        token_valid_q;
 
   // Input register, snapshot and unordered rejects
@@ -80,8 +81,7 @@ module ldw_dispatch
       .grant            (hazard.grant),
       .oldest_valid     (hazard.oldest_valid),
       .oldest_generation(hazard.oldest_generation),
-      .token_valid      (token_valid_q),
-      .token_ready      (token.ready),
+      .token_free       (token_free),
       .release_valid    (token.release_valid),
       .release_tag      (token.release_tag),
       .issue            (issue),
@@ -110,6 +110,7 @@ module ldw_dispatch
       .issue_index     (issue_index),
       .issue_tag       (free_tag),
       .issue_instrument(issue_instrument),
+      .token_free      (token_free),
       .token_ready     (token.ready),
       .token_valid     (token_valid_q),
       .token           (token.token),

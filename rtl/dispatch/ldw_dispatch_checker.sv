@@ -27,7 +27,7 @@ module ldw_dispatch_checker
     input gen_t       [                  QUEUE_DEPTH-1:0] slot_generation,
     input logic                                           reanchor_queued,
     input logic       [          $clog2(QUEUE_DEPTH)-1:0] reanchor_index,
-    input filter_t                                        filters              [FILTER_COUNT],
+    input filter_t                                        filters         [FILTER_COUNT],
     input logic       [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
     input logic       [        $clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic       [                    TAG_COUNT-1:0] tag_busy,
@@ -41,14 +41,9 @@ module ldw_dispatch_checker
     input logic                                           reanchor_take,
     input logic                                           sequenced,
     input logic                                           read_fresh,
-    input logic                                           payload_uncorrectable,
-    input logic                                           payload_reanchor,
-    input msg_type_e                                      payload_msg_type,
-    input logic                                           key_uncorrectable,
-    input logic                                           key_reanchor,
-    input msg_type_e                                      key_msg_type,
-    input logic                                           header_reanchor,
-    input msg_type_e                                      header_msg_type
+    input logic                                           read_held,
+    input logic                                           read_clean,
+    input logic                                           read_raw_decoded
 );
 
   // Handshakes hold
@@ -148,13 +143,29 @@ module ldw_dispatch_checker
 
   a_fault_logged :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      issue
-  ) && token.payload_fault |=> ecc_valid && ecc.uncorrectable);
+      read_fresh
+  ) && token_valid && token.payload_fault |-> ecc_valid && ecc.uncorrectable);
 
   a_fault_only_when_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_valid && ecc.uncorrectable |-> $past(
-      token_valid && token.payload_fault
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_valid && ecc.uncorrectable |-> token_valid && token.payload_fault);
+
+  // Token register. One read at a time, and a read shown from the raw word
+  // in its own cycle is one that needed no correction.
+  a_token_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_fresh && read_held));
+
+  a_token_raw_is_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fresh && token_valid |-> read_clean && read_raw_decoded && !token.payload_fault);
+
+  a_token_error_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fresh && !read_clean |-> !token_valid ##1 token_valid);
+
+  a_issue_token_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (!read_held && !read_fresh) || (token_valid && token_ready));
 
   // One sequencing pulse per command taken from cfg, after the take and by
   // the time its slot issues, which is well ahead of its result
@@ -180,17 +191,6 @@ module ldw_dispatch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && reanchor_queued && issue_index == reanchor_index
       |-> sequenced || !awaiting_sequence);
-
-  // Slot header flops agree with every RAM copy that decodes
-  a_header_matches_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_fresh && !payload_uncorrectable
-      |-> payload_reanchor == header_reanchor && payload_msg_type == header_msg_type);
-
-  a_header_matches_key :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_fresh && !key_uncorrectable
-      |-> key_reanchor == header_reanchor && key_msg_type == header_msg_type);
 
 endmodule
 
@@ -224,23 +224,18 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .low_first       (u_queue.low_first),
     .queue_count     (u_queue.queue_count),
 
-    .tag_busy             (u_queue.tag_busy),
-    .tag_instrument       (u_queue.tag_instrument),
-    .purge_hold           (u_queue.purge_hold),
-    .purge_instrument     (u_queue.purge_instrument),
-    .epoch                (u_input.epoch),
-    .table_epoch          (tables.epoch),
-    .ecc_valid            (ecc.valid),
-    .ecc                  (ecc.ecc),
-    .reanchor_take        (reanchor.cmd_valid && reanchor.cmd_ready),
-    .sequenced            (reanchor.sequenced),
-    .read_fresh           (u_payload.token_fresh),
-    .payload_uncorrectable(u_payload.payload_uncorrectable),
-    .payload_reanchor     (u_payload.decoded_payload.reanchor),
-    .payload_msg_type     (u_payload.decoded_payload.msg_type),
-    .key_uncorrectable    (u_payload.key_uncorrectable),
-    .key_reanchor         (u_payload.decoded_key.reanchor),
-    .key_msg_type         (u_payload.decoded_key.msg_type),
-    .header_reanchor      (u_payload.token_reanchor),
-    .header_msg_type      (u_payload.token_msg_type)
+    .tag_busy        (u_queue.tag_busy),
+    .tag_instrument  (u_queue.tag_instrument),
+    .purge_hold      (u_queue.purge_hold),
+    .purge_instrument(u_queue.purge_instrument),
+    .epoch           (u_input.epoch),
+    .table_epoch     (tables.epoch),
+    .ecc_valid       (ecc.valid),
+    .ecc             (ecc.ecc),
+    .reanchor_take   (reanchor.cmd_valid && reanchor.cmd_ready),
+    .sequenced       (reanchor.sequenced),
+    .read_fresh      (u_payload.token_fresh),
+    .read_held       (u_payload.token_held),
+    .read_clean      (u_payload.fresh_clean),
+    .read_raw_decoded(u_payload.raw_payload == u_payload.fresh_payload)
 );

@@ -1,11 +1,11 @@
 // Dispatch payload store and token register. A message is written once into
-// its slot of a one-port RAM and read by slot index when it issues. The token
-// takes the decoded payload straight from the RAM in the cycle after the issue
-// and from a copy while update holds the token back. Every RAM word holds two
-// SECDED codewords, the whole payload and a copy of its key fields, so a
-// message whose payload word does not decode can still end with a FAULT. The
-// re-anchor flag and message type also sit in slot flops, and the token
-// always takes them from there.
+// its slot of a one-port RAM and read by slot index when it issues. Every RAM
+// word holds two SECDED codewords, the whole payload and a copy of its key
+// fields, so a message whose payload word does not decode can still end with
+// a FAULT. The re-anchor flag and message type sit in slot flops only. A read
+// whose two words are clean goes on the token straight from the RAM in the
+// cycle after the issue, and any other read goes on one cycle later from the
+// decoded copy, so the decoders never drive the token port.
 module ldw_dispatch_payload
   import ldw_pkg::*;
   import ldw_secded_pkg::*;
@@ -29,6 +29,7 @@ module ldw_dispatch_payload
     input  logic          [INDEX_W-1:0] issue_index,
     input  tag_t                        issue_tag,
     input  instr_t                      issue_instrument,
+    output logic                        token_free,
     input  logic                        token_ready,
     output logic                        token_valid,
     output token_t                      token,
@@ -39,8 +40,6 @@ module ldw_dispatch_payload
   // A re-anchor keeps its side and anchor in the side and price fields, which
   // are zero in its message.
   typedef struct packed {
-    logic        reanchor;
-    msg_type_e   msg_type;
     order_type_e order_type;
     side_e       side;
     policy_e     policy;
@@ -59,8 +58,6 @@ module ldw_dispatch_payload
 
   // Fields a faulted message still needs
   typedef struct packed {
-    logic      reanchor;
-    msg_type_e msg_type;
     seq_t      seq_num;
     order_id_t order_id;
     epoch_t    epoch;
@@ -75,8 +72,6 @@ module ldw_dispatch_payload
   key_t     new_key;
 
   always_comb begin
-    new_payload.reanchor = write_reanchor;
-    new_payload.msg_type = write_msg.msg_type;
     new_payload.order_type = write_msg.order_type;
     new_payload.side = write_reanchor ? write_command.side : write_msg.side;
     new_payload.policy = write_msg.policy;
@@ -94,8 +89,6 @@ module ldw_dispatch_payload
   end
 
   always_comb begin
-    new_key.reanchor = new_payload.reanchor;
-    new_key.msg_type = new_payload.msg_type;
     new_key.seq_num  = new_payload.seq_num;
     new_key.order_id = new_payload.order_id;
     new_key.epoch    = new_payload.snapshot.epoch;
@@ -111,13 +104,12 @@ module ldw_dispatch_payload
   logic                                     payload_uncorrectable;
   logic                                     key_corrected;
   logic                                     key_uncorrectable;
+  payload_t                                 raw_payload;
   payload_t                                 decoded_payload;
-  // The flag and type in the key copy are left to the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   key_t                                     decoded_key;
-  /* verilator lint_on UNUSEDSIGNAL */
   payload_t                                 fresh_payload;
   logic                                     fresh_fault;
+  logic                                     fresh_clean;
 
   ldw_secded_enc #(
       .DATA_WIDTH(PAYLOAD_W)
@@ -163,13 +155,13 @@ module ldw_dispatch_payload
       .uncorrectable(key_uncorrectable)
   );
 
+  assign raw_payload = payload_t'(read_word[PAYLOAD_W-1:0]);
   assign decoded_payload = payload_t'(payload_read);
   assign decoded_key = key_t'(key_read);
 
   // Slot headers. Whether a faulted slot ends as a FAULT record or a fault
   // result, and whether its FAULT is terminal, must not hang on a RAM word
-  // that may not decode, so the flag and the type come from flops. Both
-  // copies in the RAM word stay for the checker.
+  // that may not decode, so the flag and the type live in flops only.
   logic      [QUEUE_DEPTH-1:0] slot_reanchor;
   msg_type_e [QUEUE_DEPTH-1:0] slot_msg_type;
 
@@ -190,11 +182,17 @@ module ldw_dispatch_payload
       fresh_payload.snapshot.epoch = decoded_key.epoch;
     end
     fresh_fault = payload_uncorrectable || key_uncorrectable;
+    fresh_clean = !(payload_corrected || payload_uncorrectable || key_corrected
+        || key_uncorrectable);
   end
 
-  // Token register
-  logic                    token_valid_q;
+  // Token register. The RAM data is valid only in the cycle after the read
+  // (token_fresh). A clean read is shown from the raw word in that cycle and
+  // a read with any error waits one cycle for the decoded copy, so only the
+  // error flags reach token_valid and no decoder output reaches the token
+  // fields. The copy also holds a clean token that update has not taken.
   logic                    token_fresh;
+  logic                    token_held;
   tag_t                    token_tag;
   instr_t                  token_instrument;
   logic                    token_reanchor;
@@ -206,12 +204,11 @@ module ldw_dispatch_payload
   /* verilator lint_off UNUSEDSIGNAL */
   payload_t                token_payload;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    token_fault;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      token_valid_q <= 1'b0;
       token_fresh <= 1'b0;
+      token_held <= 1'b0;
       token_tag <= '0;
       token_instrument <= '0;
       token_reanchor <= 1'b0;
@@ -219,15 +216,17 @@ module ldw_dispatch_payload
       read_index <= '0;
     end else begin
       token_fresh <= issue;
+      if (token_fresh) begin
+        token_held <= !(fresh_clean && token_ready);
+      end else if (token_ready) begin
+        token_held <= 1'b0;
+      end
       if (issue) begin
-        token_valid_q <= 1'b1;
         token_tag <= issue_tag;
         token_instrument <= issue_instrument;
         token_reanchor <= slot_reanchor[issue_index];
         token_msg_type <= slot_msg_type[issue_index];
         read_index <= issue_index;
-      end else if (token_ready) begin
-        token_valid_q <= 1'b0;
       end
     end
   end
@@ -239,8 +238,9 @@ module ldw_dispatch_payload
     end
   end
 
-  assign token_payload = token_fresh ? fresh_payload : held_payload;
-  assign token_fault   = token_fresh ? fresh_fault : held_fault;
+  assign token_valid = token_fresh ? fresh_clean : token_held;
+  assign token_free = token_valid ? token_ready : !token_fresh;
+  assign token_payload = token_fresh ? raw_payload : held_payload;
 
   always_comb begin
     token.tag = token_tag;
@@ -264,10 +264,8 @@ module ldw_dispatch_payload
     token.snapshot = token_payload.snapshot;
     token.reanchor.side = token_reanchor ? token_payload.side : SIDE_BUY;
     token.reanchor.anchor = token_reanchor ? token_payload.price : '0;
-    token.payload_fault = token_fault;
+    token.payload_fault = !token_fresh && held_fault;
   end
-
-  assign token_valid = token_valid_q;
 
   // ECC event, one per read
   logic ecc_valid_q;
@@ -276,8 +274,7 @@ module ldw_dispatch_payload
     if (!rst_n) begin
       ecc_valid_q <= 1'b0;
     end else begin
-      ecc_valid_q <= token_fresh && (payload_corrected || payload_uncorrectable || key_corrected
-          || key_uncorrectable);
+      ecc_valid_q <= token_fresh && !fresh_clean;
     end
   end
 

@@ -25,8 +25,7 @@ module ldw_dispatch_queue
     output logic                  grant,
     output logic                  oldest_valid,
     output gen_t                  oldest_generation,
-    input  logic                  token_valid,
-    input  logic                  token_ready,
+    input  logic                  token_free,
     input  logic                  release_valid,
     input  tag_t                  release_tag,
     output logic                  issue,
@@ -210,7 +209,7 @@ module ldw_dispatch_queue
 
   // The payload RAM has one port, so an issue waits out a cycle in which a
   // message is written. Ingress brings at most one message in four cycles.
-  assign issue = issue_found && tag_available && (!token_valid || token_ready) && !write;
+  assign issue = issue_found && tag_available && token_free && !write;
 
   always_comb begin
     insert_index = '0;

@@ -49,15 +49,12 @@ module tb_ldw_dispatch;
       .phase     (first_phase)
   );
 
-  // Payload RAM layout from the specification: the payload codeword in bits
-  // 343:0 (order ID in data bits 246:183) and the key copy above it
-  localparam int WORD0_BITS = 344;
-  localparam int WORD_BITS = 498;
+  // Payload RAM layout: the payload codeword in bits 334:0 (order ID in data
+  // bits 246:183, check bits 334:325) and the key copy in bits 479:335 (check
+  // bits 479:471)
+  localparam int WORD0_BITS = 335;
+  localparam int WORD_BITS = 480;
   localparam int ORDER_ID_LOW = 183;
-  localparam int PAYLOAD_REANCHOR_BIT = 333;
-  localparam int PAYLOAD_TYPE_BIT = 325;
-  localparam int KEY_REANCHOR_BIT = 488;
-  localparam int KEY_TYPE_BIT = 480;
   localparam int BOTH_WORDS = 2;
   localparam logic [7:0] DISPATCH_RAM_ID = 8'd12;
 
@@ -602,8 +599,8 @@ module tb_ldw_dispatch;
   // Damage to queued payloads. Instrument 1 is held by the purge while its
   // messages and an optional re-anchor enter, then each entry in entry order
   // gets flips_of[n] flipped bits in word word_of[n] (0 payload, 1 key copy).
-  // BOTH_WORDS flips the re-anchor flag and the low type bit in both copies,
-  // so neither word decodes and both name the other kind.
+  // BOTH_WORDS flips the top two check bits of both codewords, so neither
+  // word decodes although every field is intact.
   typedef struct {
     parsed_msg_t msg;
     logic        is_reanchor;
@@ -671,10 +668,10 @@ module tb_ldw_dispatch;
       end
       if (plan[n].flips == 0) continue;
       if (plan[n].word == BOTH_WORDS) begin
-        dut.u_payload.u_ram.flip_bit(slot, PAYLOAD_REANCHOR_BIT);
-        dut.u_payload.u_ram.flip_bit(slot, PAYLOAD_TYPE_BIT);
-        dut.u_payload.u_ram.flip_bit(slot, KEY_REANCHOR_BIT);
-        dut.u_payload.u_ram.flip_bit(slot, KEY_TYPE_BIT);
+        dut.u_payload.u_ram.flip_bit(slot, WORD0_BITS - 1);
+        dut.u_payload.u_ram.flip_bit(slot, WORD0_BITS - 2);
+        dut.u_payload.u_ram.flip_bit(slot, WORD_BITS - 1);
+        dut.u_payload.u_ram.flip_bit(slot, WORD_BITS - 2);
         ecc_expected.push_back('{uncorrectable: 1'b1, slot: slot, instrument: 1});
         fault_expected[ids[n]] = 1'b1;
         continue;
@@ -1081,8 +1078,8 @@ module tb_ldw_dispatch;
         expect_counts(2, 2);
       end
       "dispatch_ecc_both_words": begin
-        // Neither word of a re-anchor, an add or a cancel decodes, and both
-        // copies name the other kind. The slot header still decides.
+        // Neither word of a re-anchor, an add or a cancel decodes. The slot
+        // header still decides the kind.
         damage_t plan[$];
         plan.push_back(damaged(MSG_MASS_CANCEL, 0, 0));
         plan.push_back(damaged_reanchor(BOTH_WORDS, 4));
