@@ -166,15 +166,17 @@ Dispatch
 --------
 
 Dispatch holds up to 16 queued messages in slots. When a message enters, its
-payload (the parsed message with its snapshot, 325 bits) is written once into
-a single-port RAM at a free slot, and it never moves after that. The RAM word
-holds the payload as one SECDED codeword (335 bits, in bits 334:0) and a
-second codeword (145 bits, in bits 479:335) with a copy of the order ID,
+payload (the parsed message with its snapshot, less the three fields named
+below, 293 bits) is written once into a single-port RAM at a free slot, and it
+never moves after that. The RAM word
+holds the payload as one SECDED codeword (303 bits, in bits 302:0) and a
+second codeword (145 bits, in bits 447:303) with a copy of the order ID,
 sequence number and snapshot epoch, so a message whose payload codeword does
-not decode can still be ended with its ``FAULT`` record. The message kind and
-the re-anchor flag are kept in flops per slot and not in the RAM, so a damaged
-word can never turn a re-anchor into a message or the other way round. The
-issue choice looks only at small slot headers in flops:
+not decode can still be ended with its ``FAULT`` record. Three fields stay out
+of the RAM. The message kind and the re-anchor flag are kept in flops per slot,
+so a damaged word can never turn a re-anchor into a message or the other way
+round, and the token takes the snapshot generation from the generation header
+below. The issue choice looks only at small slot headers in flops:
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +193,8 @@ issue choice looks only at small slot headers in flops:
        pending purge request
    * - Generation
      - 32 per slot
-     - Snapshot generation, for the tag it is issued to and the watermark
+     - Snapshot generation, for the token, the tag it is issued to and the
+       watermark
    * - Entry order
      - 120 in all
      - One bit per pair of slots (i, j) with i below j, set when slot i

@@ -889,9 +889,9 @@ could not reach, and changes no other instrument's book.
 The dispatch payload store holds the messages that wait for their instrument,
 one slot each, and a message is read from it once, when it is sequenced into
 the engine. Each slot holds two words: the whole message, and a copy of its
-order ID, sequence number and snapshot epoch. The kind and the re-anchor flag
-are held outside the RAM. One word that does not decode therefore never loses
-what the message needs to end.
+order ID, sequence number and snapshot epoch. The kind, the re-anchor flag and
+the snapshot generation are held outside the RAM. One word that does not
+decode therefore never loses what the message needs to end.
 When either word of a message does not decode, the message is not carried out
 and its instrument is fault-halted. It ends with exactly one ``FAULT`` record
 with code ``ENGINE_FAULT``, its order ID, its sequence number in ``other`` and

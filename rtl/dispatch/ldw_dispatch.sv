@@ -37,6 +37,7 @@ module ldw_dispatch
   logic          [INDEX_W-1:0] issue_index;
   tag_t                        free_tag;
   instr_t                      issue_instrument;
+  gen_t                        issue_generation;
   logic          [INDEX_W-1:0] insert_index;
   logic                        token_free;
   logic                        token_valid_q;
@@ -88,6 +89,7 @@ module ldw_dispatch
       .issue_index      (issue_index),
       .free_tag         (free_tag),
       .issue_instrument (issue_instrument),
+      .issue_generation (issue_generation),
       .insert_index     (insert_index),
       .queue_full       (queue_full),
       .reanchor_queued  (reanchor_queued)
@@ -110,6 +112,7 @@ module ldw_dispatch
       .issue_index     (issue_index),
       .issue_tag       (free_tag),
       .issue_instrument(issue_instrument),
+      .issue_generation(issue_generation),
       .token_free      (token_free),
       .token_ready     (token.ready),
       .token_valid     (token_valid_q),

@@ -2,10 +2,11 @@
 // its slot of a one-port RAM and read by slot index when it issues. Every RAM
 // word holds two SECDED codewords, the whole payload and a copy of its key
 // fields, so a message whose payload word does not decode can still end with
-// a FAULT. The re-anchor flag and message type sit in slot flops only. A read
-// whose two words are clean goes on the token straight from the RAM in the
-// cycle after the issue, and any other read goes on one cycle later from the
-// decoded copy, so the decoders never drive the token port.
+// a FAULT. The re-anchor flag, message type and snapshot generation are kept
+// in slot flops only. A read whose two words are clean goes on the token
+// straight from the RAM in the cycle after the issue, and any other read goes
+// on one cycle later from the decoded copy, so the decoders never drive the
+// token port.
 module ldw_dispatch_payload
   import ldw_pkg::*;
   import ldw_secded_pkg::*;
@@ -24,11 +25,15 @@ module ldw_dispatch_payload
     /* verilator lint_on UNUSEDSIGNAL */
     input  reanchor_cmd_t               write_command,
     input  reject_e                     write_reject,
+    // The generation is kept by the slot queue
+    /* verilator lint_off UNUSEDSIGNAL */
     input  snapshot_t                   write_snapshot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        issue,
     input  logic          [INDEX_W-1:0] issue_index,
     input  tag_t                        issue_tag,
     input  instr_t                      issue_instrument,
+    input  gen_t                        issue_generation,
     output logic                        token_free,
     input  logic                        token_ready,
     output logic                        token_valid,
@@ -53,7 +58,10 @@ module ldw_dispatch_payload
     stp_key_t    stp_key;
     logic [15:0] mc_value;
     reject_e     reject;
-    snapshot_t   snapshot;
+    epoch_t      epoch;
+    inst_state_e state;
+    scope_e      scope;
+    policy_e     part_policy;
   } payload_t;
 
   // Fields a faulted message still needs
@@ -85,13 +93,16 @@ module ldw_dispatch_payload
     new_payload.stp_key = write_msg.stp_key;
     new_payload.mc_value = write_msg.mc_value;
     new_payload.reject = write_reject;
-    new_payload.snapshot = write_snapshot;
+    new_payload.epoch = write_snapshot.epoch;
+    new_payload.state = write_snapshot.state;
+    new_payload.scope = write_snapshot.scope;
+    new_payload.part_policy = write_snapshot.part_policy;
   end
 
   always_comb begin
     new_key.seq_num  = new_payload.seq_num;
     new_key.order_id = new_payload.order_id;
-    new_key.epoch    = new_payload.snapshot.epoch;
+    new_key.epoch    = new_payload.epoch;
   end
 
   // Payload array, key codeword above the payload codeword
@@ -161,7 +172,8 @@ module ldw_dispatch_payload
 
   // Slot headers. Whether a faulted slot ends as a FAULT record or a fault
   // result, and whether its FAULT is terminal, must not hang on a RAM word
-  // that may not decode, so the flag and the type live in flops only.
+  // that may not decode, so the flag and the type live in flops only. The
+  // generation comes from the queue's own slot headers.
   logic      [QUEUE_DEPTH-1:0] slot_reanchor;
   msg_type_e [QUEUE_DEPTH-1:0] slot_msg_type;
 
@@ -179,7 +191,7 @@ module ldw_dispatch_payload
     if (payload_uncorrectable) begin
       fresh_payload.seq_num = decoded_key.seq_num;
       fresh_payload.order_id = decoded_key.order_id;
-      fresh_payload.snapshot.epoch = decoded_key.epoch;
+      fresh_payload.epoch = decoded_key.epoch;
     end
     fresh_fault = payload_uncorrectable || key_uncorrectable;
     fresh_clean = !(payload_corrected || payload_uncorrectable || key_corrected
@@ -195,6 +207,7 @@ module ldw_dispatch_payload
   logic                    token_held;
   tag_t                    token_tag;
   instr_t                  token_instrument;
+  gen_t                    token_generation;
   logic                    token_reanchor;
   msg_type_e               token_msg_type;
   logic      [INDEX_W-1:0] read_index;
@@ -211,6 +224,7 @@ module ldw_dispatch_payload
       token_held <= 1'b0;
       token_tag <= '0;
       token_instrument <= '0;
+      token_generation <= '0;
       token_reanchor <= 1'b0;
       token_msg_type <= MSG_ADD;
       read_index <= '0;
@@ -224,6 +238,7 @@ module ldw_dispatch_payload
       if (issue) begin
         token_tag <= issue_tag;
         token_instrument <= issue_instrument;
+        token_generation <= issue_generation;
         token_reanchor <= slot_reanchor[issue_index];
         token_msg_type <= slot_msg_type[issue_index];
         read_index <= issue_index;
@@ -261,7 +276,11 @@ module ldw_dispatch_payload
     token.msg.mc_value = token_payload.mc_value;
     token.msg.reject = token_payload.reject;
     token.msg.unordered = 1'b0;
-    token.snapshot = token_payload.snapshot;
+    token.snapshot.epoch = token_payload.epoch;
+    token.snapshot.generation = token_generation;
+    token.snapshot.state = token_payload.state;
+    token.snapshot.scope = token_payload.scope;
+    token.snapshot.part_policy = token_payload.part_policy;
     token.reanchor.side = token_reanchor ? token_payload.side : SIDE_BUY;
     token.reanchor.anchor = token_reanchor ? token_payload.price : '0;
     token.payload_fault = !token_fresh && held_fault;

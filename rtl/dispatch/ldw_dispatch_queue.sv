@@ -32,6 +32,7 @@ module ldw_dispatch_queue
     output logic    [INDEX_W-1:0] issue_index,
     output tag_t                  free_tag,
     output instr_t                issue_instrument,
+    output gen_t                  issue_generation,
     output logic    [INDEX_W-1:0] insert_index,
     output logic                  queue_full,
     output logic                  reanchor_queued
@@ -286,6 +287,7 @@ module ldw_dispatch_queue
   end
 
   assign issue_instrument = slot_instrument[issue_index];
+  assign issue_generation = slot_generation[issue_index];
 
   // Tag state
   always_ff @(posedge clk) begin
@@ -300,7 +302,7 @@ module ldw_dispatch_queue
       if (issue) begin
         tag_busy[free_tag] <= 1'b1;
         tag_instrument[free_tag] <= slot_instrument[issue_index];
-        tag_generation[free_tag] <= slot_generation[issue_index];
+        tag_generation[free_tag] <= issue_generation;
       end
     end
   end

@@ -49,12 +49,12 @@ module tb_ldw_dispatch;
       .phase     (first_phase)
   );
 
-  // Payload RAM layout: the payload codeword in bits 334:0 (order ID in data
-  // bits 246:183, check bits 334:325) and the key copy in bits 479:335 (check
-  // bits 479:471)
-  localparam int WORD0_BITS = 335;
-  localparam int WORD_BITS = 480;
-  localparam int ORDER_ID_LOW = 183;
+  // Payload RAM layout: the payload codeword in bits 302:0 (order ID in data
+  // bits 214:151, check bits 302:293) and the key copy in bits 447:303 (check
+  // bits 447:439)
+  localparam int WORD0_BITS = 303;
+  localparam int WORD_BITS = 448;
+  localparam int ORDER_ID_LOW = 151;
   localparam int BOTH_WORDS = 2;
   localparam logic [7:0] DISPATCH_RAM_ID = 8'd12;
 
