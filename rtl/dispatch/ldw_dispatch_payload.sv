@@ -1,12 +1,11 @@
 // Dispatch payload store and token register. A message is written once into
-// its slot of a one-port RAM and read by slot index when it issues. Every RAM
-// word holds two SECDED codewords, the whole payload and a copy of its key
-// fields, so a message whose payload word does not decode can still end with
-// a FAULT. The re-anchor flag, message type and snapshot generation are kept
-// in slot flops only. A read whose two words are clean goes on the token
-// straight from the RAM in the cycle after the issue, and any other read goes
-// on one cycle later from the decoded copy, so the decoders never drive the
-// token port.
+// its slot of a one-port RAM as two SECDED codewords, the whole payload and a
+// copy of its key fields, so a message whose payload word does not decode can
+// still end with a FAULT. The re-anchor flag, message type and snapshot
+// generation are kept in slot flops only. A clean read goes on the token
+// straight from the RAM in the cycle after the issue, and a read with any
+// error goes on one cycle later from the decoded copy, so the decoders never
+// drive the token port.
 module ldw_dispatch_payload
   import ldw_pkg::*;
   import ldw_secded_pkg::*;
@@ -213,10 +212,7 @@ module ldw_dispatch_payload
   logic      [INDEX_W-1:0] read_index;
   payload_t                held_payload;
   logic                    held_fault;
-  // As are those in the payload
-  /* verilator lint_off UNUSEDSIGNAL */
   payload_t                token_payload;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -224,7 +220,6 @@ module ldw_dispatch_payload
       token_held <= 1'b0;
       token_tag <= '0;
       token_instrument <= '0;
-      token_generation <= '0;
       token_reanchor <= 1'b0;
       token_msg_type <= MSG_ADD;
       read_index <= '0;
@@ -238,11 +233,16 @@ module ldw_dispatch_payload
       if (issue) begin
         token_tag <= issue_tag;
         token_instrument <= issue_instrument;
-        token_generation <= issue_generation;
         token_reanchor <= slot_reanchor[issue_index];
         token_msg_type <= slot_msg_type[issue_index];
         read_index <= issue_index;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      token_generation <= issue_generation;
     end
   end
 
