@@ -22,6 +22,7 @@ rtl/common/ldw_bucket_walk_if.sv
 rtl/common/ldw_rec_if.sv
 rtl/common/ldw_dlt_if.sv
 rtl/common/ldw_ecc_if.sv
+rtl/common/ldw_sweep_if.sv
 rtl/level/ldw_level_pkg.sv
 rtl/level/ldw_level_hash.sv
 rtl/level/ldw_level_search.sv

@@ -119,11 +119,12 @@ package ldw_pkg;
     SCOPE_STP_GROUP   = 2'd2
   } scope_e;
 
-  typedef enum logic [1:0] {
-    MC_PARTICIPANT = 2'd0,
-    MC_FIRM        = 2'd1,
-    MC_STP_KEY     = 2'd2,
-    MC_INSTRUMENT  = 2'd3
+  typedef enum logic [2:0] {
+    MC_PARTICIPANT = 3'd0,
+    MC_FIRM        = 3'd1,
+    MC_STP_KEY     = 3'd2,
+    MC_INSTRUMENT  = 3'd3,
+    MC_FAULTED     = 3'd4
   } mc_scope_e;
 
   typedef enum logic [1:0] {
@@ -298,6 +299,7 @@ package ldw_pkg;
   // Mass-cancel filter
   typedef struct packed {
     logic        valid;
+    logic        recovery;
     mc_scope_e   scope;
     logic [15:0] value;
     instr_t      instrument;
@@ -375,7 +377,8 @@ package ldw_pkg;
     RAM_BUCKET_STAT  = 8'd9,
     RAM_REPORT_FIFO  = 8'd10,
     RAM_LEVEL_SIDE   = 8'd11,
-    RAM_DISPATCH_PAYLOAD = 8'd12
+    RAM_DISPATCH_PAYLOAD = 8'd12,
+    RAM_LEVEL_IDENTITY   = 8'd13
   } ram_id_e;
 
   // Order-ID server operations
@@ -571,6 +574,18 @@ package ldw_pkg;
     logic                  instrument_valid;
     instr_t                instrument;
   } ecc_event_t;
+
+  // Storage that no book reaches any more, counted by the loss registers
+  typedef struct packed {
+    logic                     level;
+    logic [BUCKET_W:0]        buckets;
+    logic [LEVEL_COUNT_W-1:0] orders;
+  } loss_t;
+
+  // Words that can hold state of several instruments
+  function automatic logic shared_ram(logic [RAM_ID_W-1:0] ram_id);
+    return ram_id inside {RAM_OID_ENTRY, RAM_LEVEL_HASH, RAM_LEVEL_IDENTITY};
+  endfunction
 
   // Serial-number generation compare, a older than b
   function automatic logic gen_older(gen_t a, gen_t b);

@@ -232,6 +232,7 @@ module ldw_dispatch_input
   always_comb begin
     open_valid = in_valid && in_opens_filter && !queue_full;
     open_filter.valid = 1'b1;
+    open_filter.recovery = 1'b0;
     open_filter.scope = in_msg.mc_scope;
     open_filter.value = (in_msg.mc_scope == MC_INSTRUMENT) ? 16'(in_msg.instrument)
         : in_msg.mc_value;

@@ -145,7 +145,7 @@ module ldw_ingress
       field_reject = RJ_POLICY;
     end else if ((is_add || is_modify) && raw.quantity == '0) begin
       field_reject = RJ_QUANTITY;
-    end else if (is_mass && raw.mc_scope > 8'(MC_INSTRUMENT)) begin
+    end else if (is_mass && raw.mc_scope > 8'(MC_FAULTED)) begin
       field_reject = RJ_SCOPE;
     end
   end
@@ -160,7 +160,7 @@ module ldw_ingress
       parsed.side = side_e'(raw.side[0]);
       parsed.policy = policy_e'(raw.policy[2:0]);
       parsed.instrument = raw.instrument;
-      parsed.mc_scope = mc_scope_e'(raw.mc_scope[1:0]);
+      parsed.mc_scope = mc_scope_e'(raw.mc_scope[2:0]);
       parsed.seq_num = raw.seq_num;
       parsed.order_id = raw.order_id;
       parsed.price = raw.price;

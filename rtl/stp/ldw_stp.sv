@@ -46,6 +46,7 @@ module ldw_stp
           MC_PARTICIPANT: in_scope = attr[s].participant == filters[f].value;
           MC_FIRM: in_scope = attr[s].firm == filters[f].value;
           MC_STP_KEY: in_scope = attr[s].stp_key == filters[f].value;
+          MC_FAULTED: in_scope = 1'b0;
           default: in_scope = instrument == filters[f].instrument;
         endcase
         hit[s][f] = applies[f] && in_scope && gen_older(attr[s].stamp, filters[f].generation);

@@ -62,6 +62,7 @@ package ldw_update_step_pkg;
       MC_PARTICIPANT: in_scope = attr.participant == filter.value;
       MC_FIRM: in_scope = attr.firm == filter.value;
       MC_STP_KEY: in_scope = attr.stp_key == filter.value;
+      MC_FAULTED: in_scope = 1'b0;
       default: in_scope = instrument == filter.instrument;
     endcase
     return filter_applies(
