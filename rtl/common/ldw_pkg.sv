@@ -430,7 +430,8 @@ package ldw_pkg;
     LVL_BEST       = 4'd5,
     LVL_NEXT       = 4'd6,
     LVL_RANGE      = 4'd7,
-    LVL_SET_ANCHOR = 4'd8
+    LVL_SET_ANCHOR = 4'd8,
+    LVL_HOLD       = 4'd9
   } level_op_e;
 
   typedef enum logic [1:0] {
@@ -584,7 +585,7 @@ package ldw_pkg;
 
   // Words that can hold state of several instruments
   function automatic logic shared_ram(logic [RAM_ID_W-1:0] ram_id);
-    return ram_id inside {RAM_OID_ENTRY, RAM_LEVEL_HASH, RAM_LEVEL_IDENTITY};
+    return ram_id inside {RAM_OID_ENTRY, RAM_OID_DELETE, RAM_LEVEL_HASH, RAM_LEVEL_IDENTITY};
   endfunction
 
   // Serial-number generation compare, a older than b
