@@ -752,8 +752,9 @@ Mass cancel
 -----------
 
 A mass cancel removes every resting order in its scope: every order of a
-participant, of a firm, of an STP key, or of an instrument (the message's
-instrument field). It takes effect at its sequence point. When it is
+participant, of a firm, of an STP key, of an instrument (the message's
+instrument field), or of every fault-halted instrument (scope 4, used to
+recover from storage errors, see Recovery). It takes effect at its sequence point. When it is
 sequenced the generation increments to g and filter g opens. Filter g covers
 a resting order in its scope that was entered by a message sequenced before
 the mass cancel, and it applies to every message sequenced after it. An order
@@ -798,8 +799,7 @@ A corrected error is logged and counted,
 sets ``INT_STATUS.ECC_CORRECTED``, and the corrected data is used, so nothing
 else is seen. An uncorrectable error is logged and counted, sets
 ``INT_STATUS.ECC_UNCORRECTABLE`` and fault-halts the instrument that owns the
-word (for a shared order-ID row or hash set, the instrument of the request).
-Every error event is counted and offered to the error log, which sets
+word. Every error event is counted and offered to the error log, which sets
 ``ERRLOG_OVERFLOW`` when it is full. During a burst of errors the level server
 slows its own operations rather than lose an event. The
 message whose operation read the word ends with a ``FAULT`` record. The
@@ -809,28 +809,46 @@ of its attribute word is reported as well. When
 background work (deleting order-ID entries, moving entries, mass-cancel
 removal) finds the error, no record is sent, and the work continues.
 
+Some words can hold state of more than one instrument, so they have no single
+owner. These are the order-ID entry rows, the order-ID delete queue rows, the
+level hash sets and the identity word of a level record. An uncorrectable
+error in one of them fault-halts every instrument, sets ``STATUS.SHARED_FAULT``
+and ``INT_STATUS.SHARED_FAULT``, and is logged like any other. The halt takes
+effect when the error is found, so a message sequenced close to that point may
+or may not see it. A bucket word, the body of a level record whose identity
+decodes, a bitmap word and a side row belong to one instrument and halt only
+that one. A free list that is cut halts nothing, because no book points into
+it. When the bucket free list meets a link word that does not decode, the free
+buckets behind that point are added to ``LOST_BUCKETS``. When an entry of the
+level free stack does not decode, that one level record is added to
+``LOST_LEVELS``. Neither is used again before a block reset.
+
 An error must not spread to later operations, so the word is written back at
 detection, by foreground and background work alike. An order-ID entry that
 does not decode is written invalid with fresh check bits, and the other
 entries of its row, which decode, are kept. A hash set is one word holding all
-eight ways of its bank, so a level create or delete that reads a hash set that
-does not decode writes the whole set back empty. A level of another
-instrument that was in that set keeps its record and its orders, but lookups
-no longer find it, and that instrument is not halted. An add at its price then
-creates a second level at the same price, and the orders of the first are
-reached only by a cancel, a modify or a mass cancel. A lost order-ID entry
-sets ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST``. Its instrument cannot be
-known, so only the instrument of the request is fault-halted. The error log
+eight ways of its bank, so any operation that reads a hash set that does not
+decode (a lookup, a create, a delete or a best-price search) writes the whole
+set back empty. A level that was in that set keeps its record and its orders
+until the recovery removes them, and every instrument is halted. A delete
+whose only word that does not decode is its hash set is carried out, and its
+message goes on as if the delete had found the set intact. A lost order-ID
+entry sets ``STATUS.OID_LOST`` and ``INT_STATUS.OID_LOST``. The error log
 gets one uncorrectable entry (kind 2) for every word that does not decode, and
 a background-loss entry (kind 5) only when background work lost the entry,
 because no record reports that loss. The order of a
-lost entry stays in the book, where a sweep or a mass cancel can still reach
-it, but a cancel or modify that names it is rejected with ``UNKNOWN_ID``.
-Every lost entry is also counted in ``LOST_OID_ENTRIES``. An add that reuses
-the order ID of a lost entry while that order still rests is accepted, because
-the table no longer knows the ID. The book then holds two orders with that ID.
-The older one leaves only through a sweep or a mass cancel, and its records
-carry the same ID, while a cancel or modify of the ID acts on the newer one.
+lost entry stays in the book until the recovery removes it, but a cancel or
+modify that names it is rejected with ``UNKNOWN_ID``.
+Every lost entry is also counted in ``LOST_OID_ENTRIES``.
+
+A level record is kept as two words. The identity word holds its valid bit,
+instrument, side and price, with copies of its order and bucket counts. The
+body word holds its chain (head, tail and the free slots of the tail), the same
+counts and its total quantity. An operation that reads a record whose identity
+does not decode answers with a fault, and nothing is written back, because the
+reader cannot tell whose record it is. A record whose body does not decode
+still names its level, so only that level's instrument is halted. The recovery
+handles both, as described below.
 
 An operation that needs a word that does not decode answers with a fault and is
 not carried out, apart from the write-back of that word. A later operation on
@@ -879,12 +897,9 @@ and total quantity are computed again from the orders that remain, and its delta
 carries those totals. A delta from a compaction pass with no mass cancel carries
 the epoch that is active when the delta is sent. A level left with no order is
 deleted and its buckets, the damaged one included, go back to the free list,
-because allocation writes every word of a bucket again. A mass cancel of the
-instrument is therefore how software recovers the levels of a fault-halted
-instrument. After one uncorrectable error in a word that belongs to an
-instrument (a bucket word, a level record, a side row or a bitmap word), that
-mass cancel leaves the instrument with no level and no order, counts what it
-could not reach, and changes no other instrument's book.
+because allocation writes every word of a bucket again. Orders that leave the
+book without a record keep their order-ID entries until the recovery of their
+instrument removes them.
 
 The dispatch payload store holds the messages that wait for their instrument,
 one slot each, and a message is read from it once, when it is sequenced into
@@ -923,6 +938,76 @@ No error event is dropped between a storage unit and the error log. A server
 whose event buffer is full holds back its own operations until the event is
 taken, so every error is counted, and only the error log itself can overflow
 (``ERRLOG_OVERFLOW``).
+
+Recovery
+--------
+
+A fault-halted instrument is recovered by a mass cancel. A mass cancel is a
+recovery when its scope is 4 (every fault-halted instrument), or when its scope
+is instrument and that instrument is fault-halted in its snapshot. Its filter
+covers every resting order of the instruments in its mask, which is taken when
+the filter opens: every instrument whose fault halt is set then for scope 4, or
+the one instrument. A fault-halt clear written in that same cycle leaves its
+instrument out of the mask. The instrument field of a scope-4 mass cancel only
+chooses the instrument of its ``MASS_ACK`` record. A recovery counts against
+the four open filters, gets ``MASS_ACK``, removes covered orders with
+``MASS_CANCEL`` records and ends with ``MASS_DONE`` like any mass cancel. It
+takes every masked instrument in one pass over the level pool.
+
+While a recovery is open, a message sequenced after it whose instrument is
+fault-halted in its snapshot waits in dispatch until the recovery has ended.
+Other instruments keep trading. A write to ``FAULT_HALT`` that would clear a
+bit while any recovery is open gets ``SLVERR`` and changes nothing, so the
+instruments of a recovery stay halted, and their messages keep waiting, until
+it ends. A message that waits holds a dispatch slot, so software should send
+nothing to a fault-halted instrument until ``MASS_DONE``.
+
+The pass removes every level of a masked instrument, as a mass cancel of the
+instrument does, with these additions:
+
+* A level whose delete faults on a bitmap word or a side row is deleted once
+  more. The first delete wrote those words back, so the second succeeds.
+* A record whose body does not decode is deleted by its identity. Its order
+  and bucket counts, taken from the identity word, are added to
+  ``LOST_ORDERS`` and ``LOST_BUCKETS``, and the buckets of its chain stay out
+  of use until a block reset.
+* A record whose identity does not decode is marked lost in both words and
+  added to ``LOST_LEVELS``, with its order and bucket counts from the body
+  word when that decodes. A recovery marks every such record it meets,
+  whatever its mask. A record marked lost is never used or counted again
+  before a block reset.
+
+When the pass is done and the order-ID delete queue holds no delete of a
+masked instrument, the recovery removes everything else of its masked
+instruments. Every order-ID entry of a masked instrument leaves the table,
+including the entries of orders that left the book without a record and the
+entries that kicks and stash moves carry while other instruments trade. Every
+hash entry of a masked instrument is removed, and every side row of a masked
+instrument is written empty, keeping its anchor when the row decoded. These
+removals send no record and count nothing. Then the filter closes and
+``MASS_DONE`` is sent. After one uncorrectable error, the recovery leaves its
+instruments with no level, no order and no order-ID entry, counts what it could
+not reach, and changes no other instrument's book.
+
+Software recovers in these steps:
+
+#. Read ``INT_STATUS``, ``STATUS.SHARED_FAULT`` and ``FAULT_HALT``.
+#. Send one mass cancel of scope 4, or of instrument scope for a single
+   instrument.
+#. Wait for its ``MASS_DONE``.
+#. Re-anchor every side whose anchor was lost (its side row did not decode).
+#. Clear the ``FAULT_HALT`` bits read in the first step, and the
+   ``INT_STATUS`` bits.
+#. Read ``FAULT_HALT`` again. When new bits are set, an error was found
+   during the recovery, and the steps start again.
+
+A block reset returns every lost record and bucket and clears the loss
+counters. Two limits remain. A record with both of its words damaged can be
+counted lost while it is still on the free stack, and a later create then
+uses it. A record marked lost by a recovery that did not cover its owner is
+written whole again by the owner's next write, so it is counted lost although
+it is in use. After a shared fault, a recovery of scope 4 avoids the second
+case.
 
 Ordering
 --------
