@@ -167,10 +167,10 @@ Dispatch
 
 Dispatch holds up to 16 queued messages in slots. When a message enters, its
 payload (the parsed message with its snapshot, less the three fields named
-below, 293 bits) is written once into a single-port RAM at a free slot, and it
+below, 294 bits) is written once into a single-port RAM at a free slot, and it
 never moves after that. The RAM word
-holds the payload as one SECDED codeword (303 bits, in bits 302:0) and a
-second codeword (145 bits, in bits 447:303) with a copy of the order ID,
+holds the payload as one SECDED codeword (304 bits, in bits 303:0) and a
+second codeword (145 bits, in bits 448:304) with a copy of the order ID,
 sequence number and snapshot epoch, so a message whose payload codeword does
 not decode can still be ended with its ``FAULT`` record. Three fields stay out
 of the RAM. The message kind and the re-anchor flag are kept in flops per slot,

@@ -85,10 +85,10 @@ virtual class ldw_test_payload extends ldw_test;
         env.error($sformatf("payload words of more than one slot changed: %p", written));
   endtask
 
-  // A RAM word holds two codewords, the payload in bits 302:0 and the copy
-  // of its sequence number, order ID and epoch in bits 447:303
+  // A RAM word holds two codewords, the payload in bits 303:0 and the copy
+  // of its sequence number, order ID and epoch in bits 448:304
   task flip_written(bit key_copy, bit twice);
-    int    first = key_copy ? 303 : 0;
+    int    first = key_copy ? 304 : 0;
     string word = "payload";
     if (key_copy) word = "key copy";
     if (written.size() == 0) return;

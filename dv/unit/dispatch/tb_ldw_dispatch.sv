@@ -49,11 +49,11 @@ module tb_ldw_dispatch;
       .phase     (first_phase)
   );
 
-  // Payload RAM layout: the payload codeword in bits 302:0 (order ID in data
-  // bits 214:151, check bits 302:293) and the key copy in bits 447:303 (check
-  // bits 447:439)
-  localparam int WORD0_BITS = 303;
-  localparam int WORD_BITS = 448;
+  // Payload RAM layout: the payload codeword in bits 303:0 (order ID in data
+  // bits 214:151, check bits 303:294) and the key copy in bits 448:304 (check
+  // bits 448:440)
+  localparam int WORD0_BITS = 304;
+  localparam int WORD_BITS = 449;
   localparam int ORDER_ID_LOW = 151;
   localparam int BOTH_WORDS = 2;
   localparam logic [7:0] DISPATCH_RAM_ID = 8'd12;
