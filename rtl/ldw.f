@@ -84,6 +84,7 @@ rtl/dispatch/ldw_dispatch_queue.sv
 rtl/dispatch/ldw_dispatch_payload.sv
 rtl/dispatch/ldw_dispatch.sv
 rtl/cfg/ldw_cfg_counters.sv
+rtl/cfg/ldw_cfg_losses.sv
 rtl/cfg/ldw_cfg_errlog.sv
 rtl/cfg/ldw_cfg_tables.sv
 rtl/cfg/ldw_cfg.sv

@@ -23,6 +23,8 @@ module ldw_bucket
 
     output logic                          clear_done,
     output logic             [BUCKET_W:0] free_count,
+    output logic                          loss_valid,
+    output loss_t                         loss,
            ldw_ecc_if.source              ecc
 );
 
@@ -430,7 +432,9 @@ module ldw_bucket
       .alloc_exhausted       (alloc_exhausted),
       .alloc_bucket          (alloc_bucket),
       .alloc_pop             (alloc_pop),
-      .free_count            (free_count)
+      .free_count            (free_count),
+      .loss_valid            (loss_valid),
+      .loss                  (loss)
   );
 
   // RAMs. Each RAM gets its own copy of the address, held at zero while that

@@ -36,7 +36,11 @@ module ldw_bucket_freelist
     output bucket_t alloc_bucket,
     input  logic    alloc_pop,
 
-    output logic [BUCKET_W:0] free_count
+    output logic [BUCKET_W:0] free_count,
+
+    // Buckets cut off the list
+    output logic  loss_valid,
+    output loss_t loss
 );
 
   localparam int COUNT_W = BUCKET_W + 1;
@@ -98,7 +102,8 @@ module ldw_bucket_freelist
   );
 
   // List state. An uncorrectable head link cuts the list there, because
-  // the rest of it can no longer be found. The head bucket itself is kept.
+  // the rest of it can no longer be found. The head bucket itself is kept,
+  // and the rest of the count is reported lost.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       high_water <= '0;
@@ -106,6 +111,7 @@ module ldw_bucket_freelist
       list_valid <= 1'b0;
       list_count <= '0;
       head_in_flight <= 1'b0;
+      loss_valid <= 1'b0;
     end else begin
       head_in_flight <= prefetch_grant;
 
@@ -113,8 +119,13 @@ module ldw_bucket_freelist
         high_water <= high_water + 1'b1;
       end
 
+      loss_valid <= 1'b0;
+
       if (head_in_flight) begin
         list_head <= prefetch_link.next;
+        if (prefetch_uncorrectable && list_count > COUNT_W'(1)) begin
+          loss_valid <= 1'b1;
+        end
         if (prefetch_uncorrectable || !prefetch_link.has_next) begin
           list_valid <= 1'b0;
           list_count <= '0;
@@ -126,6 +137,14 @@ module ldw_bucket_freelist
         list_valid <= 1'b1;
         list_count <= list_count + COUNT_W'(splice_count);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_in_flight) begin
+      loss.level   <= 1'b0;
+      loss.buckets <= list_count - 1'b1;
+      loss.orders  <= '0;
     end
   end
 

@@ -55,6 +55,12 @@ module ldw_cfg
     input  logic                                   lost_valid,
     input  logic               [CHAIN_COUNT_W-1:0] lost_buckets,
     input  logic               [LEVEL_COUNT_W-1:0] lost_orders,
+    input  logic                                   level_loss_valid,
+    input  loss_t                                  level_loss,
+    input  logic                                   bucket_loss_valid,
+    input  loss_t                                  bucket_loss,
+    output logic               [  INSTR_COUNT-1:0] fault_halt_mask,
+    input  logic                                   recovery_open,
     input  gen_t                                   generation,
     input  logic                                   framing_error,
     input  logic                                   sequence_gap,
@@ -73,7 +79,7 @@ module ldw_cfg
 );
 
   localparam int ECC_PORTS = 4;
-  localparam int INT_BITS = 6;
+  localparam int INT_BITS = 7;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [AXIL_DATA_W-1:0] BLOCK_ID = 32'h4C44_5701;
@@ -94,6 +100,7 @@ module ldw_cfg
   localparam logic [AXIL_ADDR_W-1:0] ADDR_LOST_BUCKETS = 16'h0050;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_LOST_ORDERS = 16'h0054;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_LOST_OID_ENTRIES = 16'h0058;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LOST_LEVELS = 16'h005C;
 
   // Interrupt bits
   localparam int INT_ECC_UNCORRECTABLE = 0;
@@ -102,6 +109,7 @@ module ldw_cfg
   localparam int INT_FRAMING = 3;
   localparam int INT_ERRLOG_OVERFLOW = 4;
   localparam int INT_OID_LOST = 5;
+  localparam int INT_SHARED_FAULT = 6;
 
   function automatic logic [AXIL_DATA_W-1:0] merge(logic [AXIL_DATA_W-1:0] old_value,
                                                    logic [AXIL_DATA_W-1:0] new_value,
@@ -240,6 +248,8 @@ module ldw_cfg
   logic                               background_loss_event;
   logic                               errlog_overflow;
   logic                               overflow_sticky;
+  logic                               shared_fault;
+  logic                               shared_sticky;
   logic                               irq_q;
   logic             [    INSTR_W-1:0] target_instrument;
   side_e                              target_side;
@@ -267,7 +277,8 @@ module ldw_cfg
       ADDR_ID[AXIL_ADDR_W-1:2], ADDR_STATUS[AXIL_ADDR_W-1:2], ADDR_EPOCH[AXIL_ADDR_W-1:2],
           ADDR_GENERATION[AXIL_ADDR_W-1:2], ADDR_LAST_SEQ_LO[AXIL_ADDR_W-1:2],
           ADDR_LAST_SEQ_HI[AXIL_ADDR_W-1:2], ADDR_LOST_BUCKETS[AXIL_ADDR_W-1:2],
-          ADDR_LOST_ORDERS[AXIL_ADDR_W-1:2], ADDR_LOST_OID_ENTRIES[AXIL_ADDR_W-1:2]:
+          ADDR_LOST_ORDERS[AXIL_ADDR_W-1:2], ADDR_LOST_OID_ENTRIES[AXIL_ADDR_W-1:2],
+          ADDR_LOST_LEVELS[AXIL_ADDR_W-1:2]:
       misc_write_error = 1'b1;
       ADDR_CTRL[AXIL_ADDR_W-1:2], ADDR_INT_STATUS[AXIL_ADDR_W-1:2],
           ADDR_INT_ENABLE[AXIL_ADDR_W-1:2], ADDR_REANCHOR_PRICE[AXIL_ADDR_W-1:2]:
@@ -334,6 +345,7 @@ module ldw_cfg
     int_set[INT_FRAMING] = framing_error;
     int_set[INT_ERRLOG_OVERFLOW] = errlog_overflow;
     int_set[INT_OID_LOST] = loss_event;
+    int_set[INT_SHARED_FAULT] = shared_fault;
     int_clear = write_to(ADDR_INT_STATUS) ? strobed : '0;
   end
 
@@ -344,12 +356,14 @@ module ldw_cfg
       oid_lost_sticky <= 1'b0;
       background_lost_q <= 1'b0;
       overflow_sticky <= 1'b0;
+      shared_sticky <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       int_status <= (int_status & ~int_clear) | int_set;
       oid_lost_q <= oid_lost;
       background_lost_q <= background_loss;
       oid_lost_sticky <= oid_lost_sticky || oid_lost;
+      shared_sticky <= shared_sticky || shared_fault;
       if (errlog_overflow) begin
         overflow_sticky <= 1'b1;
       end else if (int_clear[INT_ERRLOG_OVERFLOW]) begin
@@ -464,39 +478,28 @@ module ldw_cfg
     end
   end
 
-  // Storage loss counters. They saturate rather than wrap, and COUNTER_CLEAR
-  // leaves them alone.
+  // Storage loss counters
   logic [AXIL_DATA_W-1:0] bucket_losses;
   logic [AXIL_DATA_W-1:0] order_losses;
   logic [AXIL_DATA_W-1:0] entry_losses;
-  logic [CHAIN_COUNT_W-1:0] bucket_loss_step;
-  logic [LEVEL_COUNT_W-1:0] order_loss_step;
-  logic entry_loss_step;
+  logic [AXIL_DATA_W-1:0] level_losses;
 
-  function automatic logic [AXIL_DATA_W-1:0] saturating_add(logic [AXIL_DATA_W-1:0] count,
-                                                            logic [AXIL_DATA_W-1:0] step);
-    logic [AXIL_DATA_W:0] sum;
-    sum = {1'b0, count} + {1'b0, step};
-    return sum[AXIL_DATA_W] ? '1 : sum[AXIL_DATA_W-1:0];
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bucket_loss_step <= '0;
-      order_loss_step <= '0;
-      entry_loss_step <= 1'b0;
-      bucket_losses <= '0;
-      order_losses <= '0;
-      entry_losses <= '0;
-    end else begin
-      bucket_loss_step <= lost_valid ? lost_buckets : '0;
-      order_loss_step <= lost_valid ? lost_orders : '0;
-      entry_loss_step <= oid_entry_lost;
-      bucket_losses <= saturating_add(bucket_losses, AXIL_DATA_W'(bucket_loss_step));
-      order_losses <= saturating_add(order_losses, AXIL_DATA_W'(order_loss_step));
-      entry_losses <= saturating_add(entry_losses, AXIL_DATA_W'(entry_loss_step));
-    end
-  end
+  ldw_cfg_losses u_losses (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lost_valid       (lost_valid),
+      .lost_buckets     (lost_buckets),
+      .lost_orders      (lost_orders),
+      .oid_entry_lost   (oid_entry_lost),
+      .level_loss_valid (level_loss_valid),
+      .level_loss       (level_loss),
+      .bucket_loss_valid(bucket_loss_valid),
+      .bucket_loss      (bucket_loss),
+      .bucket_losses    (bucket_losses),
+      .order_losses     (order_losses),
+      .entry_losses     (entry_losses),
+      .level_losses     (level_losses)
+  );
 
   // Read mux of the control registers
   logic                   misc_read_hit;
@@ -509,8 +512,12 @@ module ldw_cfg
       ADDR_ID[AXIL_ADDR_W-1:2]: misc_read_data = BLOCK_ID;
       ADDR_CTRL[AXIL_ADDR_W-1:2]: misc_read_data[0] = commit_request || commit_behind;
       ADDR_STATUS[AXIL_ADDR_W-1:2]: begin
-        misc_read_data[3:0] = {
-          overflow_sticky, oid_lost_sticky, commit_pending || commit_behind, clear_done
+        misc_read_data[4:0] = {
+          shared_sticky,
+          overflow_sticky,
+          oid_lost_sticky,
+          commit_pending || commit_behind,
+          clear_done
         };
       end
       ADDR_EPOCH[AXIL_ADDR_W-1:2]: misc_read_data[EPOCH_W-1:0] = epoch;
@@ -522,6 +529,7 @@ module ldw_cfg
       ADDR_LOST_BUCKETS[AXIL_ADDR_W-1:2]: misc_read_data = bucket_losses;
       ADDR_LOST_ORDERS[AXIL_ADDR_W-1:2]: misc_read_data = order_losses;
       ADDR_LOST_OID_ENTRIES[AXIL_ADDR_W-1:2]: misc_read_data = entry_losses;
+      ADDR_LOST_LEVELS[AXIL_ADDR_W-1:2]: misc_read_data = level_losses;
       ADDR_REANCHOR_TARGET[AXIL_ADDR_W-1:2]: begin
         misc_read_data[INSTR_W:0] = {target_side, target_instrument};
       end
@@ -551,24 +559,27 @@ module ldw_cfg
       .PART_COUNT (PART_COUNT),
       .ECC_PORTS  (ECC_PORTS)
   ) u_tables (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tables        (tables),
-      .clear_done    (clear_done),
-      .commit_request(commit_request),
-      .commit_pending(commit_pending),
-      .epoch         (epoch),
-      .ecc_valid     (ecc_valid),
-      .ecc_event     (ecc_event),
-      .write_enable  (write_fire),
-      .write_address (aw_address),
-      .write_data    (w_data),
-      .write_strobe  (w_strobe),
-      .write_hit     (tables_write_hit),
-      .write_error   (tables_write_error),
-      .read_address  (ar_address),
-      .read_hit      (tables_read_hit),
-      .read_data     (tables_read_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tables         (tables),
+      .clear_done     (clear_done),
+      .commit_request (commit_request),
+      .commit_pending (commit_pending),
+      .epoch          (epoch),
+      .ecc_valid      (ecc_valid),
+      .ecc_event      (ecc_event),
+      .shared_fault   (shared_fault),
+      .recovery_open  (recovery_open),
+      .fault_halt_mask(fault_halt_mask),
+      .write_enable   (write_fire),
+      .write_address  (aw_address),
+      .write_data     (w_data),
+      .write_strobe   (w_strobe),
+      .write_hit      (tables_write_hit),
+      .write_error    (tables_write_error),
+      .read_address   (ar_address),
+      .read_hit       (tables_read_hit),
+      .read_data      (tables_read_data)
   );
 
   ldw_cfg_counters #(

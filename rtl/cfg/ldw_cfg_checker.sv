@@ -1,7 +1,12 @@
 // Configuration assertions
 module ldw_cfg_checker
   import ldw_pkg::*;
-(
+#(
+    // Reduced size shadows the package's full size on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            awready,
@@ -34,7 +39,11 @@ module ldw_cfg_checker
     input logic                            held_left,
     input int                              ahead,
     input int                              held_count,
-    input logic          [            4:0] errlog_count
+    input logic          [            4:0] errlog_count,
+    input logic          [INSTR_COUNT-1:0] fault_halt,
+    input logic          [INSTR_COUNT-1:0] fault_halt_mask,
+    input logic                            recovery_open,
+    input logic                            shared_fault
 );
 
   // Ports quiet in reset
@@ -113,12 +122,26 @@ module ldw_cfg_checker
   // Dispatch holds the next command back for at least the cycle after a take
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |=> !cmd_ready);
 
+  // Fault halts. The mask is the next value, no halt drops while a recovery
+  // is open, and a shared fault halts every instrument.
+  a_halt_mask_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 fault_halt == $past(fault_halt_mask));
+
+  a_halt_kept_in_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recovery_open |-> (fault_halt & ~fault_halt_mask) == '0);
+
+  a_shared_halts_all :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_fault |-> &fault_halt_mask);
+
   // Error log bound
   assert property (@(posedge clk) disable iff (!rst_n) errlog_count <= 5'd16);
 
 endmodule
 
-bind ldw_cfg ldw_cfg_checker u_cfg_checker (
+bind ldw_cfg ldw_cfg_checker #(
+    .INSTR_COUNT(INSTR_COUNT)
+) u_cfg_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .awready        (s_axil_awready),
@@ -151,5 +174,9 @@ bind ldw_cfg ldw_cfg_checker u_cfg_checker (
     .held_left      (held_left),
     .ahead          (int'(ahead)),
     .held_count     (int'(held_count)),
-    .errlog_count   (u_errlog.count)
+    .errlog_count   (u_errlog.count),
+    .fault_halt     (u_tables.fault_halt),
+    .fault_halt_mask(fault_halt_mask),
+    .recovery_open  (recovery_open),
+    .shared_fault   (shared_fault)
 );

@@ -2,7 +2,9 @@
 // Software writes the shadow copies through the register port. On the
 // commit_apply pulse from dispatch the whole shadow copy is copied into the
 // active copy in one cycle and the epoch steps. Fault halts are set by
-// uncorrectable ECC events and cleared by write-one-to-clear.
+// uncorrectable ECC events, every one of them when the word was shared by
+// several instruments, and cleared by write-one-to-clear while no recovery
+// mass cancel is open.
 module ldw_cfg_tables
   import ldw_pkg::*;
 #(
@@ -22,6 +24,9 @@ module ldw_cfg_tables
     output epoch_t                                epoch,
     input  logic              [    ECC_PORTS-1:0] ecc_valid,
     input  ecc_event_t        [    ECC_PORTS-1:0] ecc_event,
+    output logic                                  shared_fault,
+    input  logic                                  recovery_open,
+    output logic              [  INSTR_COUNT-1:0] fault_halt_mask,
     input  logic                                  write_enable,
     input  logic              [  AXIL_ADDR_W-1:0] write_address,
     input  logic              [  AXIL_DATA_W-1:0] write_data,
@@ -132,9 +137,27 @@ module ldw_cfg_tables
     end
   end
 
+  // A recovery filter took its mask from the fault halts, so no halt may
+  // drop while one is open. Its instruments' messages wait on that.
+  logic [INSTR_COUNT-1:0] clear_request;
+  logic                   halt_locked;
+
+  always_comb begin
+    clear_request = '0;
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      if (int'(write_address[4:2]) == i / AXIL_DATA_W) begin
+        clear_request[i] = fault_clear[i%AXIL_DATA_W];
+      end
+    end
+  end
+
+  assign halt_locked = write_area == AREA_FAULT && recovery_open
+      && (clear_request & fault_halt) != '0;
+
   assign write_hit = write_area != AREA_NONE;
   assign write_error = (write_area inside {AREA_INST_ACTIVE, AREA_PART_ACTIVE})
-      || (write_area inside {AREA_INST_SHADOW, AREA_PART_SHADOW} && !entry_valid);
+      || (write_area inside {AREA_INST_SHADOW, AREA_PART_SHADOW} && !entry_valid)
+      || halt_locked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,31 +192,38 @@ module ldw_cfg_tables
   // Fault halts. A new halt wins over a clear of the same bit.
   logic [INSTR_COUNT-1:0] halt_set;
   logic [INSTR_COUNT-1:0] halt_clear;
-  logic [ FAULT_BITS-1:0] clear_words;
   logic [ FAULT_BITS-1:0] fault_words;
 
   assign fault_words = FAULT_BITS'(fault_halt);
 
   always_comb begin
     halt_set = '0;
+    shared_fault = 1'b0;
     for (int p = 0; p < ECC_PORTS; p++) begin
-      if (ecc_valid[p] && ecc_event[p].uncorrectable && ecc_event[p].instrument_valid
-          && int'(ecc_event[p].instrument) < INSTR_COUNT) begin
-        halt_set[ecc_event[p].instrument] = 1'b1;
+      if (ecc_valid[p] && ecc_event[p].uncorrectable) begin
+        if (shared_ram(ecc_event[p].ram_id)) begin
+          shared_fault = 1'b1;
+        end else if (ecc_event[p].instrument_valid
+            && int'(ecc_event[p].instrument) < INSTR_COUNT) begin
+          halt_set[ecc_event[p].instrument] = 1'b1;
+        end
       end
     end
-    clear_words = '0;
-    if (write_enable && write_area == AREA_FAULT) begin
-      clear_words[write_address[4:2]*AXIL_DATA_W+:AXIL_DATA_W] = fault_clear;
+    if (shared_fault) begin
+      halt_set = '1;
     end
-    halt_clear = clear_words[INSTR_COUNT-1:0];
+    halt_clear = (write_enable && !write_error && write_area == AREA_FAULT) ? clear_request : '0;
   end
+
+  // Purge takes a recovery mask from the value the halts hold next, so a
+  // clear accepted in the cycle the filter opens stays out of the mask
+  assign fault_halt_mask = (fault_halt & ~halt_clear) | halt_set;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_halt <= '0;
     end else begin
-      fault_halt <= (fault_halt & ~halt_clear) | halt_set;
+      fault_halt <= fault_halt_mask;
     end
   end
 

@@ -31,6 +31,8 @@ module ldw_dispatch
   reanchor_cmd_t               in_reanchor;
   reject_e                     snap_reject;
   snapshot_t                   snap;
+  logic                        snap_fault_halt;
+  logic                        in_opens_filter;
   logic                        queue_full;
   logic                        reanchor_queued;
   logic                        issue;
@@ -59,6 +61,8 @@ module ldw_dispatch
       .in_reanchor    (in_reanchor),
       .snap_reject    (snap_reject),
       .snap           (snap),
+      .snap_fault_halt(snap_fault_halt),
+      .in_opens_filter(in_opens_filter),
       .generation     (generation)
   );
 
@@ -72,6 +76,8 @@ module ldw_dispatch
       .write_reanchor   (in_kind == TOKEN_REANCHOR),
       .write_instrument (in_msg.instrument),
       .write_generation (snap.generation),
+      .write_halted     (snap_fault_halt),
+      .write_opener     (in_opens_filter),
       .generation       (generation),
       .filters          (filters),
       .grant_req        (hazard.grant_req),

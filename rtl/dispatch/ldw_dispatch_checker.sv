@@ -25,6 +25,8 @@ module ldw_dispatch_checker
     input logic       [                  QUEUE_DEPTH-1:0] queued,
     input instr_t     [                  QUEUE_DEPTH-1:0] slot_instrument,
     input gen_t       [                  QUEUE_DEPTH-1:0] slot_generation,
+    input logic       [                  QUEUE_DEPTH-1:0] slot_halted,
+    input logic       [                  QUEUE_DEPTH-1:0] slot_opener,
     input logic                                           reanchor_queued,
     input logic       [          $clog2(QUEUE_DEPTH)-1:0] reanchor_index,
     input filter_t                                        filters              [FILTER_COUNT],
@@ -131,6 +133,19 @@ module ldw_dispatch_checker
     end
   end
 
+  // A slot fault-halted at its snapshot never issues while a recovery filter
+  // at or before its generation is open, unless it opened that filter
+  always_comb begin
+    if (rst_n && issue && slot_halted[issue_index]) begin
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        a_recovery_wait :
+        assert (!(filters[f].valid && filters[f].recovery) || gen_older(
+            slot_generation[issue_index], filters[f].generation
+        ) || (slot_opener[issue_index] && filters[f].generation == slot_generation[issue_index]));
+      end
+    end
+  end
+
   // Payload ECC events, one per read that needed the code
   a_ecc_names_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,6 +233,8 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .queued          (u_queue.queued),
     .slot_instrument (u_queue.slot_instrument),
     .slot_generation (u_queue.slot_generation),
+    .slot_halted     (u_queue.slot_halted),
+    .slot_opener     (u_queue.slot_opener),
     .reanchor_queued (reanchor_queued),
     .reanchor_index  (u_queue.reanchor_index),
     .filters         (filters),

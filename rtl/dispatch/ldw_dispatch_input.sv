@@ -22,6 +22,8 @@ module ldw_dispatch_input
     output reanchor_cmd_t           in_reanchor,
     output reject_e                 snap_reject,
     output snapshot_t               snap,
+    output logic                    snap_fault_halt,
+    output logic                    in_opens_filter,
     output gen_t                    generation
 );
 
@@ -114,7 +116,6 @@ module ldw_dispatch_input
 
   // Snapshot
   logic in_unordered;
-  logic in_opens_filter;
   logic reject_free;
 
   assign in_unordered = in_kind == TOKEN_MESSAGE && in_msg.unordered;
@@ -204,6 +205,7 @@ module ldw_dispatch_input
   logic      held_valid;
   snapshot_t held_snap;
   snapshot_t live_snap;
+  logic      held_fault_halt;
 
   always_comb begin
     live_snap.epoch = epoch;
@@ -212,6 +214,7 @@ module ldw_dispatch_input
     live_snap.scope = tables.inst_entry.scope;
     live_snap.part_policy = tables.part_entry.policy;
     snap = held_valid ? held_snap : live_snap;
+    snap_fault_halt = held_valid ? held_fault_halt : tables.fault_halt;
   end
 
   always_ff @(posedge clk) begin
@@ -225,14 +228,17 @@ module ldw_dispatch_input
   always_ff @(posedge clk) begin
     if (open_valid && !held_valid) begin
       held_snap <= live_snap;
+      held_fault_halt <= tables.fault_halt;
     end
   end
 
-  // Mass-cancel filter opens with the generation step
+  // Mass-cancel filter opens with the generation step. Scope 4, and an
+  // instrument scope whose instrument was fault-halted, are recoveries.
   always_comb begin
     open_valid = in_valid && in_opens_filter && !queue_full;
     open_filter.valid = 1'b1;
-    open_filter.recovery = 1'b0;
+    open_filter.recovery = in_msg.mc_scope == MC_FAULTED
+        || (in_msg.mc_scope == MC_INSTRUMENT && snap_fault_halt);
     open_filter.scope = in_msg.mc_scope;
     open_filter.value = (in_msg.mc_scope == MC_INSTRUMENT) ? 16'(in_msg.instrument)
         : in_msg.mc_value;

@@ -1,9 +1,11 @@
 // Dispatch slot headers, hazard table and issue choice. Each cycle the oldest
 // queued slot whose instrument is free takes a free tag, chosen on small slot
 // headers (queued, instrument, entry order). A re-anchor waits in its slot
-// until every filter opened before it has closed, and the later slots of its
-// instrument wait behind it. We hold one re-anchor at a time. The purge grant
-// and the generation watermark come from the same tables.
+// until every filter opened before it has closed, and a slot whose instrument
+// was fault-halted at its snapshot waits the same way for recovery filters.
+// Later slots of the instrument wait behind either. We hold one re-anchor at
+// a time. The purge grant and the generation watermark come from the same
+// tables.
 module ldw_dispatch_queue
   import ldw_pkg::*;
 #(
@@ -17,6 +19,8 @@ module ldw_dispatch_queue
     input  logic                  write_reanchor,
     input  instr_t                write_instrument,
     input  gen_t                  write_generation,
+    input  logic                  write_halted,
+    input  logic                  write_opener,
     input  gen_t                  generation,
     input  filter_t               filters          [FILTER_COUNT],
     input  logic                  grant_req,
@@ -153,25 +157,37 @@ module ldw_dispatch_queue
     return index;
   endfunction
 
-  // Oldest open filter
+  // Oldest open filter, and oldest open recovery filter
   logic filter_open_q;
   gen_t filter_oldest_q;
+  logic recovery_open_q;
+  gen_t recovery_oldest_q;
 
   always_ff @(posedge clk) begin
     logic open;
     gen_t oldest;
-    open   = 1'b0;
+    logic recovery;
+    gen_t recovery_oldest;
+    open = 1'b0;
     oldest = '0;
+    recovery = 1'b0;
+    recovery_oldest = '0;
     for (int f = 0; f < FILTER_COUNT; f++) begin
       oldest = older_if(open, oldest, filters[f].valid, filters[f].generation);
-      open   = open || filters[f].valid;
+      open = open || filters[f].valid;
+      recovery_oldest = older_if(recovery, recovery_oldest, filters[f].valid && filters[f].recovery,
+                                 filters[f].generation);
+      recovery = recovery || (filters[f].valid && filters[f].recovery);
     end
     if (!rst_n) begin
-      filter_open_q <= 1'b0;
+      filter_open_q   <= 1'b0;
+      recovery_open_q <= 1'b0;
     end else begin
-      filter_open_q <= open;
+      filter_open_q   <= open;
+      recovery_open_q <= recovery;
     end
-    filter_oldest_q <= oldest;
+    filter_oldest_q   <= oldest;
+    recovery_oldest_q <= recovery_oldest;
   end
 
   // Re-anchor wait. The flag works from the filters two cycles back, so a
@@ -191,6 +207,36 @@ module ldw_dispatch_queue
     end
   end
 
+  // Recovery wait. A slot fault-halted at its snapshot waits while a
+  // recovery filter of its own generation or older is open, apart from the
+  // mass cancel that opened that filter, whose generation it shares. As with
+  // the re-anchor, a slot enters waiting and the flag works from the filters
+  // two cycles back, so a close only frees it late.
+  logic [QUEUE_DEPTH-1:0] slot_halted;
+  logic [QUEUE_DEPTH-1:0] slot_opener;
+  logic [QUEUE_DEPTH-1:0] recovery_hold;
+  logic [QUEUE_DEPTH-1:0] recovery_wait;
+  logic [QUEUE_DEPTH-1:0] same_ahead      [QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] recovery_behind;
+
+  always_comb begin
+    gen_t distance;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      distance = slot_generation[j] - recovery_oldest_q;
+      recovery_hold[j] = slot_halted[j] && recovery_open_q && !distance[GEN_W-1]
+          && !(slot_opener[j] && distance == '0);
+    end
+  end
+
+  // Slots of the same instrument queued ahead, so a later slot never passes
+  // one that waits. The row is taken at the write and a column drops at its
+  // issue.
+  always_comb begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      recovery_behind[j] = (same_ahead[j] & recovery_wait & queued) != '0;
+    end
+  end
+
   // Issue choice
   logic [QUEUE_DEPTH-1:0] eligible;
   logic [QUEUE_DEPTH-1:0] issue_pick;
@@ -198,7 +244,8 @@ module ldw_dispatch_queue
 
   always_comb begin
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      eligible[j] = queued[j] && !instrument_held(slot_instrument[j]) && !wait_behind[j];
+      eligible[j] = queued[j] && !instrument_held(slot_instrument[j]) && !wait_behind[j] &&
+          !recovery_wait[j] && !recovery_behind[j];
     end
     // We take issue_found from the pick, not from eligible, so an issue never
     // goes to a held instrument even from a state with a broken entry order.
@@ -251,6 +298,30 @@ module ldw_dispatch_queue
     if (write) begin
       slot_instrument[insert_index] <= write_instrument;
       slot_generation[insert_index] <= write_generation;
+      slot_halted[insert_index] <= write_halted;
+      slot_opener[insert_index] <= write_opener;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recovery_wait <= '0;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        same_ahead[j] <= '0;
+      end
+    end else begin
+      recovery_wait <= recovery_hold;
+      if (write) begin
+        recovery_wait[insert_index] <= write_halted;
+        for (int k = 0; k < QUEUE_DEPTH; k++) begin
+          same_ahead[insert_index][k] <= queued[k] && slot_instrument[k] == write_instrument;
+        end
+      end
+      if (issue) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          same_ahead[j][issue_index] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -115,10 +115,18 @@ module ldw_top
   assign clear_done = oid_clear_done && level_clear_done && bucket_clear_done;
 
   // Loss counts
-  logic                     oid_entry_lost;
-  logic                     purge_lost_valid;
-  logic [CHAIN_COUNT_W-1:0] purge_lost_buckets;
-  logic [LEVEL_COUNT_W-1:0] purge_lost_orders;
+  logic                      oid_entry_lost;
+  logic                      purge_lost_valid;
+  logic  [CHAIN_COUNT_W-1:0] purge_lost_buckets;
+  logic  [LEVEL_COUNT_W-1:0] purge_lost_orders;
+  logic                      level_loss_valid;
+  loss_t                     level_loss;
+  logic                      bucket_loss_valid;
+  loss_t                     bucket_loss;
+
+  // Recovery
+  logic  [  INSTR_COUNT-1:0] fault_halt_mask;
+  logic                      recovery_open;
 
   // Message front
   ldw_ingress #(
@@ -163,52 +171,58 @@ module ldw_top
       .PART_COUNT   (PART_COUNT),
       .INGRESS_DEPTH(INGRESS_DEPTH)
   ) u_cfg (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .irq_error      (irq_error),
-      .tables         (tables),
-      .reanchor       (reanchor),
-      .oid_ecc        (oid_ecc),
-      .level_ecc      (level_ecc),
-      .bucket_ecc     (bucket_ecc),
-      .dispatch_ecc   (dispatch_ecc),
-      .clear_done     (clear_done),
-      .oid_lost       (oid_lost),
-      .background_loss(background_loss),
-      .oid_entry_lost (oid_entry_lost),
-      .lost_valid     (purge_lost_valid),
-      .lost_buckets   (purge_lost_buckets),
-      .lost_orders    (purge_lost_orders),
-      .generation     (generation),
-      .framing_error  (framing_error),
-      .sequence_gap   (sequence_gap),
-      .gap_sequence   (gap_sequence),
-      .msg_count      (msg_count),
-      .last_sequence  (last_sequence),
-      .held_count     (ingress_held),
-      .held_left      (ingress_left),
-      .msg_watch      (msg_path),
-      .rpt_snoop_valid(rpt_snoop_valid),
-      .rpt_snoop_beat (rpt_snoop_beat)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .irq_error        (irq_error),
+      .tables           (tables),
+      .reanchor         (reanchor),
+      .oid_ecc          (oid_ecc),
+      .level_ecc        (level_ecc),
+      .bucket_ecc       (bucket_ecc),
+      .dispatch_ecc     (dispatch_ecc),
+      .clear_done       (clear_done),
+      .oid_lost         (oid_lost),
+      .background_loss  (background_loss),
+      .oid_entry_lost   (oid_entry_lost),
+      .lost_valid       (purge_lost_valid),
+      .lost_buckets     (purge_lost_buckets),
+      .lost_orders      (purge_lost_orders),
+      .level_loss_valid (level_loss_valid),
+      .level_loss       (level_loss),
+      .bucket_loss_valid(bucket_loss_valid),
+      .bucket_loss      (bucket_loss),
+      .fault_halt_mask  (fault_halt_mask),
+      .recovery_open    (recovery_open),
+      .generation       (generation),
+      .framing_error    (framing_error),
+      .sequence_gap     (sequence_gap),
+      .gap_sequence     (gap_sequence),
+      .msg_count        (msg_count),
+      .last_sequence    (last_sequence),
+      .held_count       (ingress_held),
+      .held_left        (ingress_left),
+      .msg_watch        (msg_path),
+      .rpt_snoop_valid  (rpt_snoop_valid),
+      .rpt_snoop_beat   (rpt_snoop_beat)
   );
 
   // Engine
@@ -328,6 +342,8 @@ module ldw_top
       .prg       (bucket_prg),
       .clear_done(bucket_clear_done),
       .free_count(free_count),
+      .loss_valid(bucket_loss_valid),
+      .loss      (bucket_loss),
       .ecc       (bucket_ecc)
   );
 

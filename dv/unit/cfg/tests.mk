@@ -11,6 +11,7 @@ CFG_UNIT_FILES := \
   rtl/common/ldw_ecc_if.sv \
   rtl/cfg/ldw_cfg_tables.sv \
   rtl/cfg/ldw_cfg_counters.sv \
+  rtl/cfg/ldw_cfg_losses.sv \
   rtl/cfg/ldw_cfg_errlog.sv \
   rtl/cfg/ldw_cfg.sv \
   rtl/cfg/ldw_cfg_checker.sv \
