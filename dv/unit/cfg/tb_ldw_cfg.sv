@@ -36,6 +36,12 @@ module tb_ldw_cfg #(
   logic                          purge_lost_valid;
   logic      [CHAIN_COUNT_W-1:0] purge_lost_buckets;
   logic      [LEVEL_COUNT_W-1:0] purge_lost_orders;
+  logic                          level_loss_valid;
+  loss_t                         level_loss;
+  logic                          bucket_loss_valid;
+  loss_t                         bucket_loss;
+  logic      [  INSTRUMENTS-1:0] fault_halt_mask;
+  logic                          recovery_open;
   gen_t                          generation;
   logic                          framing_error;
   logic                          sequence_gap;
@@ -94,6 +100,12 @@ module tb_ldw_cfg #(
       .lost_valid     (purge_lost_valid),
       .lost_buckets   (purge_lost_buckets),
       .lost_orders    (purge_lost_orders),
+      .level_loss_valid(level_loss_valid),
+      .level_loss     (level_loss),
+      .bucket_loss_valid(bucket_loss_valid),
+      .bucket_loss    (bucket_loss),
+      .fault_halt_mask(fault_halt_mask),
+      .recovery_open  (recovery_open),
       .generation     (generation),
       .framing_error  (framing_error),
       .sequence_gap   (sequence_gap),
@@ -411,6 +423,7 @@ module tb_ldw_cfg #(
     expect_read(16'h0050, 0);
     expect_read(16'h0054, 0);
     expect_read(16'h0058, 0);
+    expect_read(16'h005C, 0);
     for (int k = 0; k < 8; k++) expect_read(16'(16'h0100 + 4 * k), 0);
     for (int a = 16'h0200; a <= 16'h0220; a += 4) expect_read(16'(a), 0);
     for (int a = 16'h0280; a < 16'h0400; a += 4) begin
@@ -448,7 +461,7 @@ module tb_ldw_cfg #(
         16'h0028,
         16'h002C,
         16'h003C,
-        16'h005C,
+        16'h0060,
         16'h00FC,
         16'h0120,
         16'h01FC,
@@ -487,6 +500,7 @@ module tb_ldw_cfg #(
         16'h0050,
         16'h0054,
         16'h0058,
+        16'h005C,
         16'h0200,
         16'h0220,
         16'h0280,
@@ -503,9 +517,9 @@ module tb_ldw_cfg #(
     logic [31:0] value;
     // read-write with strobes
     expect_write(16'h0014, 32'hFFFF_FFFF, 4'hF, OKAY);
-    expect_read(16'h0014, 32'h3F);
+    expect_read(16'h0014, 32'h7F);
     expect_write(16'h0014, 32'h0000_0000, 4'h0, OKAY);
-    expect_read(16'h0014, 32'h3F);
+    expect_read(16'h0014, 32'h7F);
     expect_write(16'h0014, 32'h0000_0005, 4'h1, OKAY);
     expect_read(16'h0014, 32'h05);
     expect_write(16'h0034, 32'h1122_3344, 4'hF, OKAY);
@@ -568,7 +582,7 @@ module tb_ldw_cfg #(
 
     // fault halts from uncorrectable errors, cleared by write one
     @(negedge clk);
-    pulse_ecc(0, 1'b1, 3, 16'h1234, 1'b1, 5);
+    pulse_ecc(0, 1'b1, 5, 16'h1234, 1'b1, 5);
     pulse_ecc(1, 1'b0, 4, 16'h0042, 1'b1, 6);
     pulse_ecc(2, 1'b1, 9, 16'h0077, 1'b0, 7);
     end_pulses();
@@ -590,7 +604,7 @@ module tb_ldw_cfg #(
 
     // error log in arrival order, ECC counters and interrupts
     expect_read(16'h0040, 4);
-    expect_read(16'h0044, {7'd0, 1'b1, 8'd5, 8'd3, 8'd2});
+    expect_read(16'h0044, {7'd0, 1'b1, 8'd5, 8'd5, 8'd2});
     expect_read(16'h0048, 32'h1234);
     expect_write(16'h004C, 0, 4'h0, OKAY);
     expect_read(16'h0044, {7'd0, 1'b1, 8'd6, 8'd4, 8'd1});
@@ -606,7 +620,7 @@ module tb_ldw_cfg #(
     expect_read(16'h0048, 0);
     expect_write(16'h004C, 0, 4'hF, OKAY);
     expect_read(16'h0040, 0);
-    expect_read(16'h03CC, 1);
+    expect_read(16'h03D4, 1);
     expect_read(16'h0390, 1);
     expect_read(16'h03E4, 1);
     expect_read(16'h03E0, 1);
@@ -630,7 +644,7 @@ module tb_ldw_cfg #(
       errors++;
     end
     expect_read(16'h0010, 32'h2);
-    expect_write(16'h0010, 32'h3F, 4'h1, OKAY);
+    expect_write(16'h0010, 32'h7F, 4'h1, OKAY);
 
     // sequence gap, framing and background loss
     sequence_gap  = 1'b1;
@@ -1522,7 +1536,7 @@ module tb_ldw_cfg #(
         merged = merge(model_value[address], data, strobe);
         want   = OKAY;
         if (address == 16'h0014) begin
-          merged = merged & 32'h3F;
+          merged = merged & 32'h7F;
         end else if (address >= 16'h2000) begin
           merged = merged & 32'hF;
           if (merged[3:1] == 0 || merged[3:1] > 5) want = SLVERR;
@@ -1557,8 +1571,8 @@ module tb_ldw_cfg #(
       r_delay  = timing_cases[c][4];
       expect_write(16'h0034, 32'(c * 7 + 1), 4'hF, OKAY);
       expect_read(16'h0034, 32'(c * 7 + 1));
-      expect_write(16'h005C, 0, 4'hF, SLVERR);
-      expect_read(16'h005C, 0, SLVERR);
+      expect_write(16'h0060, 0, 4'hF, SLVERR);
+      expect_read(16'h0060, 0, SLVERR);
     end
     // reads and writes in flight together
     aw_delay = 0;
@@ -1587,6 +1601,427 @@ module tb_ldw_cfg #(
     expect_read(16'h2000, 32'h3);
     random_timing = 1'b1;
   endtask
+  // Fault halts of shared words
+  localparam int SHARED_RAMS[4] = '{1, 2, 3, 13};
+  localparam int SINGLE_RAMS[7] = '{4, 5, 6, 7, 8, 9, 11};
+
+  function automatic logic [31:0] halt_word_all(input int k);
+    logic [31:0] value;
+    for (int b = 0; b < 32; b++) value[b] = 32 * k + b < INSTRUMENTS;
+    return value;
+  endfunction
+
+  task automatic expect_halts_all();
+    for (int k = 0; k < 8; k++) expect_read(16'(16'h0100 + 4 * k), halt_word_all(k));
+  endtask
+
+  task automatic clear_halts();
+    for (int k = 0; k < 8; k++) expect_write(16'(16'h0100 + 4 * k), 32'hFFFF_FFFF, 4'hF, OKAY);
+    for (int k = 0; k < 8; k++) expect_read(16'(16'h0100 + 4 * k), 0);
+  endtask
+
+  task automatic drain_log();
+    logic [31:0] count;
+    read_value(16'h0040, count);
+    repeat (count) expect_write(16'h004C, 0, 4'hF, OKAY);
+    expect_read(16'h0040, 0);
+  endtask
+
+  task automatic test_shared_fault();
+    int port;
+    int instrument;
+    // a corrected error on a shared word halts nothing
+    foreach (SHARED_RAMS[r]) begin
+      @(negedge clk);
+      pulse_ecc(r % 4, 1'b0, SHARED_RAMS[r], 16'h10 + r, 1'b1, 1);
+      end_pulses();
+    end
+    repeat (2) @(negedge clk);
+    for (int k = 0; k < 8; k++) expect_read(16'(16'h0100 + 4 * k), 0);
+    expect_read(16'h0008, 32'h1);
+    expect_read(16'h0010, 32'h2);
+    expect_write(16'h0010, 32'h7F, 4'h1, OKAY);
+
+    // an uncorrectable error in a word of one instrument halts that one only
+    foreach (SINGLE_RAMS[r]) begin
+      port = r % 4;
+      instrument = (3 * r + 1) % INSTRUMENTS;
+      @(negedge clk);
+      pulse_ecc(port, 1'b1, SINGLE_RAMS[r], 16'h20 + r, 1'b1, instrument);
+      end_pulses();
+      repeat (2) @(negedge clk);
+      for (int k = 0; k < 8; k++) begin
+        expect_read(16'(16'h0100 + 4 * k), (k == instrument / 32) ? 32'h1 << (instrument % 32) : 0);
+      end
+      expect_read(16'h0008, 32'h1);
+      expect_read(16'h0010, 32'h1);
+      expect_write(16'h0010, 32'h7F, 4'h1, OKAY);
+      clear_halts();
+    end
+
+    // every shared RAM, from every port, with and without an instrument
+    drain_log();
+    expect_write(16'h0014, 32'h40, 4'h1, OKAY);
+    for (int v = 0; v < 2; v++) begin
+      foreach (SHARED_RAMS[r]) begin
+        port = (r + v) % 4;
+        @(negedge clk);
+        pulse_ecc(port, 1'b1, SHARED_RAMS[r], 16'h30 + r, 1'(v), 2);
+        end_pulses();
+        repeat (2) @(negedge clk);
+        expect_halts_all();
+        expect_read(16'h0008, 32'h11);
+        expect_read(16'h0010, 32'h41);
+        if (!irq_error) begin
+          $display("ERROR no interrupt from SHARED_FAULT");
+          errors++;
+        end
+        // the log entry is an ordinary uncorrectable one
+        expect_read(16'h0040, 1);
+        expect_read(16'h0044, {7'd0, 1'(v), 8'd2, 8'(SHARED_RAMS[r]), 8'd2});
+        expect_read(16'h0048, 32'h30 + r);
+        expect_write(16'h004C, 0, 4'hF, OKAY);
+        // write one to clear, the status bit stays
+        expect_write(16'h0010, 32'h40, 4'h1, OKAY);
+        repeat (2) @(negedge clk);
+        expect_read(16'h0010, 32'h1);
+        if (irq_error) begin
+          $display("ERROR interrupt left after SHARED_FAULT clear");
+          errors++;
+        end
+        expect_write(16'h0010, 32'h1, 4'h1, OKAY);
+        clear_halts();
+        expect_read(16'h0008, 32'h11);
+      end
+    end
+
+    // a shared error together with single ones in the same cycle
+    @(negedge clk);
+    pulse_ecc(0, 1'b1, 5, 16'h40, 1'b1, 3);
+    pulse_ecc(1, 1'b1, 13, 16'h41, 1'b0, 0);
+    pulse_ecc(2, 1'b1, 7, 16'h42, 1'b0, 0);
+    end_pulses();
+    repeat (2) @(negedge clk);
+    expect_halts_all();
+    expect_read(16'h0040, 3);
+    clear_halts();
+
+    // the status bit holds until reset
+    do_reset(3);
+    expect_read(16'h0008, 32'h1);
+    expect_read(16'h0010, 32'h0);
+  endtask
+
+  // Loss counters fed from every source
+  task automatic lose_all(input int purge_buckets, input int purge_orders, input logic level,
+                          input int level_buckets, input int level_orders,
+                          input int cut_buckets);
+    @(negedge clk);
+    purge_lost_valid = purge_buckets >= 0;
+    purge_lost_buckets = CHAIN_COUNT_W'(purge_buckets);
+    purge_lost_orders = LEVEL_COUNT_W'(purge_orders);
+    level_loss_valid = level_buckets >= 0;
+    level_loss.level = level;
+    level_loss.buckets = (BUCKET_W + 1)'(level_buckets);
+    level_loss.orders = LEVEL_COUNT_W'(level_orders);
+    bucket_loss_valid = cut_buckets >= 0;
+    bucket_loss.level = 1'b0;
+    bucket_loss.buckets = (BUCKET_W + 1)'(cut_buckets);
+    bucket_loss.orders = '1;
+    @(negedge clk);
+    purge_lost_valid = 1'b0;
+    level_loss_valid = 1'b0;
+    bucket_loss_valid = 1'b0;
+    purge_lost_buckets = '1;
+    purge_lost_orders = '1;
+    level_loss = '1;
+    bucket_loss = '1;
+  endtask
+
+  task automatic test_lost_levels();
+    longint buckets;
+    longint orders;
+    longint levels;
+    expect_read(16'h005C, 0);
+
+    // one source at a time
+    lose_all(-1, 0, 1'b1, 0, 0, -1);
+    lose_all(-1, 0, 1'b1, 4, 9, -1);
+    lose_all(-1, 0, 1'b0, 2, 1, -1);
+    lose_all(-1, 0, 1'b0, 0, 0, 7);
+    repeat (3) @(negedge clk);
+    expect_read(16'h005C, 2);
+    expect_read(16'h0050, 13);
+    expect_read(16'h0054, 10);
+
+    // all sources in one cycle, and back to back
+    lose_all(3, 5, 1'b1, 6, 11, 20);
+    lose_all(1, 1, 1'b1, 1, 1, 1);
+    @(negedge clk);
+    purge_lost_valid = 1'b1;
+    purge_lost_buckets = 15'd2;
+    purge_lost_orders = 17'd3;
+    level_loss_valid = 1'b1;
+    level_loss = '{level: 1'b1, buckets: 15'd4, orders: 17'd5};
+    bucket_loss_valid = 1'b1;
+    bucket_loss = '{level: 1'b0, buckets: 15'd6, orders: 17'd0};
+    oid_entry_lost = 1'b1;
+    repeat (3) @(negedge clk);
+    purge_lost_valid = 1'b0;
+    level_loss_valid = 1'b0;
+    bucket_loss_valid = 1'b0;
+    oid_entry_lost = 1'b0;
+    repeat (3) @(negedge clk);
+    buckets = 13 + (3 + 6 + 20) + 3 + 3 * 12;
+    orders = 10 + (5 + 11) + 2 + 3 * 8;
+    levels = 2 + 2 + 3;
+    expect_read(16'h0050, 32'(buckets));
+    expect_read(16'h0054, 32'(orders));
+    expect_read(16'h0058, 3);
+    expect_read(16'h005C, 32'(levels));
+
+    // read only, and left alone by COUNTER_CLEAR
+    expect_write(16'h005C, 32'hFFFF_FFFF, 4'hF, SLVERR);
+    expect_write(16'h0004, 32'h2, 4'h1, OKAY);
+    repeat (3) @(negedge clk);
+    expect_read(16'h005C, 32'(levels));
+
+    // LOST_BUCKETS and LOST_ORDERS saturate on steps from several sources
+    @(negedge clk);
+    purge_lost_valid = 1'b1;
+    purge_lost_buckets = '1;
+    purge_lost_orders = '1;
+    level_loss_valid = 1'b1;
+    level_loss = '{level: 1'b0, buckets: '1, orders: '1};
+    bucket_loss_valid = 1'b1;
+    bucket_loss = '{level: 1'b0, buckets: '1, orders: '0};
+    while (buckets < 64'hFFFF_FFFF) begin
+      @(negedge clk);
+      buckets += ((1 << CHAIN_COUNT_W) - 1) + 2 * ((1 << (BUCKET_W + 1)) - 1);
+      orders += 2 * ((1 << LEVEL_COUNT_W) - 1);
+    end
+    repeat (10) @(negedge clk);
+    if (orders < 64'hFFFF_FFFF) begin
+      $display("ERROR LOST_ORDERS step too small to saturate");
+      errors++;
+    end
+    purge_lost_valid = 1'b0;
+    level_loss_valid = 1'b0;
+    bucket_loss_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_read(16'h0050, 32'hFFFF_FFFF);
+    expect_read(16'h0054, 32'hFFFF_FFFF);
+    expect_read(16'h005C, 32'(levels));
+
+    // LOST_LEVELS saturates, from a value near the top set by force
+    @(negedge clk);
+    force dut.u_losses.level_losses = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release dut.u_losses.level_losses;
+    expect_read(16'h005C, 32'hFFFF_FFFD);
+    for (int n = 0; n < 5; n++) lose_all(-1, 0, 1'b1, 0, 0, -1);
+    repeat (3) @(negedge clk);
+    expect_read(16'h005C, 32'hFFFF_FFFF);
+
+    // reset clears it
+    do_reset(3);
+    expect_read(16'h005C, 0);
+    expect_read(16'h0050, 0);
+    expect_read(16'h0054, 0);
+  endtask
+
+  // FAULT_HALT clears while a recovery is open
+  task automatic test_recovery_lock();
+    @(negedge clk);
+    pulse_ecc(0, 1'b1, 5, 0, 1'b1, 2);
+    pulse_ecc(1, 1'b1, 4, 0, 1'b1, 5);
+    pulse_ecc(2, 1'b1, 8, 0, 1'b1, INSTRUMENTS - 1);
+    end_pulses();
+    recovery_open = 1'b1;
+    repeat (2) @(negedge clk);
+    expect_read(16'h0100, 32'h24 | ((INSTRUMENTS <= 32) ? 32'h1 << (INSTRUMENTS - 1) : 0));
+    // a clear of any set bit is refused whole
+    expect_write(16'h0100, 32'h04, 4'h1, SLVERR);
+    expect_write(16'h0100, 32'hFFFF_FFFF, 4'hF, SLVERR);
+    expect_write(16'h0100, 32'h0000_0024, 4'hF, SLVERR);
+    expect_write(16'(16'h0100 + 4 * ((INSTRUMENTS - 1) / 32)), 32'hFFFF_FFFF, 4'hF, SLVERR);
+    expect_read(16'h0100, 32'h24 | ((INSTRUMENTS <= 32) ? 32'h1 << (INSTRUMENTS - 1) : 0));
+    // a write that clears nothing is taken
+    expect_write(16'h0100, 32'h0000_0100, 4'hF, OKAY);
+    expect_write(16'h0100, 32'h0000_0024, 4'h0, OKAY);
+    expect_write(16'h0100, 32'h0000_2400, 4'h1, OKAY);
+    expect_read(16'h0100, 32'h24 | ((INSTRUMENTS <= 32) ? 32'h1 << (INSTRUMENTS - 1) : 0));
+    // a shared fault while it is open still halts every instrument
+    @(negedge clk);
+    pulse_ecc(3, 1'b1, 1, 0, 1'b0, 0);
+    end_pulses();
+    repeat (2) @(negedge clk);
+    expect_halts_all();
+    expect_write(16'h0104, 32'hFFFF_FFFF, 4'hF, (INSTRUMENTS > 32) ? SLVERR : OKAY);
+    expect_halts_all();
+    // once it closes the clears go through
+    @(negedge clk);
+    recovery_open = 1'b0;
+    expect_write(16'h0100, 32'h04, 4'h1, OKAY);
+    expect_read(16'h0100, halt_word_all(0) & ~32'h4);
+    clear_halts();
+  endtask
+
+  // Mask next value against a clear in the same cycle as a shared set or a
+  // filter open. Each posedge of a trial is logged, and the expected halts
+  // are stepped from the logged stimulus and the write's own firing cycle,
+  // which is the cycle before bvalid rises.
+  logic                   trial_logging;
+  logic [INSTRUMENTS-1:0] log_mask     [$];
+  logic                   log_bvalid   [$];
+  logic                   log_shared   [$];
+  logic                   log_open     [$];
+  logic                   log_recovery [$];
+  logic                   open_now;
+
+  always @(posedge clk) begin
+    if (trial_logging) begin
+      log_mask.push_back(fault_halt_mask);
+      log_bvalid.push_back(bvalid);
+      log_shared.push_back(
+          (oid_ecc.valid && oid_ecc.ecc.uncorrectable && oid_ecc.ecc.ram_id == 8'd1)
+          || (level_ecc.valid && level_ecc.ecc.uncorrectable && level_ecc.ecc.ram_id == 8'd3));
+      log_open.push_back(open_now);
+      log_recovery.push_back(recovery_open);
+    end
+  end
+
+  int race_seen[string];
+
+  task automatic race_trial(input string kind, input int offset);
+    localparam int CLEARED = 3;
+    localparam int KEPT = 9 % INSTRUMENTS;
+    logic [INSTRUMENTS-1:0] model;
+    logic [INSTRUMENTS-1:0] model_next;
+    logic [INSTRUMENTS-1:0] clear;
+    logic [INSTRUMENTS-1:0] latched;
+    logic [1:0] resp;
+    logic [1:0] want;
+    int fire;
+    int opened;
+    logic [31:0] value;
+
+    @(negedge clk);
+    pulse_ecc(0, 1'b1, 5, 0, 1'b1, CLEARED);
+    pulse_ecc(1, 1'b1, 5, 0, 1'b1, KEPT);
+    end_pulses();
+    @(negedge clk);
+    log_mask.delete();
+    log_bvalid.delete();
+    log_shared.delete();
+    log_open.delete();
+    log_recovery.delete();
+    trial_logging = 1'b1;
+    fork
+      axi_write(16'h0100, 32'h1 << CLEARED, 4'hF, resp);
+      begin
+        repeat (offset) @(negedge clk);
+        if (kind == "shared") begin
+          pulse_ecc(0, 1'b1, 1, 0, 1'b0, 0);
+          end_pulses();
+        end else begin
+          open_now = 1'b1;
+          @(negedge clk);
+          open_now = 1'b0;
+          recovery_open = 1'b1;
+        end
+      end
+    join
+    repeat (3) @(negedge clk);
+    trial_logging = 1'b0;
+
+    // step the rule over the logged cycles
+    model = '0;
+    model[CLEARED] = 1'b1;
+    model[KEPT] = 1'b1;
+    fire = -1;
+    opened = -1;
+    want = OKAY;
+    latched = '0;
+    for (int k = 0; k + 1 < log_mask.size(); k++) begin
+      if (log_bvalid[k+1] && !log_bvalid[k] && fire < 0) fire = k;
+    end
+    if (fire < 0) begin
+      $display("ERROR %s trial %0d: write never answered", kind, offset);
+      errors++;
+    end
+    for (int k = 0; k < log_mask.size(); k++) begin
+      clear = '0;
+      if (k == fire) begin
+        clear[CLEARED] = 1'b1;
+        if (log_recovery[k] && (clear & model) != '0) begin
+          want  = SLVERR;
+          clear = '0;
+        end
+      end
+      model_next = (model & ~clear) | (log_shared[k] ? '1 : '0);
+      if (log_mask[k] !== model_next) begin
+        $display("ERROR %s trial %0d cycle %0d: mask %h expected %h", kind, offset, k,
+                 log_mask[k], model_next);
+        errors++;
+      end
+      if (log_open[k]) begin
+        opened  = k;
+        latched = log_mask[k];
+      end
+      model = model_next;
+    end
+    if (resp !== want) begin
+      $display("ERROR %s trial %0d: resp %0d expected %0d", kind, offset, resp, want);
+      errors++;
+    end
+    for (int w = 0; w < (INSTRUMENTS + 31) / 32; w++) begin
+      read_value(16'(16'h0100 + 4 * w), value);
+      if (value !== 32'(model >> (32 * w))) begin
+        $display("ERROR %s trial %0d: FAULT_HALT word %0d %h expected %h", kind, offset, w, value,
+                 32'(model >> (32 * w)));
+        errors++;
+      end
+      // every masked instrument is still halted
+      if ((32'(latched >> (32 * w)) & ~value) != 0) begin
+        $display("ERROR %s trial %0d: masked instrument no longer halted", kind, offset);
+        errors++;
+      end
+    end
+    $display("%s trial %0d: write fired in logged cycle %0d, open in %0d", kind, offset, fire,
+             opened);
+    if (fire >= 0) begin
+      if (kind == "shared") begin
+        for (int k = 0; k < log_shared.size(); k++) begin
+          if (log_shared[k]) race_seen[$sformatf("%s%0d", kind, int'(k > fire) - int'(k < fire))] = 1;
+        end
+      end else if (opened >= 0) begin
+        race_seen[$sformatf("%s%0d", kind, int'(opened > fire) - int'(opened < fire))] = 1;
+      end
+    end
+    @(negedge clk);
+    recovery_open = 1'b0;
+    clear_halts();
+    expect_write(16'h0010, 32'h7F, 4'h1, OKAY);
+  endtask
+
+  string race_cases[6] = '{"shared-1", "shared0", "shared1", "open-1", "open0", "open1"};
+
+  task automatic test_halt_race();
+    for (int offset = 0; offset < 6; offset++) begin
+      race_trial("shared", offset);
+      race_trial("open", offset);
+    end
+    // the trials must have put each event before, on and after the clear
+    foreach (race_seen[key]) $display("race case %s", key);
+    foreach (race_cases[c]) begin
+      if (!race_seen.exists(race_cases[c])) begin
+        $display("ERROR race case %s never reached", race_cases[c]);
+        errors++;
+      end
+    end
+  endtask
+
 
   int timing_cases[$][5];
 
@@ -1619,6 +2054,13 @@ module tb_ldw_cfg #(
     purge_lost_valid = 1'b0;
     purge_lost_buckets = '0;
     purge_lost_orders = '0;
+    level_loss_valid = 1'b0;
+    level_loss = '0;
+    bucket_loss_valid = 1'b0;
+    bucket_loss = '0;
+    recovery_open = 1'b0;
+    trial_logging = 1'b0;
+    open_now = 1'b0;
     generation = 32'h0000_1234;
     last_sequence = 64'hDEAD_BEEF_0000_0042;
     framing_error = 1'b0;
@@ -1681,6 +2123,10 @@ module tb_ldw_cfg #(
       "cfg_commit_sequenced": test_commit_sequenced();
       "cfg_timing": test_timing();
       "cfg_loss_counters": test_loss_counters();
+      "cfg_shared_fault": test_shared_fault();
+      "cfg_lost_levels": test_lost_levels();
+      "cfg_recovery_lock": test_recovery_lock();
+      "cfg_halt_race": test_halt_race();
       "cfg_random": begin
         random_timing = 1'b1;
         test_random(3000);

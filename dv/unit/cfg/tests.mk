@@ -17,9 +17,13 @@ CFG_UNIT_FILES := \
   rtl/cfg/ldw_cfg_checker.sv \
   dv/unit/cfg/tb_ldw_cfg.sv
 
-$(call add_tb,tb_ldw_cfg,tb_ldw_cfg,$(CFG_UNIT_FILES),$(UNIT_TB_FLAGS))
+# LOST_LEVELS is forced near its top to test saturation, which Verilator
+# sees as a second driver
+CFG_TB_FLAGS := $(UNIT_TB_FLAGS) -Wno-MULTIDRIVEN
+
+$(call add_tb,tb_ldw_cfg,tb_ldw_cfg,$(CFG_UNIT_FILES),$(CFG_TB_FLAGS))
 $(call add_tb,tb_ldw_cfg_full,tb_ldw_cfg,$(CFG_UNIT_FILES), \
-  $(UNIT_TB_FLAGS) -GINSTRUMENTS=256 -GPARTICIPANTS=1024)
+  $(CFG_TB_FLAGS) -GINSTRUMENTS=256 -GPARTICIPANTS=1024)
 
 $(call add_test,cfg_reset_values,tb_ldw_cfg)
 $(call add_test,cfg_access,tb_ldw_cfg)
@@ -33,4 +37,10 @@ $(call add_test,cfg_timing,tb_ldw_cfg)
 $(call add_test,cfg_random,tb_ldw_cfg,+seed=1)
 $(call add_test,cfg_random_seed2,tb_ldw_cfg,+seed=2 +scenario=cfg_random)
 $(call add_test,cfg_loss_counters,tb_ldw_cfg)
+$(call add_test,cfg_shared_fault,tb_ldw_cfg)
+$(call add_test,cfg_lost_levels,tb_ldw_cfg)
+$(call add_test,cfg_recovery_lock,tb_ldw_cfg)
+$(call add_test,cfg_halt_race,tb_ldw_cfg)
+$(call add_test,cfg_shared_fault_full,tb_ldw_cfg_full,+scenario=cfg_shared_fault)
+$(call add_test,cfg_recovery_lock_full,tb_ldw_cfg_full,+scenario=cfg_recovery_lock)
 $(call add_test,cfg_reset_values_full,tb_ldw_cfg_full,+scenario=cfg_reset_values)
