@@ -50,14 +50,14 @@ module tb_ldw_dispatch;
   );
 
   // Payload RAM layout from the specification: the payload codeword in bits
-  // 343:0 (order ID in data bits 246:183) and the key copy above it
-  localparam int WORD0_BITS = 344;
-  localparam int WORD_BITS = 498;
+  // 344:0 (order ID in data bits 246:183) and the key copy above it
+  localparam int WORD0_BITS = 345;
+  localparam int WORD_BITS = 499;
   localparam int ORDER_ID_LOW = 183;
-  localparam int PAYLOAD_REANCHOR_BIT = 333;
-  localparam int PAYLOAD_TYPE_BIT = 325;
-  localparam int KEY_REANCHOR_BIT = 488;
-  localparam int KEY_TYPE_BIT = 480;
+  localparam int PAYLOAD_REANCHOR_BIT = 334;
+  localparam int PAYLOAD_TYPE_BIT = 326;
+  localparam int KEY_REANCHOR_BIT = 489;
+  localparam int KEY_TYPE_BIT = 481;
   localparam int BOTH_WORDS = 2;
   localparam logic [7:0] DISPATCH_RAM_ID = 8'd12;
 
@@ -100,6 +100,8 @@ module tb_ldw_dispatch;
     reanchor_cmd_t cmd;
     gen_t          generation;
     reject_e       reject;
+    logic          halted;
+    logic          opener;
   } sent_t;
 
   parsed_msg_t   msg_queue           [           $];
@@ -139,6 +141,11 @@ module tb_ldw_dispatch;
   logic          drive_in_reset;
   longint        token_order         [           $];
   int            msg_accepts;
+  int            issue_cycle         [longint];
+  int            recovery_close      [gen_t];
+  int            recovery_opens;
+  logic          keep_valid;
+  gen_t          keep_generation;
 
   // Reference for the snapshot of one message, taken in sequence order
   function automatic void model_accept(input parsed_msg_t m, input logic is_reanchor,
@@ -148,7 +155,9 @@ module tb_ldw_dispatch;
     s.is_reanchor = is_reanchor;
     s.cmd = cmd;
     s.reject = m.reject;
-    if (!is_reanchor && m.msg_type == MSG_MASS_CANCEL && m.reject == RJ_NONE) begin
+    s.halted = fault[int'(m.instrument)%INSTRUMENTS];
+    s.opener = !is_reanchor && m.msg_type == MSG_MASS_CANCEL && m.reject == RJ_NONE;
+    if (s.opener) begin
       model_generation++;
     end
     s.generation = model_generation;
@@ -305,6 +314,19 @@ module tb_ldw_dispatch;
             errors++;
           end
           last_epoch_seen[instrument] = int'(k.snapshot.epoch);
+          // Wait rule of a message fault-halted at its snapshot
+          if (s.halted) begin
+            foreach (filters[f]) begin
+              if (filters[f].valid && filters[f].recovery
+                  && !gen_older(s.generation, filters[f].generation)
+                  && !(s.opener && filters[f].generation == s.generation)) begin
+                $display("ERROR halted %0d of generation %0d issued while recovery %0d is open",
+                         id, s.generation, filters[f].generation);
+                errors++;
+              end
+            end
+          end
+          issue_cycle[id] = cycle;
           if (s.is_reanchor) begin
             foreach (filters[f]) begin
               if (filters[f].valid && !gen_older(s.generation, filters[f].generation)) begin
@@ -388,13 +410,24 @@ module tb_ldw_dispatch;
       foreach (filters[f]) begin
         if (!filters[f].valid) begin
           if (hazard_bus.open_valid && hazard_bus.open_ready && !opened) begin
+            if (hazard_bus.open_filter.recovery != (hazard_bus.open_filter.scope == MC_FAULTED
+                || (hazard_bus.open_filter.scope == MC_INSTRUMENT
+                && fault[int'(hazard_bus.open_filter.instrument)%INSTRUMENTS]))) begin
+              $display("ERROR filter of generation %0d scope %0d opened with recovery %0d",
+                       hazard_bus.open_filter.generation, hazard_bus.open_filter.scope,
+                       hazard_bus.open_filter.recovery);
+              errors++;
+            end
+            if (hazard_bus.open_filter.recovery) recovery_opens++;
             filters[f] <= hazard_bus.open_filter;
             filters[f].valid <= 1'b1;
             filter_left[f] = $urandom_range(0, filter_hold_max);
             opened = 1'b1;
           end
-        end else if (filter_left[f] == 0 && !filter_hold_forever) begin
+        end else if (filter_left[f] == 0 && !filter_hold_forever
+            && !(keep_valid && filters[f].generation == keep_generation)) begin
           filters[f].valid <= 1'b0;
+          if (filters[f].recovery) recovery_close[filters[f].generation] = cycle;
         end else if (filter_left[f] != 0) begin
           filter_left[f]--;
         end
@@ -574,6 +607,47 @@ module tb_ldw_dispatch;
     end
   endfunction
 
+  // Recovery wait helpers
+  function automatic parsed_msg_t mass_cancel(input int instrument, input mc_scope_e scope);
+    parsed_msg_t m;
+    m = make_msg(instrument, MSG_MASS_CANCEL);
+    m.mc_scope = scope;
+    return m;
+  endfunction
+
+  function automatic longint send(input parsed_msg_t m);
+    msg_queue.push_back(m);
+    return longint'(m.order_id);
+  endfunction
+
+  task automatic expect_issued(input string step, input longint ids[$], input logic want);
+    foreach (ids[n]) begin
+      if (issue_cycle.exists(ids[n]) != want) begin
+        $display("ERROR %s: message %0d %s", step, ids[n], want ? "not issued" : "issued");
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic expect_after_close(input string step, input longint ids[$], input longint opener);
+    gen_t g;
+    g = expected_by_id[opener].generation;
+    if (!recovery_close.exists(g)) begin
+      $display("ERROR %s: recovery %0d never closed", step, g);
+      errors++;
+      return;
+    end
+    foreach (ids[n]) begin
+      if (!issue_cycle.exists(ids[n]) || issue_cycle[ids[n]] <= recovery_close[g]) begin
+        $display("ERROR %s: message %0d not issued after recovery %0d closed", step, ids[n], g);
+        errors++;
+      end else if (n > 0 && issue_cycle[ids[n]] <= issue_cycle[ids[n-1]]) begin
+        $display("ERROR %s: message %0d out of order", step, ids[n]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic do_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -747,6 +821,9 @@ module tb_ldw_dispatch;
     msg_accepts = 0;
     ecc_events = 0;
     faults_seen = 0;
+    recovery_opens = 0;
+    keep_valid = 1'b0;
+    keep_generation = '0;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "dispatch_random";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
     do_reset();
@@ -857,6 +934,89 @@ module tb_ldw_dispatch;
           end
         end
         filter_hold_forever = 1'b0;
+      end
+      "dispatch_recovery_wait": begin
+        longint ahead, opener, halted[$], free[$], scope4, late_opener, early[$], late[$];
+        token_ready_percent = 100;
+        hold_max = 2;
+        filter_hold_forever = 1'b1;
+        repeat (5) @(posedge clk);
+
+        // Instrument-scope recovery on fault-halted instrument 2. The add
+        // ahead of it and the mass cancel itself go, as do messages of
+        // instruments 3 and 4. Those of instrument 2 behind it wait.
+        fault[2] = 1'b1;
+        ahead = send(make_msg(2, MSG_ADD));
+        opener = send(mass_cancel(2, MC_INSTRUMENT));
+        halted.push_back(send(make_msg(2, MSG_ADD)));
+        halted.push_back(send(make_msg(2, MSG_CANCEL)));
+        halted.push_back(send(make_msg(2, MSG_MODIFY)));
+        free.push_back(send(make_msg(3, MSG_ADD)));
+        free.push_back(send(mass_cancel(4, MC_PARTICIPANT)));
+        free.push_back(send(make_msg(3, MSG_CANCEL)));
+        repeat (300) @(posedge clk);
+        expect_issued("first recovery open", '{ahead, opener}, 1'b1);
+        expect_issued("first recovery open", free, 1'b1);
+        expect_issued("first recovery open", halted, 1'b0);
+        if (recovery_opens != 1) begin
+          $display("ERROR %0d recovery filters opened, expected 1", recovery_opens);
+          errors++;
+        end
+        filter_hold_forever = 1'b0;
+        wait_drain();
+        expect_after_close("first recovery closed", halted, opener);
+
+        // Scope 4 with a free instrument in its instrument field, then a
+        // second scope-4 recovery named on halted instrument 2. The second
+        // waits for the first but not for itself.
+        filter_hold_forever = 1'b1;
+        scope4 = send(mass_cancel(5, MC_FAULTED));
+        early.push_back(send(make_msg(2, MSG_ADD)));
+        late_opener = send(mass_cancel(2, MC_FAULTED));
+        free.delete();
+        free.push_back(send(make_msg(5, MSG_ADD)));
+        late.push_back(send(make_msg(2, MSG_CANCEL)));
+        repeat (300) @(posedge clk);
+        expect_issued("two recoveries open", '{scope4}, 1'b1);
+        expect_issued("two recoveries open", free, 1'b1);
+        expect_issued("two recoveries open", '{early[0], late_opener, late[0]}, 1'b0);
+        if (recovery_opens != 3) begin
+          $display("ERROR %0d recovery filters opened, expected 3", recovery_opens);
+          errors++;
+        end
+        keep_generation = expected_by_id[late_opener].generation;
+        keep_valid = 1'b1;
+        filter_hold_forever = 1'b0;
+        repeat (300) @(posedge clk);
+        expect_issued("second recovery open", '{early[0], late_opener}, 1'b1);
+        expect_issued("second recovery open", late, 1'b0);
+        expect_after_close("first scope-4 recovery closed", '{early[0], late_opener}, scope4);
+        keep_valid = 1'b0;
+        wait_drain();
+        expect_after_close("second scope-4 recovery closed", late, late_opener);
+        fault[2] = 1'b0;
+      end
+      "dispatch_recovery_random": begin
+        // Random traffic with recoveries of both kinds on instruments whose
+        // halts change between rounds. The token monitor checks the rule.
+        token_ready_percent = 70;
+        hold_max = 10;
+        filter_hold_max = 120;
+        for (int round = 0; round < 8; round++) begin
+          for (int n = 0; n < 300; n++) begin
+            parsed_msg_t m;
+            m = random_msg();
+            if (m.msg_type == MSG_MASS_CANCEL) m.mc_scope = mc_scope_e'($urandom_range(0, 4));
+            msg_queue.push_back(m);
+          end
+          wait_drain();
+          foreach (fault[i]) fault[i] = $urandom_range(0, 2) == 0;
+        end
+        if (recovery_opens < 20) begin
+          $display("ERROR only %0d recovery filters opened", recovery_opens);
+          errors++;
+        end
+        $display("%0d recovery filters", recovery_opens);
       end
       "dispatch_random": begin
         token_ready_percent = 60;
