@@ -14,6 +14,9 @@ module ldw_bucket_checker
     input logic rst_n,
     input logic clear_done,
     input logic [BUCKET_W:0] free_count,
+    input logic loss_valid,
+    input loss_t loss,
+    input logic prefetch_uncorrectable,
 
     // Walk ports
     input logic             walk0_req_valid,
@@ -150,6 +153,19 @@ module ldw_bucket_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       walk_read_grant[0] ##1 walk_read_grant[1] ##1 walk_read_grant[0]);
 
+  // A cut is reported once, after an uncorrectable head link read, and
+  // counts buckets only
+  a_cut_after_bad_link :
+  assert property (@(posedge clk) disable iff (!rst_n) loss_valid |-> $past(
+      prefetch_grant, 2
+  ) && $past(
+      prefetch_uncorrectable
+  ));
+
+  a_cut_counts_buckets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loss_valid |-> !loss.level && loss.orders == '0 && loss.buckets != '0);
+
   // Ownership. A shadow free map and shadow next pointers follow every link
   // write, so a bucket is never both free and reachable from a live one.
   // Bucket numbers keep the full width and index maps of BUCKET_COUNT entries
@@ -236,11 +252,22 @@ module ldw_bucket_checker
           !free_map[b] && has_next_map[b] |-> !free_map[next_map[b]]);
     end
 
+    // Buckets cut off the free list stay free in the shadow map
+    logic [BUCKET_W:0] cut_total;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cut_total <= '0;
+      end else if (loss_valid) begin
+        cut_total <= cut_total + loss.buckets;
+      end
+    end
+
     // The count follows the shadow map one cycle later
     a_free_count :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
-    ) |-> free_count == $past(
+    ) |-> free_count + cut_total == $past(
         (BUCKET_W + 1)'($countones(free_map))
     ));
 
@@ -252,50 +279,53 @@ endmodule
 bind ldw_bucket ldw_bucket_checker #(
     .BUCKET_COUNT(BUCKET_COUNT)
 ) u_bucket_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .clear_done       (clear_done),
-    .free_count       (free_count),
-    .walk0_req_valid  (walk0.req_valid),
-    .walk0_req_ready  (walk0.req_ready),
-    .walk0_req        (walk0.req),
-    .walk0_rsp_valid  (walk0.rsp_valid),
-    .walk1_req_valid  (walk1.req_valid),
-    .walk1_req_ready  (walk1.req_ready),
-    .walk1_req        (walk1.req),
-    .walk1_rsp_valid  (walk1.rsp_valid),
-    .upd_req_valid    (upd.req_valid),
-    .upd_req_ready    (upd.req_ready),
-    .upd_req          (upd.req),
-    .upd_rsp_valid    (upd.rsp_valid),
-    .upd_rsp_ready    (upd.rsp_ready),
-    .upd_rsp          (upd.rsp),
-    .prg_req_valid    (prg.req_valid),
-    .prg_req_ready    (prg.req_ready),
-    .prg_req          (prg.req),
-    .prg_rsp_valid    (prg.rsp_valid),
-    .prg_rsp_ready    (prg.rsp_ready),
-    .prg_rsp          (prg.rsp),
-    .upd_answer_push  (response_push[0]),
-    .upd_answer_room  (u_respond.g_client[0].push_ready),
-    .prg_answer_push  (response_push[1]),
-    .prg_answer_room  (u_respond.g_client[1].push_ready),
-    .walk_write_grant (walk_write_grant),
-    .walk_read_grant  (walk_read_grant),
-    .upd_grant        (upd_grant),
-    .prg_grant        (prg_grant),
-    .writeback_grant  (writeback_grant),
-    .prefetch_grant   (prefetch_grant),
-    .prg_access       (prg_access),
-    .access_address   (access.address),
-    .access_link_write(access.write.link),
-    .access_link      (access.word.link),
-    .live_write       (live_write),
-    .splice_grant     (splice_grant),
-    .splice_head      (splice_head),
-    .splice_count     (splice_count),
-    .alloc_pop        (alloc_pop),
-    .alloc_bucket     (alloc_bucket),
-    .ecc_valid        (ecc.valid),
-    .ecc_event        (ecc.ecc)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .clear_done            (clear_done),
+    .free_count            (free_count),
+    .loss_valid            (loss_valid),
+    .loss                  (loss),
+    .prefetch_uncorrectable(raw_uncorrectable.link),
+    .walk0_req_valid       (walk0.req_valid),
+    .walk0_req_ready       (walk0.req_ready),
+    .walk0_req             (walk0.req),
+    .walk0_rsp_valid       (walk0.rsp_valid),
+    .walk1_req_valid       (walk1.req_valid),
+    .walk1_req_ready       (walk1.req_ready),
+    .walk1_req             (walk1.req),
+    .walk1_rsp_valid       (walk1.rsp_valid),
+    .upd_req_valid         (upd.req_valid),
+    .upd_req_ready         (upd.req_ready),
+    .upd_req               (upd.req),
+    .upd_rsp_valid         (upd.rsp_valid),
+    .upd_rsp_ready         (upd.rsp_ready),
+    .upd_rsp               (upd.rsp),
+    .prg_req_valid         (prg.req_valid),
+    .prg_req_ready         (prg.req_ready),
+    .prg_req               (prg.req),
+    .prg_rsp_valid         (prg.rsp_valid),
+    .prg_rsp_ready         (prg.rsp_ready),
+    .prg_rsp               (prg.rsp),
+    .upd_answer_push       (response_push[0]),
+    .upd_answer_room       (u_respond.g_client[0].push_ready),
+    .prg_answer_push       (response_push[1]),
+    .prg_answer_room       (u_respond.g_client[1].push_ready),
+    .walk_write_grant      (walk_write_grant),
+    .walk_read_grant       (walk_read_grant),
+    .upd_grant             (upd_grant),
+    .prg_grant             (prg_grant),
+    .writeback_grant       (writeback_grant),
+    .prefetch_grant        (prefetch_grant),
+    .prg_access            (prg_access),
+    .access_address        (access.address),
+    .access_link_write     (access.write.link),
+    .access_link           (access.word.link),
+    .live_write            (live_write),
+    .splice_grant          (splice_grant),
+    .splice_head           (splice_head),
+    .splice_count          (splice_count),
+    .alloc_pop             (alloc_pop),
+    .alloc_bucket          (alloc_bucket),
+    .ecc_valid             (ecc.valid),
+    .ecc_event             (ecc.ecc)
 );

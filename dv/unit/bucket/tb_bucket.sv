@@ -16,6 +16,9 @@ module tb_bucket;
   logic rst_n;
   logic clear_done;
   logic [BUCKET_W:0] free_count;
+  logic loss_valid;
+  loss_t loss;
+  loss_t loss_log[$];
 
   ldw_bucket_walk_if walk0 ();
   ldw_bucket_walk_if walk1 ();
@@ -34,6 +37,8 @@ module tb_bucket;
       .prg       (prg),
       .clear_done(clear_done),
       .free_count(free_count),
+      .loss_valid(loss_valid),
+      .loss      (loss),
       .ecc       (ecc)
   );
 
@@ -59,6 +64,10 @@ module tb_bucket;
 
   always @(negedge clk) begin
     if (running) env.drive();
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && loss_valid) loss_log.push_back(loss);
   end
 
   // Nothing is taken or answered while in reset
@@ -626,6 +635,93 @@ module tb_bucket;
              env.uncorrectable_events);
   endtask
 
+  // Free-list cuts. Every bucket on the list behind a head link that does
+  // not decode is reported lost, once, and the head bucket is kept.
+  // The prefetch reads the list after the ports go idle, which drain does
+  // not wait for
+  task automatic settle();
+    drain();
+    step(20);
+  endtask
+
+  task automatic expect_cut(string step_name, int want);
+    settle();
+    if (env.cut_links.size() != 0) env.fail($sformatf("%s: damaged link never read", step_name));
+    if (loss_log.size() != 1) begin
+      env.fail($sformatf("%s: %0d loss reports, expected 1", step_name, loss_log.size()));
+    end else if (loss_log[0].buckets != (BUCKET_W + 1)'(want) || loss_log[0].level
+                 || loss_log[0].orders != '0) begin
+      env.fail($sformatf("%s: loss %p, expected %0d buckets", step_name, loss_log[0], want));
+    end
+    loss_log.delete();
+    env.model.free_total -= want;
+    check_free_count();
+  endtask
+
+  task automatic damage_link(chain ch, int index);
+    flip_bits(ch.buckets[index], 0, 2);
+    env.cut_links[ch.buckets[index]] = 1;
+  endtask
+
+  task automatic test_freelist_cut();
+    chain filler;
+    chain first;
+    chain second;
+    chain ahead;
+    chain behind;
+    chain one;
+    int listed;
+    int queue_depth;
+    start();
+    loss_log.delete();
+    queue_depth = dut.PREFETCH_DEPTH;
+
+    // The high-water count is used up, so a freed chain is the whole list.
+    // The third of eight buckets is damaged, so five are cut.
+    build_chain(0, BUCKET_COUNT - 8, 0, filler);
+    build_chain(1, 8, 1, first);
+    settle();
+    check_free_count();
+    damage_link(first, 2);
+    free_chain(0, first);
+    expect_cut("third of eight", 5);
+
+    // Damage on the head itself cuts all but the head
+    build_chain(1, 3, 1, second);
+    settle();
+    damage_link(second, 0);
+    free_chain(1, second);
+    expect_cut("head of three", 2);
+    build_chain(0, 1, 2, one);
+
+    // With the prefetch queue full the list holds two freed chains in front
+    // of the rest of the filler. Damage on the second bucket of the front
+    // chain cuts everything behind it.
+    free_chain(0, filler);
+    settle();
+    build_chain(0, 3, 2, ahead);
+    build_chain(1, 4, 3, behind);
+    settle();
+    listed = env.model.free_total - queue_depth;
+    free_chain(0, ahead);
+    damage_link(behind, 1);
+    free_chain(1, behind);
+    settle();
+    if (loss_log.size() != 0) env.fail("cut before the damaged link was read");
+    build_chain(0, 1, 2, one);
+    build_chain(0, 1, 2, one);
+    expect_cut("second of a long list", 2 + 3 + listed);
+
+    // A link with a single flip on the list cuts nothing
+    build_chain(1, 3, 3, first);
+    settle();
+    flip_bits(first.buckets[1], 0, 1);
+    free_chain(1, first);
+    settle();
+    if (loss_log.size() != 0) env.fail("corrected link reported a cut");
+    check_free_count();
+  endtask
+
   // Reset in mid-traffic, then a request waiting at the first cycle after
   // clear_done is taken on that edge
   task automatic test_reset();
@@ -695,6 +791,7 @@ module tb_bucket;
       "arbitration": test_arbitration();
       "ecc": test_ecc();
       "reset": test_reset();
+      "freelist_cut": test_freelist_cut();
       default: env.fail($sformatf("unknown test %s", test_kind));
     endcase
     running = 0;

@@ -207,6 +207,7 @@ package tb_bucket_pkg;
     expect_item                client_expect        [   CLIENTS] [$];
     ecc_event_t                ecc_expect           [         $];
     int                        free_link_flips[int];
+    int                        cut_links[int];
     bucket_rsp_t               client_log           [   CLIENTS] [$];
     expect_item                last_alloc           [   CLIENTS];
     chain                      issued_chain         [   CLIENTS];
@@ -243,6 +244,7 @@ package tb_bucket_pkg;
       chains.delete();
       ecc_expect.delete();
       free_link_flips.delete();
+      cut_links.delete();
       for (int p = 0; p < WALK_COUNT; p++) begin
         walk_busy[p] = 0;
         walk_expect[p] = null;
@@ -562,6 +564,11 @@ package tb_bucket_pkg;
                 int'(e.address)
             )) begin
           free_link_flips.delete(int'(e.address));
+        end else if (e.ram_id == RAM_BUCKET_LINK && e.uncorrectable && cut_links.exists(
+                int'(e.address)
+            )) begin
+          // Free-list refill of a link damaged beyond repair
+          cut_links.delete(int'(e.address));
         end else begin
           fail($sformatf("unexpected background ECC event %p", e));
         end

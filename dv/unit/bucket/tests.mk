@@ -25,7 +25,7 @@ BUCKET_TB_FILES := $(BUCKET_RTL_FILES) \
 
 $(call add_tb,tb_bucket,tb_bucket,$(BUCKET_TB_FILES),$(UNIT_TB_FLAGS))
 
-BUCKET_TESTS := smoke random reuse exhaust walk_rate arbitration ecc reset
+BUCKET_TESTS := smoke random reuse exhaust walk_rate arbitration ecc reset freelist_cut
 
 $(call add_tests,bucket,tb_bucket,$(BUCKET_TESTS))
 $(call add_test,bucket_random_seed2,tb_bucket,+seed=2 +test=random)
