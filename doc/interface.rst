@@ -181,7 +181,8 @@ the fourth beat and no other.
      - Instrument ID
    * - 5
      - ``mc_scope``
-     - Mass-cancel scope: 0 participant, 1 firm, 2 STP key, 3 instrument
+     - Mass-cancel scope: 0 participant, 1 firm, 2 STP key, 3 instrument,
+       4 fault-halted instruments
    * - 6 to 7
      - reserved
      - Ignored
@@ -260,7 +261,7 @@ code. The codes are listed under Reject codes.
    be limit or post-only.
 #. ``POLICY`` (add and modify): ``policy`` is above 5.
 #. ``QUANTITY`` (add and modify): ``quantity`` is 0.
-#. ``SCOPE`` (mass cancel): ``mc_scope`` is above 3.
+#. ``SCOPE`` (mass cancel): ``mc_scope`` is above 4.
 
 A message rejected with ``INSTRUMENT`` has no usable instrument, so its record
 is outside every instrument's order like a framing reject. Every other rejected
@@ -462,7 +463,7 @@ Reject codes
      - FOK order cannot be filled in full
    * - 20
      - ``SCOPE``
-     - Mass-cancel scope above 3
+     - Mass-cancel scope above 4
    * - 21
      - ``ENGINE_FAULT``
      - Uncorrectable storage error (``FAULT`` records only)
@@ -986,7 +987,8 @@ map.
      - RO
      - 0
      - Bit 0 ``CLEAR_DONE``, bit 1 ``COMMIT_PENDING``, bit 2 ``OID_LOST``
-       (sticky until reset), bit 3 ``ERRLOG_OVERFLOW``
+       (sticky until reset), bit 3 ``ERRLOG_OVERFLOW``, bit 4
+       ``SHARED_FAULT`` (sticky until reset)
    * - 0x000C
      - ``EPOCH``
      - RO
@@ -998,7 +1000,7 @@ map.
      - 0
      - Bit 0 ``ECC_UNCORRECTABLE``, bit 1 ``ECC_CORRECTED``, bit 2
        ``SEQ_GAP``, bit 3 ``FRAMING``, bit 4 ``ERRLOG_OVERFLOW``, bit 5
-       ``OID_LOST``
+       ``OID_LOST``, bit 6 ``SHARED_FAULT``
    * - 0x0014
      - ``INT_ENABLE``
      - RW
@@ -1080,11 +1082,21 @@ map.
      - 0
      - Order-ID entries written back invalid. Saturates at 0xFFFFFFFF and
        is cleared only by reset
+   * - 0x005C
+     - ``LOST_LEVELS``
+     - RO
+     - 0
+     - Level records whose identity was lost, and level free-stack entries
+       that did not decode. Saturates at 0xFFFFFFFF and is cleared only by
+       reset
    * - 0x0100 + 4k
      - ``FAULT_HALT[k]``
      - W1C
      - 0
-     - Bit j is the fault halt of instrument 32k + j, for k from 0 to 7
+     - Bit j is the fault halt of instrument 32k + j, for k from 0 to 7.
+       While a recovery mass cancel is open, a write that would clear a set
+       bit gets ``SLVERR`` and changes nothing, whichever instruments the
+       recovery covers
    * - 0x0200
      - ``CNT_MSG_ADD``
      - RO
@@ -1178,7 +1190,7 @@ Table registers exist for i below ``INSTR_COUNT`` and p below ``PART_COUNT``,
 and higher indices are unmapped. Counters from 0x0200 up are 32 bits and
 wrap. Every one of them counts at the report output or at ingress, so a record
 is counted when it is sent and a message when its last beat is taken. The
-three loss counters at 0x0050 to 0x0058 saturate instead, and only a reset
+four loss counters at 0x0050 to 0x005C saturate instead, and only a reset
 clears them.
 
 RAM identifiers in the error log and the ECC counters are 1 order-ID entry,

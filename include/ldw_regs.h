@@ -23,6 +23,7 @@
 #define LDW_LOST_BUCKETS            0x0050u
 #define LDW_LOST_ORDERS             0x0054u
 #define LDW_LOST_OID_ENTRIES        0x0058u
+#define LDW_LOST_LEVELS             0x005Cu
 #define LDW_FAULT_HALT(k)           (0x0100u + 4u * (k))
 #define LDW_CNT_MSG_ADD             0x0200u
 #define LDW_CNT_MSG_CANCEL          0x0204u
@@ -51,6 +52,7 @@
 #define LDW_STATUS_COMMIT_PENDING   (1u << 1)
 #define LDW_STATUS_OID_LOST         (1u << 2)
 #define LDW_STATUS_ERRLOG_OVERFLOW  (1u << 3)
+#define LDW_STATUS_SHARED_FAULT     (1u << 4)
 
 /* INT_STATUS and INT_ENABLE */
 #define LDW_INT_ECC_UNCORRECTABLE   (1u << 0)
@@ -59,6 +61,7 @@
 #define LDW_INT_FRAMING             (1u << 3)
 #define LDW_INT_ERRLOG_OVERFLOW     (1u << 4)
 #define LDW_INT_OID_LOST            (1u << 5)
+#define LDW_INT_SHARED_FAULT        (1u << 6)
 
 /* REANCHOR_TARGET and REANCHOR_CTRL */
 #define LDW_REANCHOR_SIDE_SHIFT     8u
@@ -91,6 +94,7 @@
 #define LDW_RAM_BUCKET_STATUS       9u
 #define LDW_RAM_LEVEL_SIDE          11u
 #define LDW_RAM_DISPATCH_PAYLOAD    12u
+#define LDW_RAM_LEVEL_IDENTITY      13u
 
 /* INST_SHADOW fields */
 #define LDW_INST_STATE_OPEN         0u
