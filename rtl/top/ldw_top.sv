@@ -119,6 +119,8 @@ module ldw_top
   logic                      purge_lost_valid;
   logic  [CHAIN_COUNT_W-1:0] purge_lost_buckets;
   logic  [LEVEL_COUNT_W-1:0] purge_lost_orders;
+
+  // Storage loss reports
   logic                      level_loss_valid;
   loss_t                     level_loss;
   logic                      bucket_loss_valid;
