@@ -65,58 +65,58 @@ module tb_ldw_cfg #(
       .INSTR_COUNT(INSTRUMENTS),
       .PART_COUNT (PARTICIPANTS)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awaddr  (awaddr),
-      .s_axil_awprot  (3'b000),
-      .s_axil_awvalid (awvalid),
-      .s_axil_awready (awready),
-      .s_axil_wdata   (wdata),
-      .s_axil_wstrb   (wstrb),
-      .s_axil_wvalid  (wvalid),
-      .s_axil_wready  (wready),
-      .s_axil_bresp   (bresp),
-      .s_axil_bvalid  (bvalid),
-      .s_axil_bready  (bready),
-      .s_axil_araddr  (araddr),
-      .s_axil_arprot  (3'b000),
-      .s_axil_arvalid (arvalid),
-      .s_axil_arready (arready),
-      .s_axil_rdata   (rdata),
-      .s_axil_rresp   (rresp),
-      .s_axil_rvalid  (rvalid),
-      .s_axil_rready  (rready),
-      .irq_error      (irq_error),
-      .tables         (table_bus.owner),
-      .reanchor       (reanchor_bus.cfg),
-      .oid_ecc        (oid_ecc.sink),
-      .level_ecc      (level_ecc.sink),
-      .bucket_ecc     (bucket_ecc.sink),
-      .dispatch_ecc   (dispatch_ecc.sink),
-      .clear_done     (clear_done),
-      .oid_lost       (oid_lost),
-      .background_loss(background_loss),
-      .oid_entry_lost (oid_entry_lost),
-      .lost_valid     (purge_lost_valid),
-      .lost_buckets   (purge_lost_buckets),
-      .lost_orders    (purge_lost_orders),
-      .level_loss_valid(level_loss_valid),
-      .level_loss     (level_loss),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (awaddr),
+      .s_axil_awprot    (3'b000),
+      .s_axil_awvalid   (awvalid),
+      .s_axil_awready   (awready),
+      .s_axil_wdata     (wdata),
+      .s_axil_wstrb     (wstrb),
+      .s_axil_wvalid    (wvalid),
+      .s_axil_wready    (wready),
+      .s_axil_bresp     (bresp),
+      .s_axil_bvalid    (bvalid),
+      .s_axil_bready    (bready),
+      .s_axil_araddr    (araddr),
+      .s_axil_arprot    (3'b000),
+      .s_axil_arvalid   (arvalid),
+      .s_axil_arready   (arready),
+      .s_axil_rdata     (rdata),
+      .s_axil_rresp     (rresp),
+      .s_axil_rvalid    (rvalid),
+      .s_axil_rready    (rready),
+      .irq_error        (irq_error),
+      .tables           (table_bus.owner),
+      .reanchor         (reanchor_bus.cfg),
+      .oid_ecc          (oid_ecc.sink),
+      .level_ecc        (level_ecc.sink),
+      .bucket_ecc       (bucket_ecc.sink),
+      .dispatch_ecc     (dispatch_ecc.sink),
+      .clear_done       (clear_done),
+      .oid_lost         (oid_lost),
+      .background_loss  (background_loss),
+      .oid_entry_lost   (oid_entry_lost),
+      .lost_valid       (purge_lost_valid),
+      .lost_buckets     (purge_lost_buckets),
+      .lost_orders      (purge_lost_orders),
+      .level_loss_valid (level_loss_valid),
+      .level_loss       (level_loss),
       .bucket_loss_valid(bucket_loss_valid),
-      .bucket_loss    (bucket_loss),
-      .fault_halt_mask(fault_halt_mask),
-      .recovery_open  (recovery_open),
-      .generation     (generation),
-      .framing_error  (framing_error),
-      .sequence_gap   (sequence_gap),
-      .gap_sequence   (gap_sequence),
-      .msg_count      (msg_count),
-      .last_sequence  (last_sequence),
-      .held_count     (held_count),
-      .held_left      (held_left),
-      .msg_watch      (ingress_bus.monitor),
-      .rpt_snoop_valid(rpt_snoop_valid),
-      .rpt_snoop_beat (rpt_snoop_beat)
+      .bucket_loss      (bucket_loss),
+      .fault_halt_mask  (fault_halt_mask),
+      .recovery_open    (recovery_open),
+      .generation       (generation),
+      .framing_error    (framing_error),
+      .sequence_gap     (sequence_gap),
+      .gap_sequence     (gap_sequence),
+      .msg_count        (msg_count),
+      .last_sequence    (last_sequence),
+      .held_count       (held_count),
+      .held_left        (held_left),
+      .msg_watch        (ingress_bus.monitor),
+      .rpt_snoop_valid  (rpt_snoop_valid),
+      .rpt_snoop_beat   (rpt_snoop_beat)
   );
 
   initial clk = 1'b0;
@@ -1714,8 +1714,7 @@ module tb_ldw_cfg #(
 
   // Loss counters fed from every source
   task automatic lose_all(input int purge_buckets, input int purge_orders, input logic level,
-                          input int level_buckets, input int level_orders,
-                          input int cut_buckets);
+                          input int level_buckets, input int level_orders, input int cut_buckets);
     @(negedge clk);
     purge_lost_valid = purge_buckets >= 0;
     purge_lost_buckets = CHAIN_COUNT_W'(purge_buckets);
@@ -1773,8 +1772,8 @@ module tb_ldw_cfg #(
     oid_entry_lost = 1'b0;
     repeat (3) @(negedge clk);
     buckets = 13 + (3 + 6 + 20) + 3 + 3 * 12;
-    orders = 10 + (5 + 11) + 2 + 3 * 8;
-    levels = 2 + 2 + 3;
+    orders  = 10 + (5 + 11) + 2 + 3 * 8;
+    levels  = 2 + 2 + 3;
     expect_read(16'h0050, 32'(buckets));
     expect_read(16'h0054, 32'(orders));
     expect_read(16'h0058, 3);
@@ -1805,8 +1804,8 @@ module tb_ldw_cfg #(
       $display("ERROR LOST_ORDERS step too small to saturate");
       errors++;
     end
-    purge_lost_valid = 1'b0;
-    level_loss_valid = 1'b0;
+    purge_lost_valid  = 1'b0;
+    level_loss_valid  = 1'b0;
     bucket_loss_valid = 1'b0;
     repeat (3) @(negedge clk);
     expect_read(16'h0050, 32'hFFFF_FFFF);
@@ -1872,11 +1871,11 @@ module tb_ldw_cfg #(
   // are stepped from the logged stimulus and the write's own firing cycle,
   // which is the cycle before bvalid rises.
   logic                   trial_logging;
-  logic [INSTRUMENTS-1:0] log_mask     [$];
-  logic                   log_bvalid   [$];
-  logic                   log_shared   [$];
-  logic                   log_open     [$];
-  logic                   log_recovery [$];
+  logic [INSTRUMENTS-1:0] log_mask      [$];
+  logic                   log_bvalid    [$];
+  logic                   log_shared    [$];
+  logic                   log_open      [$];
+  logic                   log_recovery  [$];
   logic                   open_now;
 
   always @(posedge clk) begin
@@ -1961,8 +1960,8 @@ module tb_ldw_cfg #(
       end
       model_next = (model & ~clear) | (log_shared[k] ? '1 : '0);
       if (log_mask[k] !== model_next) begin
-        $display("ERROR %s trial %0d cycle %0d: mask %h expected %h", kind, offset, k,
-                 log_mask[k], model_next);
+        $display("ERROR %s trial %0d cycle %0d: mask %h expected %h", kind, offset, k, log_mask[k],
+                 model_next);
         errors++;
       end
       if (log_open[k]) begin
@@ -1993,10 +1992,10 @@ module tb_ldw_cfg #(
     if (fire >= 0) begin
       if (kind == "shared") begin
         for (int k = 0; k < log_shared.size(); k++) begin
-          if (log_shared[k]) race_seen[$sformatf("%s%0d", kind, int'(k > fire) - int'(k < fire))] = 1;
+          if (log_shared[k]) race_seen[$sformatf("%s%0d", kind, int'(k>fire)-int'(k<fire))] = 1;
         end
       end else if (opened >= 0) begin
-        race_seen[$sformatf("%s%0d", kind, int'(opened > fire) - int'(opened < fire))] = 1;
+        race_seen[$sformatf("%s%0d", kind, int'(opened>fire)-int'(opened<fire))] = 1;
       end
     end
     @(negedge clk);

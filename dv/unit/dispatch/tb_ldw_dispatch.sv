@@ -142,7 +142,7 @@ module tb_ldw_dispatch;
   longint        token_order         [           $];
   int            msg_accepts;
   int            issue_cycle         [longint];
-  int            recovery_close      [gen_t];
+  int            recovery_close      [       gen_t];
   int            recovery_opens;
   logic          keep_valid;
   gen_t          keep_generation;
@@ -317,9 +317,9 @@ module tb_ldw_dispatch;
           // Wait rule of a message fault-halted at its snapshot
           if (s.halted) begin
             foreach (filters[f]) begin
-              if (filters[f].valid && filters[f].recovery
-                  && !gen_older(s.generation, filters[f].generation)
-                  && !(s.opener && filters[f].generation == s.generation)) begin
+              if (filters[f].valid && filters[f].recovery && !gen_older(
+                      s.generation, filters[f].generation
+                  ) && !(s.opener && filters[f].generation == s.generation)) begin
                 $display("ERROR halted %0d of generation %0d issued while recovery %0d is open",
                          id, s.generation, filters[f].generation);
                 errors++;
