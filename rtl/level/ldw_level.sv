@@ -71,6 +71,7 @@ module ldw_level
   level_t push_level;
   logic [POOL_COUNT_W-1:0] high_water;
   logic ecc_hold;
+  logic repair_hold;
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [POOL_COUNT_W-1:0] free_count;
@@ -123,6 +124,7 @@ module ldw_level
       .refill_pending(refill_pending),
       .high_water    (high_water),
       .ecc_hold      (ecc_hold),
+      .repair_hold   (repair_hold),
       .alloc_take    (alloc_take),
       .issue         (issue),
       .issue_record  (issue_record)
@@ -352,6 +354,27 @@ module ldw_level
       .side_write9         (side_write9)
   );
 
+  // Damaged sets met by a lookup or a search lookup, which have no write slot.
+  // The two reads come back in different cycles.
+  logic repair_valid;
+  logic [LEVEL_BANKS-1:0] repair_banks;
+  set_index_t repair_set0;
+  set_index_t repair_set1;
+
+  always_comb begin
+    repair_valid = 1'b0;
+    repair_banks = hash_uncorrectable;
+    repair_set0  = stages[3].op.set0;
+    repair_set1  = stages[3].op.set1;
+    if (stages[3].valid && stages[3].op.op == LVL_LOOKUP) begin
+      repair_valid = hash_uncorrectable != '0;
+    end else if (track[8].lookup_read) begin
+      repair_valid = hash_uncorrectable != '0;
+      repair_set0  = track[8].lookup_set0;
+      repair_set1  = track[8].lookup_set1;
+    end
+  end
+
   // RAM ports
   ldw_level_ports #(
       .INSTR_COUNT(INSTR_COUNT),
@@ -379,6 +402,11 @@ module ldw_level
       .bitmap_word (word4),
       .second_read (second_read3),
       .second_word (second_word3),
+      .repair_valid(repair_valid),
+      .repair_banks(repair_banks),
+      .repair_set0 (repair_set0),
+      .repair_set1 (repair_set1),
+      .repair_hold (repair_hold),
       .hash_en     (hash_en),
       .hash_we     (hash_we),
       .hash_addr   (hash_addr),

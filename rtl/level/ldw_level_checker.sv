@@ -46,6 +46,10 @@ module ldw_level_checker
     input logic                                           next_level_hit,
     input logic                                           set_repair,
     input logic                                           ecc_hold,
+    input logic                                           repair_hold,
+    input logic                                           repair_write,
+    input logic                                           repair_push,
+    input logic                                           repair_ready,
     input logic                                           issue_valid,
     input logic       [  PORT_COUNT-1:0]                  head_valid,
     input logic       [  PORT_COUNT-1:0]                  grant,
@@ -119,8 +123,15 @@ module ldw_level_checker
   // One access per RAM port and cycle
   a_one_hash_access :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {hash_write4, hash_read1, hash_read6}
+      {hash_write4, hash_read1, hash_read6, repair_write}
   ));
+
+  // Damaged sets waiting for the hash port
+  a_repair_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_push |-> repair_ready);
+
+  a_no_issue_on_repair :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_hold |-> !issue_valid);
 
   a_one_side_access :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -151,7 +162,7 @@ module ldw_level_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sets_lost <= 1'b0;
-    end else if (set_repair) begin
+    end else if (set_repair || repair_push) begin
       sets_lost <= 1'b1;
     end
   end
@@ -177,7 +188,8 @@ module ldw_level_checker
 
   // Answer time. A request is answered SHORT_LIMIT cycles after it was
   // taken, LONG_LIMIT for a next or delete. Every cycle counts except those
-  // of ECC hold and those in which the port refuses an answer. The worst case
+  // of ECC hold or set repair hold and those in which the port refuses an
+  // answer. The worst case
   // is a request behind one of its own port, where each of the two ages for
   // 8 cycles and then waits for the two other ports to issue in turn under
   // the age hold, each holding it for up to 9 cycles: 43 cycles to issue,
@@ -195,7 +207,7 @@ module ldw_level_checker
     int unsigned front_age;
     int unsigned front_limit;
 
-    assign counts = !ecc_hold && !(rsp_valid[p] && !rsp_ready[p]);
+    assign counts = !ecc_hold && !repair_hold && !(rsp_valid[p] && !rsp_ready[p]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -270,6 +282,10 @@ bind ldw_level ldw_level_checker #(
     .next_level_hit(track[9].lookup_hit),
     .set_repair    (hash_repair4 != '0),
     .ecc_hold      (ecc_hold),
+    .repair_hold   (repair_hold),
+    .repair_write  (u_ports.repair_write),
+    .repair_push   (repair_valid),
+    .repair_ready  (u_ports.repair_ready),
     .issue_valid   (u_issue.issue.valid),
     .head_valid    (u_issue.head_valid),
     .grant         (u_issue.grant),

@@ -100,9 +100,12 @@ module ldw_level_decide
   assign word3 = side_rdata.summary[word_index3] ? bitmap_rdata : '0;
 
   assign word_fault3 = reads_word3 && side_rdata.summary[word_index3] && bitmap_uncorrectable;
+
+  // A delete is carried out when its hash set is the only word that does not
+  // decode. The bank goes back empty either way, and the level's way with it.
   assign fault3 = (uses_hash_key(
       op3.op
-  ) && hash_uncorrectable != '0) || (uses_side(
+  ) && op3.op != LVL_DELETE && hash_uncorrectable != '0) || (uses_side(
       op3.op
   ) && side_uncorrectable) || word_fault3;
 
@@ -123,9 +126,18 @@ module ldw_level_decide
       };
   assign set_key = track8.lookup_read ? key8 : key3;
 
+  // A bank that does not decode holds no entry
+  hash_set_t [LEVEL_BANKS-1:0] hash_rows;
+
+  always_comb begin
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      hash_rows[b] = hash_uncorrectable[b] ? '0 : hash_rdata[b];
+    end
+  end
+
   ldw_level_set u_set (
-      .row0       (hash_rdata[0]),
-      .row1       (hash_rdata[1]),
+      .row0       (hash_rows[0]),
+      .row1       (hash_rows[1]),
       .key        (set_key),
       .create     (op3.op == LVL_CREATE && s3.alloc_valid && !fault3),
       .delete     (op3.op == LVL_DELETE && !fault3),

@@ -5,7 +5,8 @@
 // and side, or same hash set), while a RAM port it needs is taken in one of
 // its slots, while its port has no response credit, or while a create would
 // find the pool empty but a freed record is on its way. Nothing issues while
-// the ECC event queues are close to full.
+// the ECC event queues are close to full or a damaged hash set waits to be
+// written back.
 module ldw_level_issue
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -33,6 +34,7 @@ module ldw_level_issue
     input  logic                                           refill_pending,
     input  logic       [POOL_COUNT_W-1:0]                  high_water,
     input  logic                                           ecc_hold,
+    input  logic                                           repair_hold,
     output logic                                           alloc_take,
     output stage_op_t                                      issue,
     output level_rec_t                                     issue_record
@@ -185,7 +187,7 @@ module ldw_level_issue
   always_comb begin
     for (int p = 0; p < PORT_COUNT; p++) begin
       logic blocked;
-      blocked = !head_valid[p] || ecc_hold;
+      blocked = !head_valid[p] || ecc_hold || repair_hold;
 
       // Older operations
       for (int k = 1; k < LAST_STAGE; k++) begin

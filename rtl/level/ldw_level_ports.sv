@@ -1,7 +1,9 @@
 // Address and data of the hash, side and bitmap RAMs in every cycle. Each
 // operation uses a RAM only in its fixed stages and the issue stage keeps
 // those slots apart, so a plain priority order is enough here. After reset
-// we clear the hash sets and side rows before the first operation.
+// we clear the hash sets and side rows before the first operation. A hash
+// set that a lookup found damaged has no write slot of its own, so we queue
+// it, hold the issue stage and write it back empty once the port is idle.
 module ldw_level_ports
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -41,6 +43,11 @@ module ldw_level_ports
     input  bitmap_word_t                                bitmap_word,
     input  logic                                        second_read,
     input  word_index_t                                 second_word,
+    input  logic                                        repair_valid,
+    input  logic         [  LEVEL_BANKS-1:0]            repair_banks,
+    input  set_index_t                                  repair_set0,
+    input  set_index_t                                  repair_set1,
+    output logic                                        repair_hold,
     output logic         [  LEVEL_BANKS-1:0]            hash_en,
     output logic         [  LEVEL_BANKS-1:0]            hash_we,
     output logic         [  LEVEL_BANKS-1:0][SET_W-1:0] hash_addr,
@@ -90,6 +97,55 @@ module ldw_level_ports
   assign word_addr1 = {row_addr1, read_stage.op.price[BAND_W-1:BIT_INDEX_W]};
   assign word_addr4 = {row_addr4, write_stage.op.price[BAND_W-1:BIT_INDEX_W]};
 
+  // Sets to write back empty. Nothing issues while one waits, so the queue
+  // only has to take one set from each operation in flight.
+  typedef struct packed {
+    logic [LEVEL_BANKS-1:0] banks;
+    logic [SET_W-1:0]       set0;
+    logic [SET_W-1:0]       set1;
+  } repair_t;
+
+  localparam int REPAIR_DEPTH = LAST_STAGE;
+
+  repair_t repair_in;
+  repair_t repair_head;
+  logic repair_pending;
+  logic repair_write;
+  logic hash_busy;
+  // The queue never fills, the bound checker watches ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic repair_ready;
+  logic [$clog2(REPAIR_DEPTH + 1)-1:0] repair_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldw_fifo #(
+      .WIDTH($bits(repair_t)),
+      .DEPTH(REPAIR_DEPTH),
+      .IMPL ("FLOP")
+  ) u_repair (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(repair_valid),
+      .s_ready(repair_ready),
+      .s_data (repair_in),
+      .m_valid(repair_pending),
+      .m_ready(repair_write),
+      .m_data (repair_head),
+      .count  (repair_count)
+  );
+
+  assign repair_in = '{
+          banks: repair_banks,
+          set0: SET_W'(repair_set0),
+          set1: SET_W'(repair_set1)
+      };
+  assign repair_hold = repair_valid || repair_pending;
+  assign hash_busy = clearing || hash_write || hash_repair != '0 ||
+      (read_stage.valid && uses_hash_key(
+      read_stage.op.op
+  )) || lookup_read;
+  assign repair_write = repair_pending && !hash_busy;
+
   // Hash banks
   always_comb begin
     for (int b = 0; b < LEVEL_BANKS; b++) begin
@@ -113,6 +169,11 @@ module ldw_level_ports
       end else if (lookup_read) begin
         hash_en[b]   = 1'b1;
         hash_addr[b] = SET_W'(b == 0 ? lookup_set0 : lookup_set1);
+      end else if (repair_write && repair_head.banks[b]) begin
+        hash_en[b]    = 1'b1;
+        hash_we[b]    = 1'b1;
+        hash_addr[b]  = b == 0 ? repair_head.set0 : repair_head.set1;
+        hash_wdata[b] = '0;
       end
     end
   end

@@ -665,16 +665,6 @@ module tb_level;
     word_row = side_row * 32 + 500 / 64;
     lookup = level_env::make_req(LVL_LOOKUP, 3, SIDE_SELL, 500);
 
-    // Hash set
-    flip(3, bank, set_index, 17);
-    run_op(0, lookup, rsp);
-    expect_event("hash single", 0, 3, (bank << SET_W) | set_index, instrument);
-    flip(3, bank, set_index, 40);
-    expect_fault(lookup);
-    expect_event("hash double", 1, 3, (bank << SET_W) | set_index, instrument);
-    flip(3, bank, set_index, 17);
-    flip(3, bank, set_index, 40);
-
     // Side row
     flip(11, 0, side_row, 70);
     simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
@@ -706,6 +696,15 @@ module tb_level;
     expect_event("record double", 1, 4, int'(record_level), instrument);
     flip(4, 0, int'(record_level), 100);
     flip(4, 0, int'(record_level), 3);
+
+    // Hash set, last because the lookup writes it back empty and the level
+    // at 500 loses its way
+    flip(3, bank, set_index, 17);
+    run_op(0, lookup, rsp);
+    expect_event("hash single", 0, 3, (bank << SET_W) | set_index, instrument);
+    flip(3, bank, set_index, 40);
+    expect_fault(lookup);
+    expect_event("hash double", 1, 3, (bank << SET_W) | set_index, instrument);
 
     // Everything still works
     simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
@@ -791,8 +790,8 @@ module tb_level;
     price_t near_price;
     price_t far_price;
 
-    // Hash bank of the best level. Its set is written back empty, so the
-    // level's way is gone, and the second delete finds no hash entry.
+    // Hash bank of the best level. The delete is carried out and the set is
+    // written back empty.
     domain = level_model::domain_of(5, SIDE_SELL);
     near_price = apart_price(5, SIDE_SELL, 300, 300, 4);
     far_price = apart_price(5, SIDE_SELL, 300, near_price, 14);
@@ -810,23 +809,16 @@ module tb_level;
 
     flip(3, bank, set_index, 17);
     flip(3, bank, set_index, 40);
-    expect_fault(live_delete(first));
+    run_op(0, live_delete(first), rsp);
     expect_event("delete, hash bank", 1, 3, (bank << SET_W) | set_index, 5);
-    expect_free("faulted delete, hash bank", free_before);
+    expect_free("delete carried out, hash bank", free_before + 1);
     run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(first)), rsp);
     simple_op(LVL_BEST, 5, SIDE_SELL, 0, rsp);
+    expect_price("best after the delete with a lost set", rsp, near_price);
     simple_op(LVL_RANGE, 5, SIDE_SELL, 0, rsp);
-    own_check(level_env::make_req(LVL_LOOKUP, 5, SIDE_SELL, 300), "lookup of the lost way",
-              LVL_NOT_FOUND, rsp);
+    simple_op(LVL_LOOKUP, 5, SIDE_SELL, 300, rsp);
     simple_op(LVL_LOOKUP, 5, SIDE_SELL, near_price, rsp);
     expect_no_event("hash bank written back");
-
-    run_op(0, live_delete(first), rsp);
-    expect_free("second delete, lost way", free_before + 1);
-    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(first)), rsp);
-    simple_op(LVL_BEST, 5, SIDE_SELL, 0, rsp);
-    expect_price("best after the lost way's delete", rsp, near_price);
-    simple_op(LVL_RANGE, 5, SIDE_SELL, 0, rsp);
 
     // Side row. The side goes back empty with anchor 0, and its levels are
     // then deleted one by one.
@@ -972,6 +964,133 @@ module tb_level;
       simple_op(LVL_BEST, 4, SIDE_SELL, 0, rsp);
       expect_no_event("second level at the price");
     end
+  endtask
+
+  // Hash sets shared by two instruments. Every operation that reads a set
+  // that does not decode writes it back empty: a lookup, a create, a delete
+  // and the lookup of a search. The delete is still carried out.
+  price_t shared_prices[$];
+  instr_t shared_instruments[$];
+
+  task automatic shared_create(int instrument, price_t price);
+    level_t level;
+    create(instrument, SIDE_SELL, price, level);
+    shared_instruments.push_back(instr_t'(instrument));
+    shared_prices.push_back(price);
+  endtask
+
+  // Level A of instrument 1 and level B of instrument 2 in one set of bank 0.
+  // Levels of instrument 3 fill bank 1 until B's key also goes to bank 0.
+  task automatic shared_set(output int level_a, output int level_b, output price_t price_b,
+                            output int set_index);
+    int bank;
+    bit found;
+    shared_create(1, 100);
+    level_a = env.model.level_of(level_model::domain_of(1, SIDE_SELL), 100);
+    if (env.model.bank_of(level_a) != 0) $fatal(1, "FAIL %s: level A not in bank 0", test_name);
+    set_index = env.model.hash(0, 1, SIDE_SELL, 100);
+    found = 1'b0;
+    price_b = '0;
+    for (int f = 0; f < 40 && !found; f++) begin
+      for (int p = 0; p < 2048 && !found; p++) begin
+        if (env.model.hash(
+                0, 2, SIDE_SELL, p
+            ) == set_index && env.model.create_fits(
+                2, SIDE_SELL, p, bank
+            ) && bank == 0) begin
+          found   = 1'b1;
+          price_b = price_t'(p);
+        end
+      end
+      if (!found) shared_create(3, price_t'(f * 37 + 5));
+    end
+    if (!found) $fatal(1, "FAIL %s: no key of instrument 2 shares the set", test_name);
+    shared_create(2, price_b);
+    level_b = env.model.level_of(level_model::domain_of(2, SIDE_SELL), int'(price_b));
+    if (env.model.bank_of(level_b) != 0) $fatal(1, "FAIL %s: level B not in bank 0", test_name);
+    repeat (20) @(negedge clk);
+    env.ecc_events.delete();
+  endtask
+
+  task automatic shared_cleanup();
+    while (shared_prices.size() != 0) begin
+      instr_t instrument;
+      price_t price;
+      instrument = shared_instruments.pop_front();
+      price = shared_prices.pop_front();
+      if (env.model.is_occupied(level_model::domain_of(instrument, SIDE_SELL), int'(price[10:0])))
+        delete_level(instrument, SIDE_SELL, price);
+    end
+    expect_free("every level deleted", LEVEL_COUNT);
+    expect_no_event("every level deleted");
+  endtask
+
+  task automatic damage_set(int set_index);
+    flip(3, 0, set_index, 17);
+    flip(3, 0, set_index, 40);
+  endtask
+
+  // Both entries are gone and the set decodes
+  task automatic expect_set_empty(string what, price_t price_b);
+    level_rsp_t rsp;
+    own_check(level_env::make_req(LVL_LOOKUP, 1, SIDE_SELL, 100), {what, ", level A"},
+              LVL_NOT_FOUND, rsp);
+    own_check(level_env::make_req(LVL_LOOKUP, 2, SIDE_SELL, price_b), {what, ", level B"},
+              LVL_NOT_FOUND, rsp);
+    expect_no_event({what, ", set written back"});
+  endtask
+
+  task automatic test_hash_set();
+    level_rsp_t rsp;
+    int level_a;
+    int level_b;
+    int set_index;
+    price_t price_b;
+    price_t price_c;
+
+    // Lookup
+    shared_set(level_a, level_b, price_b, set_index);
+    damage_set(set_index);
+    expect_fault(level_env::make_req(LVL_LOOKUP, 1, SIDE_SELL, 100));
+    expect_event("lookup", 1, 3, set_index, 1);
+    expect_set_empty("after the lookup", price_b);
+    shared_cleanup();
+
+    // Create of a third instrument's key in the same set
+    shared_set(level_a, level_b, price_b, set_index);
+    price_c = '0;
+    for (int p = 2047; p >= 0; p--) begin
+      if (env.model.hash(0, 4, SIDE_SELL, p) == set_index) price_c = price_t'(p);
+    end
+    damage_set(set_index);
+    expect_fault(create_req(4, SIDE_SELL, price_c));
+    expect_event("create", 1, 3, set_index, 4);
+    expect_free("faulted create", LEVEL_COUNT - shared_prices.size());
+    expect_set_empty("after the create", price_b);
+    own_check(level_env::make_req(LVL_LOOKUP, 4, SIDE_SELL, price_c),
+              "lookup of the faulted create", LVL_NOT_FOUND, rsp);
+    shared_cleanup();
+
+    // Delete, carried out
+    shared_set(level_a, level_b, price_b, set_index);
+    damage_set(set_index);
+    run_op(0, live_delete(level_a), rsp);
+    expect_event("delete", 1, 3, set_index, 1);
+    expect_free("delete carried out", LEVEL_COUNT - shared_prices.size() + 1);
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(level_a)), rsp);
+    simple_op(LVL_BEST, 1, SIDE_SELL, 0, rsp);
+    own_check(level_env::make_req(LVL_LOOKUP, 2, SIDE_SELL, price_b), "after the delete, level B",
+              LVL_NOT_FOUND, rsp);
+    expect_no_event("after the delete, set written back");
+    shared_cleanup();
+
+    // Lookup of a search, which has no write slot of its own
+    shared_set(level_a, level_b, price_b, set_index);
+    damage_set(set_index);
+    expect_fault(level_env::make_req(LVL_NEXT, 1, SIDE_SELL, 50));
+    expect_event("search lookup", 1, 3, set_index, 1);
+    expect_set_empty("after the search", price_b);
+    shared_cleanup();
   endtask
 
   // ECC burst: bit 0 flipped in every word of every level RAM under full-rate
@@ -1253,6 +1372,7 @@ module tb_level;
       "reset": test_reset();
       "next_delete": test_next_delete(1500);
       "delete_fault": test_delete_fault();
+      "hash_set": test_hash_set();
       "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
