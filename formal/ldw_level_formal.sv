@@ -20,13 +20,18 @@ module ldw_level_formal
   ldw_level_if walk_if ();
   ldw_level_if prg_if ();
   ldw_ecc_if ecc_if ();
-  logic clear_done;
+  logic  clear_done;
+  // Losses are reported, not proved here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  level_loss_valid;
+  loss_t level_loss;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset in the first cycle. The clear ends four cycles later, so depth 69
   // decides every next or delete taken in the first five cycles after it and
   // every other request taken in the first eight.
-  logic initial_cycle = 1'b1;
-  logic rst_n;
+  logic  initial_cycle = 1'b1;
+  logic  rst_n;
 
   always_ff @(posedge clk) begin
     initial_cycle <= 1'b0;
@@ -49,13 +54,15 @@ module ldw_level_formal
       .LEVEL_COUNT(4),
       .LEVEL_SETS (2)
   ) u_level (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .upd       (upd_if),
-      .walk      (walk_if),
-      .prg       (prg_if),
-      .clear_done(clear_done),
-      .ecc       (ecc_if)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .upd             (upd_if),
+      .walk            (walk_if),
+      .prg             (prg_if),
+      .clear_done      (clear_done),
+      .ecc             (ecc_if),
+      .level_loss_valid(level_loss_valid),
+      .level_loss      (level_loss)
   );
 
   // Operations each client sends
@@ -63,11 +70,12 @@ module ldw_level_formal
     assume (req[PORT_UPD].op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_READ, LVL_WRITE, LVL_BEST,
                                      LVL_NEXT, LVL_RANGE, LVL_SET_ANCHOR});
     assume (req[PORT_WALK].op inside {LVL_READ, LVL_NEXT, LVL_WRITE, LVL_DELETE});
-    assume (req[PORT_PRG].op == LVL_READ);
+    assume (req[PORT_PRG].op inside {LVL_READ, LVL_HOLD});
   end
 
   // Answer time of one request per port, picked freely. Every cycle counts
-  // but those of ECC hold and those in which the port refuses an answer. The
+  // but those of ECC or set repair hold and those in which the port refuses
+  // an answer. The
   // RAMs return free data and ECC flags, so every status, search result and
   // ECC hold can occur.
   logic [PORT_COUNT-1:0] take;
@@ -84,7 +92,7 @@ module ldw_level_formal
   assign rsp_valid = {prg_if.rsp_valid, walk_if.rsp_valid, upd_if.rsp_valid};
   assign pop = rsp_valid & rsp_ready;
   assign refused = rsp_valid & ~rsp_ready;
-  assign hold = u_level.ecc_hold;
+  assign hold = u_level.ecc_hold || u_level.repair_hold;
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
     logic [COUNT_W-1:0] outstanding;

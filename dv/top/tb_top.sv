@@ -109,7 +109,7 @@ module tb_top #(
       23: dut.u_oid.u_ways.g_way[1].g_entry[3].u_ram.flip_bit(address, bit_index);
       48: dut.u_level.g_bank[0].u_hash.flip_bit(address, bit_index);
       49: dut.u_level.g_bank[1].u_hash.flip_bit(address, bit_index);
-      64: dut.u_level.u_records.flip_bit(address, bit_index);
+      64: dut.u_level.u_records.flip_body_bit(address, bit_index);
       80: dut.u_level.u_bitmap.flip_bit(address, bit_index);
       112: dut.u_bucket.u_link_ram.flip_bit(address, bit_index);
       128: dut.u_bucket.g_slot_ram[0].u_attr_ram.flip_bit(address, bit_index);
@@ -122,6 +122,7 @@ module tb_top #(
       147: dut.u_bucket.g_slot_ram[3].u_status_ram.flip_bit(address, bit_index);
       176: dut.u_level.u_side.flip_bit(address, bit_index);
       192: dut.u_dispatch.u_payload.u_ram.flip_bit(address, bit_index);
+      208: dut.u_level.u_records.flip_identity_bit(address, bit_index);
       default: $fatal(1, "no backdoor path for RAM %0d copy %0d", ram, copy);
     endcase
   endtask
@@ -138,7 +139,7 @@ module tb_top #(
       23: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[3].u_ram.backdoor_read_codeword(address));
       48: return 512'(dut.u_level.g_bank[0].u_hash.backdoor_read_codeword(address));
       49: return 512'(dut.u_level.g_bank[1].u_hash.backdoor_read_codeword(address));
-      64: return 512'(dut.u_level.u_records.backdoor_read_codeword(address));
+      64: return 512'(dut.u_level.u_records.backdoor_read_body(address));
       80: return 512'(dut.u_level.u_bitmap.backdoor_read_codeword(address));
       112: return 512'(dut.u_bucket.u_link_ram.backdoor_read_codeword(address));
       128: return 512'(dut.u_bucket.g_slot_ram[0].u_attr_ram.backdoor_read_codeword(address));
@@ -151,6 +152,7 @@ module tb_top #(
       147: return 512'(dut.u_bucket.g_slot_ram[3].u_status_ram.backdoor_read_codeword(address));
       176: return 512'(dut.u_level.u_side.backdoor_read_codeword(address));
       192: return 512'(dut.u_dispatch.u_payload.u_ram.backdoor_read(address));
+      208: return 512'(dut.u_level.u_records.backdoor_read_identity(address));
       default: return '0;
     endcase
   endfunction

@@ -11,6 +11,7 @@ typedef enum int {
 
 int audit_violations;
 int audit_planted;
+int audit_lost_levels;
 logic [511:0] audit_data;
 
 // Per bucket the level whose chain holds it, per slot 0 empty, 1 an order,
@@ -223,6 +224,7 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost, in
 
   audit_violations = 0;
   audit_planted    = 0;
+  audit_lost_levels = 0;
   if (ctrl.audit_quiet_cycles < 2)
     $display("storage audit: last activity 0x%07h", audit_last_activity);
   audit_owner        = new[BUCKET_COUNT];
@@ -318,9 +320,37 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost, in
   // Level records in use
   for (int l = 0; l < LEVEL_COUNT; l++) begin
     bit [40:0] key;
+    ldw_level_pkg::level_identity_t identity;
+    ldw_level_pkg::level_body_t body;
     if (audit_level_free[l]) continue;
-    if (!audit_read(RAM_LEVEL_POOL, 0, l, $bits(ldw_pkg::level_rec_t))) continue;
-    audit_records[l] = ldw_pkg::level_rec_t'(audit_data[$bits(ldw_pkg::level_rec_t)-1:0]);
+    if (!audit_read(
+            int'(ldw_pkg::RAM_LEVEL_IDENTITY), 0, l, $bits(ldw_level_pkg::level_identity_t)
+        ))
+      continue;
+    identity =
+        ldw_level_pkg::level_identity_t'(audit_data[$bits(ldw_level_pkg::level_identity_t)-1:0]);
+    if (!audit_read(RAM_LEVEL_POOL, 0, l, $bits(ldw_level_pkg::level_body_t))) continue;
+    body = ldw_level_pkg::level_body_t'(audit_data[$bits(ldw_level_pkg::level_body_t)-1:0]);
+    // A record marked lost is counted in LOST_LEVELS and stays out of use
+    if (identity.lost || body.lost) begin
+      audit_lost_levels++;
+      continue;
+    end
+    if (identity.valid != body.valid || (identity.valid &&
+        (identity.order_count != body.order_count || identity.bucket_count != body.bucket_count)))
+      audit_violation($sformatf("level %0d: identity and body disagree", l));
+    audit_records[l] = '{
+        valid: identity.valid,
+        instrument: identity.instrument,
+        side: identity.side,
+        price: identity.price,
+        head: body.head,
+        tail: body.tail,
+        tail_free: body.tail_free,
+        bucket_count: body.bucket_count,
+        order_count: body.order_count,
+        total_quantity: body.total_quantity
+    };
     if (!audit_records[l].valid) begin
       audit_violation($sformatf("level %0d is neither live nor free", l));
       continue;

@@ -25,7 +25,9 @@ module ldw_level
            ldw_level_if.server walk,
            ldw_level_if.server prg,
     output logic               clear_done,
-           ldw_ecc_if.source   ecc
+           ldw_ecc_if.source   ecc,
+    output logic               level_loss_valid,
+    output loss_t              level_loss
 );
 
   localparam int SET_W = $clog2(LEVEL_SETS);
@@ -78,6 +80,8 @@ module ldw_level
   /* verilator lint_on UNUSEDSIGNAL */
   logic free_event_valid;
   ecc_event_t free_event;
+  logic refill_block;
+  logic stack_loss;
 
   ldw_level_pool #(
       .LEVEL_COUNT(LEVEL_COUNT)
@@ -92,6 +96,8 @@ module ldw_level
       .push_level    (push_level),
       .high_water    (high_water),
       .free_count    (free_count),
+      .refill_block  (refill_block),
+      .stack_loss    (stack_loss),
       .event_valid   (free_event_valid),
       .event_data    (free_event)
   );
@@ -186,10 +192,10 @@ module ldw_level
   logic pool_en;
   logic pool_we;
   logic [POOL_ADDR_W-1:0] pool_addr;
-  level_rec_t pool_wdata;
-  level_rec_t pool_rdata;
-  logic pool_corrected;
-  logic pool_uncorrectable;
+  level_row_t pool_wdata;
+  level_row_t pool_rdata;
+  logic [1:0] pool_corrected;
+  logic [1:0] pool_uncorrectable;
 
   for (genvar b = 0; b < LEVEL_BANKS; b++) begin : g_bank
     ldw_ram_secded #(
@@ -241,10 +247,8 @@ module ldw_level
       .uncorrectable(bitmap_uncorrectable)
   );
 
-  ldw_ram_secded #(
-      .DEPTH(LEVEL_COUNT),
-      .DATA_WIDTH($bits(level_rec_t)),
-      .REGISTER_OUTPUT(1'b1)
+  ldw_level_records #(
+      .DEPTH(LEVEL_COUNT)
   ) u_records (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -281,7 +285,7 @@ module ldw_level
   /* verilator lint_off UNUSEDSIGNAL */
   level_t pool_level4;
   /* verilator lint_on UNUSEDSIGNAL */
-  level_rec_t pool_record4;
+  level_row_t pool_record4;
   logic push4;
   level_t push_level4;
 
@@ -328,6 +332,13 @@ module ldw_level
 
   // Stages 4 to 9
   track_t track6;
+  level_rec_t row_record6;
+  logic row_fault6;
+  logic row_lost6;
+  logic row_free6;
+  level_row_t marked_row6;
+  loss_t mark_loss6;
+  logic mark_write6;
   set_index_t lookup_set0;
   set_index_t lookup_set1;
   side_row_t row9;
@@ -342,7 +353,7 @@ module ldw_level
       .pick_found          (pick_found5),
       .pick_bit            (pick_bit5),
       .bitmap_uncorrectable(bitmap_uncorrectable),
-      .pool_uncorrectable  (pool_uncorrectable),
+      .row_fault           (row_fault6),
       .hash_uncorrectable  (hash_uncorrectable),
       .set_hit             (set_hit),
       .set_hit_level       (set_hit_level),
@@ -421,10 +432,42 @@ module ldw_level
       .bitmap_wdata(bitmap_wdata)
   );
 
-  assign pool_en = pool_en4;
-  assign pool_we = pool_we4;
-  assign pool_addr = POOL_ADDR_W'(pool_level4);
-  assign pool_wdata = pool_record4;
+  // Stage 6: the record row is back. A mark writes the lost row in the same
+  // stage, in a pool slot the issue stage keeps for it. A free row is only
+  // written back clean and counts nothing.
+  ldw_level_row u_row (
+      .row          (pool_rdata),
+      .uncorrectable(pool_uncorrectable),
+      .record       (row_record6),
+      .fault        (row_fault6),
+      .lost         (row_lost6),
+      .free         (row_free6),
+      .marked       (marked_row6),
+      .loss         (mark_loss6)
+  );
+
+  assign mark_write6 = stages[6].valid && track[6].mark && !row_lost6;
+
+  assign pool_en = pool_en4 || mark_write6;
+  assign pool_we = mark_write6 || pool_we4;
+  assign pool_addr = POOL_ADDR_W'(mark_write6 ? track[6].level : pool_level4);
+  assign pool_wdata = !mark_write6 ? pool_record4 : (row_free6 ? '0 : marked_row6);
+
+  // A stack entry is never read back while a mark is two stages from its
+  // report, so the two losses never meet in one cycle
+  assign refill_block = stages[4].valid && stages[4].op.op == LVL_HOLD;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_loss_valid <= 1'b0;
+    end else begin
+      level_loss_valid <= (mark_write6 && !row_free6) || stack_loss;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    level_loss <= stack_loss ? '{level: 1'b1, buckets: '0, orders: '0} : mark_loss6;
+  end
 
   // Responses
   ldw_level_respond #(
@@ -436,7 +479,7 @@ module ldw_level
       .rst_n      (rst_n),
       .short_stage(stages[SHORT_DONE_STAGE]),
       .short_track(track6),
-      .pool_rdata (pool_rdata),
+      .pool_record(row_record6),
       .long_stage (stages[LONG_DONE_STAGE]),
       .long_track (track[LONG_DONE_STAGE]),
       .rsp_valid  (rsp_valid),
@@ -464,6 +507,7 @@ module ldw_level
       .second_track        (track[5]),
       .pool_stage          (stages[6]),
       .pool_track          (track[6]),
+      .pool_identity       (pool_rdata.identity),
       .lookup_stage        (stages[8]),
       .lookup_track        (track[8]),
       .hash_corrected      (hash_corrected),

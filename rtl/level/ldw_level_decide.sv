@@ -45,7 +45,7 @@ module ldw_level_decide
     output logic                           pool_en4,
     output logic                           pool_we4,
     output level_t                         pool_level4,
-    output level_rec_t                     pool_record4,
+    output level_row_t                     pool_record4,
     output logic                           push4,
     output level_t                         push_level4
 );
@@ -171,6 +171,8 @@ module ldw_level_decide
       LVL_LOOKUP: status3 = set_hit ? LVL_OK : LVL_NOT_FOUND;
       LVL_CREATE: status3 = (s3.pool_empty || set_full3) ? LVL_FULL : LVL_OK;
       LVL_BEST, LVL_RANGE: status3 = side_rdata.best_valid ? LVL_OK : LVL_NOT_FOUND;
+      // Only the lost mark is built, a hold that keeps the identity is not
+      LVL_HOLD: status3 = record3.valid ? LVL_FAULT : LVL_OK;
       default: ;
     endcase
     if (fault3) begin
@@ -271,6 +273,10 @@ module ldw_level_decide
         track3.level = op3.level;
         track3.pool_read = !s3.never_used;
       end
+      LVL_HOLD: begin
+        track3.level = op3.level;
+        track3.mark  = !record3.valid && !s3.never_used;
+      end
       default: track3.level = op3.level;
     endcase
   end
@@ -305,7 +311,7 @@ module ldw_level_decide
       bitmap_write4 <= s3.valid &&
           (create_ok3 || delete_index3 || (op3.op == LVL_DELETE && word_fault3));
       side_write4 <= s3.valid && (create_ok3 || anchor_ok3);
-      pool_en4 <= s3.valid && (track3.pool_read || s3.alloc_valid || delete_ok3 ||
+      pool_en4 <= s3.valid && (track3.pool_read || track3.mark || s3.alloc_valid || delete_ok3 ||
           (op3.op inside {LVL_WRITE, LVL_DELETE} && (POOL_COUNT_W + 1)'(op3.level) <
           (POOL_COUNT_W + 1)'(LEVEL_COUNT)));
       push4 <= s3.valid && (delete_ok3 || (s3.alloc_valid && !create_ok3));
@@ -322,13 +328,13 @@ module ldw_level_decide
     // A create that fails clears the record it was given, so that a read of
     // the returned index shows it free
     if (create_ok3) begin
-      pool_record4 <= created_record3;
+      pool_record4 <= record_row(created_record3);
     end else if (op3.op == LVL_WRITE) begin
-      pool_record4 <= record3;
+      pool_record4 <= record_row(record3);
     end else if (op3.op == LVL_DELETE && fault3) begin
       // A faulted delete keeps the level, now without orders, so that the
       // recovery pass counts none of the removed orders as lost
-      pool_record4 <= faulted_record3;
+      pool_record4 <= record_row(faulted_record3);
     end
     push_level4 <= track3.level;
   end

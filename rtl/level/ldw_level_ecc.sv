@@ -7,7 +7,7 @@
 module ldw_level_ecc
   import ldw_pkg::*;
 #(
-    parameter  int SOURCE_COUNT               = 6,
+    parameter  int SOURCE_COUNT               = 7,
     parameter  int MAX_DEPTH                  = 16,
     parameter  int QUEUE_DEPTHS[SOURCE_COUNT] = '{default: MAX_DEPTH},
     localparam int COUNT_W                    = $clog2(MAX_DEPTH + 1),

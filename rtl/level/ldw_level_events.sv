@@ -22,6 +22,7 @@ module ldw_level_events
     input  track_t                             second_track,
     input  stage_op_t                          pool_stage,
     input  track_t                             pool_track,
+    input  level_identity_t                    pool_identity,
     input  stage_op_t                          lookup_stage,
     input  track_t                             lookup_track,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,8 +32,8 @@ module ldw_level_events
     input  logic                               side_uncorrectable,
     input  logic                               bitmap_corrected,
     input  logic                               bitmap_uncorrectable,
-    input  logic                               pool_corrected,
-    input  logic                               pool_uncorrectable,
+    input  logic             [            1:0] pool_corrected,
+    input  logic             [            1:0] pool_uncorrectable,
     input  logic                               free_event_valid,
     input  ecc_event_t                         free_event,
     output logic                               hold,
@@ -42,11 +43,12 @@ module ldw_level_events
 
   localparam int INSTR_ADDR_W = $clog2(INSTR_COUNT);
   localparam int SIDE_ADDR_W = INSTR_ADDR_W + 1;
-  localparam int SOURCES = 6;
+  localparam int SOURCES = 7;
   localparam int SOURCE_SIDE = 2;
   localparam int SOURCE_BITMAP = 3;
   localparam int SOURCE_POOL = 4;
   localparam int SOURCE_FREE = 5;
+  localparam int SOURCE_IDENTITY = 6;
   localparam int QUEUE_DEPTH = LAST_STAGE + 1;
 
   function automatic ecc_event_t make_event(logic uncorrectable, logic [RAM_ID_W-1:0] ram_id,
@@ -137,11 +139,27 @@ module ldw_level_events
       );
     end
 
-    // Level records
+    // Level records. The identity names the owner of the body, and a record
+    // that is free or lost has none. A damaged identity names nobody.
     if (pool_stage.valid && pool_track.pool_read) begin
-      event_valid[SOURCE_POOL] = pool_corrected || pool_uncorrectable;
-      event_data[SOURCE_POOL] = make_event(pool_uncorrectable, RAM_LEVEL_POOL,
-                                           RAM_ADDR_W'(pool_track.level), pool_stage.op.instrument);
+      event_valid[SOURCE_IDENTITY] = pool_corrected[CODE_IDENTITY] ||
+          pool_uncorrectable[CODE_IDENTITY];
+      event_data[SOURCE_IDENTITY] = make_event(
+        pool_uncorrectable[CODE_IDENTITY],
+        RAM_LEVEL_IDENTITY,
+        RAM_ADDR_W'(pool_track.level),
+        pool_identity.instrument
+      );
+      event_data[SOURCE_IDENTITY].instrument_valid = !pool_uncorrectable[CODE_IDENTITY];
+      event_valid[SOURCE_POOL] = pool_corrected[CODE_BODY] || pool_uncorrectable[CODE_BODY];
+      event_data[SOURCE_POOL] = make_event(
+        pool_uncorrectable[CODE_BODY],
+        RAM_LEVEL_POOL,
+        RAM_ADDR_W'(pool_track.level),
+        pool_identity.instrument
+      );
+      event_data[SOURCE_POOL].instrument_valid = !pool_uncorrectable[CODE_IDENTITY] &&
+          pool_identity.valid && !pool_identity.lost;
     end
 
     event_valid[SOURCE_FREE] = free_event_valid;
@@ -151,14 +169,15 @@ module ldw_level_events
   // A queue holds at most one event when the last operation before the hold
   // issues. That operation and the older ones push at most one event a cycle
   // until it passes the last stage that reads the RAM, while the round robin
-  // pops a waiting queue within six cycles. So the hash banks need 9 entries
-  // (stage 8), the side row 5 (stage 3), the bitmap 6 (stage 5) and the level
-  // records 7 (stage 6). The free list keeps refilling while issue is held
-  // and drops the entries it cannot decode, so its queue keeps ten entries.
+  // pops a waiting queue within seven cycles. So the hash banks need 10
+  // entries (stage 8), the side row 6 (stage 3), the bitmap 7 (stage 5) and
+  // both record codewords 8 (stage 6). The free list keeps refilling while
+  // issue is held and drops the entries it cannot decode, so its queue keeps
+  // ten entries.
   ldw_level_ecc #(
       .SOURCE_COUNT(SOURCES),
       .MAX_DEPTH   (QUEUE_DEPTH),
-      .QUEUE_DEPTHS('{9, 9, 5, 6, 7, QUEUE_DEPTH})
+      .QUEUE_DEPTHS('{10, 10, 6, 7, 8, QUEUE_DEPTH, 8})
   ) u_ecc (
       .clk          (clk),
       .rst_n        (rst_n),

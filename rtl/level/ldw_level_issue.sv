@@ -99,6 +99,15 @@ module ldw_level_issue
     return slots;
   endfunction
 
+  // The record row is read or written at stage 4, and a mark writes at 6
+  function automatic reserve_t pool_slots(level_op_e op);
+    reserve_t slots;
+    slots = '0;
+    slots[4] = uses_pool(op);
+    slots[6] = op == LVL_HOLD;
+    return slots;
+  endfunction
+
   // Input FIFOs
   logic [PORT_COUNT-1:0] head_valid;
   level_in_t [PORT_COUNT-1:0] head_req;
@@ -165,6 +174,7 @@ module ldw_level_issue
   reserve_t hash_reserved;
   reserve_t side_reserved;
   reserve_t bitmap_reserved;
+  reserve_t pool_reserved;
 
   // Response credits
   logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] in_flight;
@@ -227,7 +237,9 @@ module ldw_level_issue
               head_op[p].op
           ) & side_reserved) != '0 || (bitmap_slots(
               head_op[p].op
-          ) & bitmap_reserved) != '0) begin
+          ) & bitmap_reserved) != '0 || (pool_slots(
+              head_op[p].op
+          ) & pool_reserved) != '0) begin
         blocked = 1'b1;
       end
 
@@ -320,25 +332,19 @@ module ldw_level_issue
   assign chosen_create = grant != '0 && chosen.op == LVL_CREATE;
   assign alloc_take = chosen_create && alloc_ready;
 
+  // A row above the high-water mark was never written
+  logic chosen_never_used;
+
+  assign chosen_never_used = chosen.op inside {LVL_READ, LVL_HOLD} &&
+      (LEVEL_W + 1)'(chosen.level) >= (LEVEL_W + 1)'(high_water);
+
   assign issue = '{
           valid: grant != '0,
           op: chosen,
           alloc_valid: alloc_take,
           alloc_level: alloc_level,
           pool_empty: chosen_create && !alloc_ready,
-          never_used:
-          chosen.op
-          ==
-          LVL_READ
-          && (
-          LEVEL_W + 1
-          )'(
-          chosen.level
-          ) >= (
-          LEVEL_W + 1
-          )'(
-          high_water
-          )
+          never_used: chosen_never_used
       };
 
   always_ff @(posedge clk) begin
@@ -346,6 +352,7 @@ module ldw_level_issue
       hash_reserved <= '0;
       side_reserved <= '0;
       bitmap_reserved <= '0;
+      pool_reserved <= '0;
       last_grant <= '0;
       hold_valid <= 1'b0;
       hold_port <= '0;
@@ -363,6 +370,7 @@ module ldw_level_issue
       hash_reserved   <= (hash_reserved | (issue.valid ? hash_slots(chosen.op) : '0)) >> 1;
       side_reserved   <= (side_reserved | (issue.valid ? side_slots(chosen.op) : '0)) >> 1;
       bitmap_reserved <= (bitmap_reserved | (issue.valid ? bitmap_slots(chosen.op) : '0)) >> 1;
+      pool_reserved   <= (pool_reserved | (issue.valid ? pool_slots(chosen.op) : '0)) >> 1;
       if (issue.valid) begin
         last_grant <= grant_port;
       end

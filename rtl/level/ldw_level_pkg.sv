@@ -50,6 +50,61 @@ package ldw_level_pkg;
     price_t   anchor;
   } side_row_t;
 
+  // Level record row, two codewords. The identity names the owner and keeps
+  // copies of the counts, so either codeword alone gives what a loss counts.
+  localparam int CODE_IDENTITY = 0;
+  localparam int CODE_BODY = 1;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     lost;
+    instr_t                   instrument;
+    side_e                    side;
+    price_t                   price;
+    logic [LEVEL_COUNT_W-1:0] order_count;
+    logic [CHAIN_COUNT_W-1:0] bucket_count;
+  } level_identity_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     lost;
+    bucket_t                  head;
+    bucket_t                  tail;
+    logic [SLOT_COUNT-1:0]    tail_free;
+    logic [CHAIN_COUNT_W-1:0] bucket_count;
+    logic [LEVEL_COUNT_W-1:0] order_count;
+    logic [LEVEL_TOTAL_W-1:0] total_quantity;
+  } level_body_t;
+
+  typedef struct packed {
+    level_body_t     body;
+    level_identity_t identity;
+  } level_row_t;
+
+  function automatic level_row_t record_row(level_rec_t record);
+    level_row_t row;
+    row.identity = '{
+        valid: record.valid,
+        lost: 1'b0,
+        instrument: record.instrument,
+        side: record.side,
+        price: record.price,
+        order_count: record.order_count,
+        bucket_count: record.bucket_count
+    };
+    row.body = '{
+        valid: record.valid,
+        lost: 1'b0,
+        head: record.head,
+        tail: record.tail,
+        tail_free: record.tail_free,
+        bucket_count: record.bucket_count,
+        order_count: record.order_count,
+        total_quantity: record.total_quantity
+    };
+    return row;
+  endfunction
+
   // Request as queued at a port. No operation uses both a price and a level,
   // so they share one field.
   typedef struct packed {
@@ -109,6 +164,7 @@ package ldw_level_pkg;
     level_t        level;
     side_row_t     row;
     logic          pool_read;
+    logic          mark;
     logic          search;
     logic          search_best;
     logic          search_up;
@@ -151,7 +207,7 @@ package ldw_level_pkg;
 
   // Operation classes
   function automatic logic uses_side(level_op_e op);
-    return !(op inside {LVL_READ, LVL_WRITE});
+    return !(op inside {LVL_READ, LVL_WRITE, LVL_HOLD});
   endfunction
 
   function automatic logic writes_side(level_op_e op);
@@ -163,7 +219,11 @@ package ldw_level_pkg;
   endfunction
 
   function automatic logic names_level(level_op_e op);
-    return op inside {LVL_DELETE, LVL_READ, LVL_WRITE};
+    return op inside {LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD};
+  endfunction
+
+  function automatic logic uses_pool(level_op_e op);
+    return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD};
   endfunction
 
   function automatic level_in_t queue_request(level_req_t req);

@@ -23,6 +23,8 @@ module ldw_level_pool
     input  level_t                        push_level,
     output logic       [POOL_COUNT_W-1:0] high_water,
     output logic       [POOL_COUNT_W-1:0] free_count,
+    input  logic                          refill_block,
+    output logic                          stack_loss,
     output logic                          event_valid,
     output ecc_event_t                    event_data
 );
@@ -61,7 +63,7 @@ module ldw_level_pool
   // Refill while the queue has room for everything in flight
   assign queue_reserved = (QUEUE_COUNT_W + 1)'(queue_count) +
       (QUEUE_COUNT_W + 1)'(refill_valid[1]) + (QUEUE_COUNT_W + 1)'(refill_valid[2]);
-  assign refill = !push_valid && stack_count != '0 &&
+  assign refill = !push_valid && !refill_block && stack_count != '0 &&
       queue_reserved < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH);
 
   always_ff @(posedge clk) begin
@@ -110,9 +112,10 @@ module ldw_level_pool
       .uncorrectable(stack_uncorrectable)
   );
 
-  // A record whose stack entry cannot be decoded is dropped, so the pool
-  // shrinks by one rather than handing out a wrong index.
+  // A record whose stack entry cannot be decoded is dropped and reported lost,
+  // so the pool shrinks by one rather than handing out a wrong index.
   assign queue_push = refill_valid[REFILL_LATENCY] && !stack_uncorrectable;
+  assign stack_loss = refill_valid[REFILL_LATENCY] && stack_uncorrectable;
 
   ldw_fifo #(
       .WIDTH(LEVEL_W),

@@ -29,6 +29,8 @@ module ldw_level_ports
     input  stage_op_t                                   delete_stage,
     input  set_index_t                                  lookup_set0,
     input  set_index_t                                  lookup_set1,
+    input  set_index_t                                  repair_set0,
+    input  set_index_t                                  repair_set1,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                        hash_write,
     input  logic         [  LEVEL_BANKS-1:0]            hash_repair,
@@ -45,8 +47,6 @@ module ldw_level_ports
     input  word_index_t                                 second_word,
     input  logic                                        repair_valid,
     input  logic         [  LEVEL_BANKS-1:0]            repair_banks,
-    input  set_index_t                                  repair_set0,
-    input  set_index_t                                  repair_set1,
     output logic                                        repair_hold,
     output logic         [  LEVEL_BANKS-1:0]            hash_en,
     output logic         [  LEVEL_BANKS-1:0]            hash_we,

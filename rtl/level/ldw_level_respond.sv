@@ -23,7 +23,7 @@ module ldw_level_respond
     /* verilator lint_off UNUSEDSIGNAL */
     input  stage_op_t                                short_stage,
     input  track_t                                   short_track,
-    input  level_rec_t                               pool_rdata,
+    input  level_rec_t                               pool_record,
     input  stage_op_t                                long_stage,
     input  track_t                                   long_track,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,15 +42,15 @@ module ldw_level_respond
   level_rsp_t long_rsp;
   logic short_done;
   logic long_done;
-  level_rec_t pool_record;
+  level_rec_t record;
   logic lookup_match;
 
   assign short_op = short_stage.op;
   assign long_op = long_stage.op;
   assign short_done = short_stage.valid && !is_long(short_op.op);
   assign long_done = long_stage.valid && is_long(long_op.op);
-  assign pool_record = short_track.pool_read ? pool_rdata : '0;
-  assign lookup_match = pool_record.valid && pool_record.price == short_op.price;
+  assign record = short_track.pool_read ? pool_record : '0;
+  assign lookup_match = record.valid && record.price == short_op.price;
 
   // Stage 6 answers
   always_comb begin
@@ -65,12 +65,12 @@ module ldw_level_respond
           short_rsp.status = LVL_NOT_FOUND;
         end
         if (short_rsp.status == LVL_OK) begin
-          short_rsp.record = pool_record;
+          short_rsp.record = record;
         end else begin
           short_rsp.level = '0;
         end
       end
-      LVL_READ: short_rsp.record = pool_record;
+      LVL_READ: short_rsp.record = record;
       LVL_BEST: short_rsp.price = short_track.row.best_price;
       LVL_RANGE: begin
         if (short_op.side == SIDE_SELL) begin

@@ -18,7 +18,7 @@ module ldw_level_result
     input  logic                         pick_found,
     input  band_bit_t                    pick_bit,
     input  logic                         bitmap_uncorrectable,
-    input  logic                         pool_uncorrectable,
+    input  logic                         row_fault,
     input  logic       [LEVEL_BANKS-1:0] hash_uncorrectable,
     input  logic                         set_hit,
     input  level_t                       set_hit_level,
@@ -61,7 +61,7 @@ module ldw_level_result
         track[6].search_best;
     track6.lookup_set0 = lookup_set0;
     track6.lookup_set1 = lookup_set1;
-    if (track[6].pool_read && pool_uncorrectable) begin
+    if (track[6].pool_read && row_fault) begin
       track6.fault = 1'b1;
     end
   end

@@ -94,6 +94,8 @@ module ldw_top
   filter_t                                 filters            [FILTER_COUNT];
   logic                                    oid_clear_done;
   logic                                    level_clear_done;
+  logic                                    level_loss_valid;
+  loss_t                                   level_loss;
   logic                                    bucket_clear_done;
   logic                                    clear_done;
   logic                                    oid_lost;
@@ -308,14 +310,20 @@ module ldw_top
       .LEVEL_COUNT(LEVEL_COUNT),
       .LEVEL_SETS (LEVEL_SETS)
   ) u_level (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .upd       (level_upd),
-      .walk      (level_walk),
-      .prg       (level_prg),
-      .clear_done(level_clear_done),
-      .ecc       (level_ecc)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .upd             (level_upd),
+      .walk            (level_walk),
+      .prg             (level_prg),
+      .clear_done      (level_clear_done),
+      .ecc             (level_ecc),
+      .level_loss_valid(level_loss_valid),
+      .level_loss      (level_loss)
   );
+
+  // Stand-in until cfg takes the level losses
+  logic unused_level_loss;
+  assign unused_level_loss = ^{level_loss_valid, level_loss};
 
   ldw_bucket #(
       .BUCKET_COUNT(BUCKET_COUNT)

@@ -47,19 +47,30 @@ module tb_level;
   assign bus.ecc_valid = ecc.valid;
   assign bus.ecc = ecc.ecc;
 
+  // Losses reported, checked by the tests that cause them
+  logic  level_loss_valid;
+  loss_t level_loss;
+  loss_t losses_seen      [$];
+
   ldw_level #(
       .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(LEVEL_COUNT),
       .LEVEL_SETS (LEVEL_SETS)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (bus.rst_n),
-      .upd       (upd.server),
-      .walk      (walk.server),
-      .prg       (prg.server),
-      .clear_done(bus.clear_done),
-      .ecc       (ecc.source)
+      .clk             (clk),
+      .rst_n           (bus.rst_n),
+      .upd             (upd.server),
+      .walk            (walk.server),
+      .prg             (prg.server),
+      .clear_done      (bus.clear_done),
+      .ecc             (ecc.source),
+      .level_loss_valid(level_loss_valid),
+      .level_loss      (level_loss)
   );
+
+  always @(negedge clk) begin
+    if (bus.rst_n && level_loss_valid) losses_seen.push_back(level_loss);
+  end
 
   // Clock, cycle count and watchdog
   initial clk = 1'b0;
@@ -633,7 +644,8 @@ module tb_level;
         if (bank == 0) u_dut.g_bank[0].u_hash.flip_bit(address, bit_index);
         else u_dut.g_bank[1].u_hash.flip_bit(address, bit_index);
       end
-      4: u_dut.u_records.flip_bit(address, bit_index);
+      4: u_dut.u_records.flip_body_bit(address, bit_index);
+      13: u_dut.u_records.flip_identity_bit(address, bit_index);
       5: u_dut.u_bitmap.flip_bit(address, bit_index);
       default: u_dut.u_side.flip_bit(address, bit_index);
     endcase
@@ -1093,6 +1105,267 @@ module tb_level;
     shared_cleanup();
   endtask
 
+  // Level record rows. A reader that cannot decode the identity answers a
+  // fault with no record and writes nothing. A damaged body still gives the
+  // identity and the counts kept with it. Only a mark writes the record lost,
+  // reports its loss once, and after it every read answers a fault with no
+  // new event.
+  task automatic expect_event_owner(string what, bit uncorrectable, int ram_id, int address,
+                                    bit instrument_valid, int instrument);
+    repeat (8) @(negedge clk);
+    if (env.ecc_events.size() != 1) begin
+      env.model.error($sformatf("%s: %0d ECC events", what, env.ecc_events.size()));
+    end else begin
+      ecc_event_t event_seen;
+      event_seen = env.ecc_events.pop_front();
+      if (event_seen.uncorrectable != uncorrectable || int'(event_seen.ram_id) != ram_id ||
+          int'(event_seen.address) != address || event_seen.instrument_valid != instrument_valid ||
+          (instrument_valid && int'(event_seen.instrument) != instrument)) begin
+        env.model.error($sformatf("%s: event %p", what, event_seen));
+      end
+    end
+    env.ecc_events.delete();
+  endtask
+
+  task automatic expect_loss(string what, int orders, int buckets);
+    repeat (8) @(negedge clk);
+    if (losses_seen.size() != 1) begin
+      env.model.error($sformatf("%s: %0d losses reported", what, losses_seen.size()));
+    end else if (!losses_seen[0].level || int'(losses_seen[0].orders) != orders ||
+                 int'(losses_seen[0].buckets) != buckets) begin
+      env.model.error(
+          $sformatf(
+          "%s: loss %p, expected %0d orders %0d buckets", what, losses_seen[0], orders, buckets));
+    end
+    losses_seen.delete();
+  endtask
+
+  task automatic expect_no_loss(string what);
+    repeat (8) @(negedge clk);
+    if (losses_seen.size() != 0) begin
+      env.model.error($sformatf("%s: %0d losses reported", what, losses_seen.size()));
+    end
+    losses_seen.delete();
+  endtask
+
+  task automatic read_record(int level, string what, level_status_e want, output level_rsp_t rsp);
+    own_check(level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(level)), what, want, rsp);
+  endtask
+
+  task automatic expect_record(string what, level_rec_t got, level_rec_t want);
+    if (got != want) env.model.error($sformatf("%s: record %p, expected %p", what, got, want));
+  endtask
+
+  task automatic mark_lost(int level, string what);
+    level_req_t req;
+    level_rsp_t rsp;
+    req = level_env::make_req(LVL_HOLD, '0, SIDE_BUY, '0, level_t'(level));
+    req.record.valid = 1'b0;
+    own_check(req, what, LVL_OK, rsp);
+  endtask
+
+  task automatic expect_row_kept(string what, int level, logic [511:0] row_before);
+    if (512'(u_dut.u_records.backdoor_read_row(level)) != row_before) begin
+      env.model.error($sformatf("%s: row %0d was written", what, level));
+    end
+  endtask
+
+  task automatic test_records();
+    level_rsp_t rsp;
+    level_t level;
+    level_rec_t live;
+    level_rec_t want;
+    logic [511:0] row;
+    int first;
+    int second;
+    int third;
+    int free;
+    int domain;
+
+    domain = level_model::domain_of(3, SIDE_SELL);
+    create(3, SIDE_SELL, 500, level);
+    create(3, SIDE_SELL, 600, level);
+    create(3, SIDE_SELL, 700, level);
+    create(3, SIDE_SELL, 800, level);
+    first  = env.model.level_of(domain, 500);
+    second = env.model.level_of(domain, 600);
+    third  = env.model.level_of(domain, 700);
+    free   = env.model.level_of(domain, 800);
+    delete_level(3, SIDE_SELL, 800);
+    repeat (20) @(negedge clk);
+    env.ecc_events.delete();
+    losses_seen.delete();
+
+    // Single flips are corrected, and a corrected identity still names the owner
+    flip(13, 0, first, 20);
+    read_record(first, "identity single", LVL_OK, rsp);
+    expect_record("identity single", rsp.record, env.model.pool[first]);
+    expect_event_owner("identity single", 0, 13, first, 1, 3);
+    flip(13, 0, first, 20);
+    flip(4, 0, first, 30);
+    read_record(first, "body single", LVL_OK, rsp);
+    expect_record("body single", rsp.record, env.model.pool[first]);
+    expect_event_owner("body single", 0, 4, first, 1, 3);
+    flip(4, 0, first, 30);
+
+    // Live record, identity lost: no record, no owner, nothing written
+    live = env.model.pool[first];
+    flip(13, 0, first, 20);
+    flip(13, 0, first, 50);
+    row = 512'(u_dut.u_records.backdoor_read_row(first));
+    read_record(first, "identity double", LVL_FAULT, rsp);
+    expect_record("identity double", rsp.record, '0);
+    expect_event_owner("identity double", 1, 13, first, 0, 0);
+    own_check(level_env::make_req(LVL_LOOKUP, 3, SIDE_SELL, 500), "lookup, identity double",
+              LVL_FAULT, rsp);
+    expect_event_owner("lookup, identity double", 1, 13, first, 0, 0);
+    expect_row_kept("identity double", first, row);
+    expect_no_loss("identity double before the mark");
+
+    // The mark counts the body's orders and buckets once
+    mark_lost(first, "mark, identity lost");
+    expect_loss("mark, identity lost", int'(live.order_count), int'(live.bucket_count));
+    expect_no_event("mark, identity lost");
+    read_record(first, "read of a record marked lost", LVL_FAULT, rsp);
+    expect_record("read of a record marked lost", rsp.record, '0);
+    own_check(level_env::make_req(LVL_LOOKUP, 3, SIDE_SELL, 500), "lookup of a record marked lost",
+              LVL_FAULT, rsp);
+    expect_no_event("reads of a record marked lost");
+    mark_lost(first, "second mark");
+    expect_no_loss("second mark");
+    expect_no_event("second mark");
+
+    // Live record, body lost: the identity and its count copies come back
+    live = env.model.pool[second];
+    flip(4, 0, second, 3);
+    flip(4, 0, second, 100);
+    row = 512'(u_dut.u_records.backdoor_read_row(second));
+    read_record(second, "body double", LVL_FAULT, rsp);
+    want = '0;
+    want.valid = 1'b1;
+    want.instrument = live.instrument;
+    want.side = live.side;
+    want.price = live.price;
+    want.order_count = live.order_count;
+    want.bucket_count = live.bucket_count;
+    expect_record("body double", rsp.record, want);
+    expect_event_owner("body double", 1, 4, second, 1, 3);
+    expect_row_kept("body double", second, row);
+    mark_lost(second, "mark, body lost");
+    expect_loss("mark, body lost", int'(live.order_count), int'(live.bucket_count));
+    read_record(second, "read after the mark, body lost", LVL_FAULT, rsp);
+    expect_record("read after the mark, body lost", rsp.record, '0);
+    expect_no_event("mark, body lost");
+
+    // Both codewords lost: the mark counts the record alone
+    flip(13, 0, third, 1);
+    flip(13, 0, third, 60);
+    flip(4, 0, third, 7);
+    flip(4, 0, third, 90);
+    read_record(third, "both lost", LVL_FAULT, rsp);
+    expect_record("both lost", rsp.record, '0);
+    repeat (8) @(negedge clk);
+    if (env.ecc_events.size() != 2) begin
+      env.model.error($sformatf("both lost: %0d ECC events", env.ecc_events.size()));
+    end
+    env.ecc_events.delete();
+    mark_lost(third, "mark, both lost");
+    expect_loss("mark, both lost", 0, 0);
+    read_record(third, "read after the mark, both lost", LVL_FAULT, rsp);
+    expect_no_event("mark, both lost");
+
+    // Free record: a lost identity still answers a fault, a lost body names
+    // no owner, and nothing is written
+    flip(13, 0, free, 20);
+    flip(13, 0, free, 50);
+    row = 512'(u_dut.u_records.backdoor_read_row(free));
+    read_record(free, "free record, identity double", LVL_FAULT, rsp);
+    expect_record("free record, identity double", rsp.record, '0);
+    expect_event_owner("free record, identity double", 1, 13, free, 0, 0);
+    expect_row_kept("free record, identity double", free, row);
+    flip(13, 0, free, 20);
+    flip(13, 0, free, 50);
+    flip(4, 0, free, 3);
+    flip(4, 0, free, 100);
+    row = 512'(u_dut.u_records.backdoor_read_row(free));
+    read_record(free, "free record, body double", LVL_FAULT, rsp);
+    expect_record("free record, body double", rsp.record, '0);
+    expect_event_owner("free record, body double", 1, 4, free, 0, 0);
+    expect_row_kept("free record, body double", free, row);
+    mark_lost(free, "mark of a free record");
+    read_record(free, "free record restored", LVL_OK, rsp);
+    expect_record("free record restored", rsp.record, '0);
+    expect_no_event("free record restored");
+    expect_no_loss("free record");
+  endtask
+
+  // Free stack entry that does not decode: its record is lost, reported once
+  // with no orders or buckets, and the pool is one record short
+  task automatic fill_pool();
+    int tries;
+    tries = 0;
+    while (env.model.live_count < LEVEL_COUNT && tries < 100000) begin
+      int instrument;
+      side_e side;
+      int band_bit;
+      int bank;
+      instrument = $urandom_range(INSTR_COUNT - 1);
+      side = side_e'($urandom_range(1));
+      band_bit = $urandom_range(2047);
+      tries++;
+      if (!env.model.is_occupied(
+              level_model::domain_of(instr_t'(instrument), side), band_bit
+          ) && env.model.create_fits(
+              instr_t'(instrument), side, band_bit, bank
+          )) begin
+        level_rsp_t rsp;
+        run_op(0, create_req(instrument, side, price_t'(band_bit)), rsp);
+      end
+    end
+    if (env.model.live_count != LEVEL_COUNT) begin
+      env.model.error($sformatf("pool holds %0d levels", env.model.live_count));
+    end
+  endtask
+
+  task automatic test_free_stack();
+    int levels[$];
+    fill_pool();
+    foreach (env.model.live_domain[l]) levels.push_back(l);
+    for (int i = 0; i < 10; i++) begin
+      level_rsp_t rsp;
+      run_op(0, live_delete(levels[i]), rsp);
+    end
+    repeat (20) @(negedge clk);
+    if (int'(u_dut.u_pool.stack_count) != 6) begin
+      env.model.error($sformatf("%0d entries on the free stack", u_dut.u_pool.stack_count));
+    end
+    env.ecc_events.delete();
+    losses_seen.delete();
+    u_dut.u_pool.u_stack.flip_bit(0, 2);
+    u_dut.u_pool.u_stack.flip_bit(0, 5);
+    env.model.lost_records = 1;
+    for (int i = 0; i < 10; i++) begin
+      int instrument;
+      side_e side;
+      int band_bit;
+      int bank;
+      level_rsp_t rsp;
+      do begin
+        instrument = $urandom_range(INSTR_COUNT - 1);
+        side = side_e'($urandom_range(1));
+        band_bit = $urandom_range(2047);
+      end while (env.model.is_occupied(
+          level_model::domain_of(instr_t'(instrument), side), band_bit
+      ) || !env.model.create_fits(
+          instr_t'(instrument), side, band_bit, bank
+      ));
+      run_op(0, create_req(instrument, side, price_t'(band_bit)), rsp);
+    end
+    expect_event_owner("free stack entry", 1, 6, 0, 0, 0);
+    expect_loss("free stack entry", 0, 0);
+    expect_free("pool after the lost entry", 0);
+  endtask
+
   // ECC burst: bit 0 flipped in every word of every level RAM under full-rate
   // traffic. We follow each RAM port to know which reads still see a flipped
   // word and expect one corrected event for each of them. A start word read
@@ -1373,6 +1646,8 @@ module tb_level;
       "next_delete": test_next_delete(1500);
       "delete_fault": test_delete_fault();
       "hash_set": test_hash_set();
+      "records": test_records();
+      "free_stack": test_free_stack();
       "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase

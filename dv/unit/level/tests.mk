@@ -15,6 +15,8 @@ LEVEL_RTL_FILES := \
   rtl/level/ldw_level_set.sv \
   rtl/level/ldw_level_side.sv \
   rtl/level/ldw_level_pool.sv \
+  rtl/level/ldw_level_records.sv \
+  rtl/level/ldw_level_row.sv \
   rtl/level/ldw_level_ecc.sv \
   rtl/level/ldw_level_issue.sv \
   rtl/level/ldw_level_ports.sv \
@@ -37,7 +39,7 @@ $(call add_tb,tb_level_full,tb_level,$(LEVEL_TB_FILES), \
   $(LEVEL_TB_FLAGS) -GINSTR_COUNT=256 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096)
 
 LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete starve \
-  delete_fault hash_set
+  delete_fault hash_set records free_stack
 
 $(call add_tests,level,tb_level,$(LEVEL_TESTS))
 $(call add_test,level_random_seed2,tb_level,+seed=2 +test=random)
