@@ -11,7 +11,7 @@ vcd_sim on
 abc bmc3
 
 [script]
-read_slang --top ldw_level_formal -DSYNTHESIS ldw_pkg.sv ldw_level_if.sv ldw_ecc_if.sv ldw_ram_free.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_level_pkg.sv ldw_level_hash.sv ldw_level_search.sv ldw_level_set.sv ldw_level_side.sv ldw_level_pool.sv ldw_level_row.sv ldw_level_ecc.sv ldw_level_issue.sv ldw_level_ports.sv ldw_level_respond.sv ldw_level_events.sv ldw_level_result.sv ldw_level_decide.sv ldw_level_records_free.sv ldw_level.sv ldw_level_formal.sv
+read_slang --top ldw_level_formal -DSYNTHESIS ldw_pkg.sv ldw_level_if.sv ldw_ecc_if.sv ldw_sweep_if.sv ldw_ram_free.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_level_pkg.sv ldw_level_hash.sv ldw_level_search.sv ldw_level_set.sv ldw_level_side.sv ldw_level_pool.sv ldw_level_row.sv ldw_level_sweep.sv ldw_level_ecc.sv ldw_level_issue.sv ldw_level_ports.sv ldw_level_respond.sv ldw_level_events.sv ldw_level_result.sv ldw_level_decide.sv ldw_level_records_free.sv ldw_level.sv ldw_level_formal.sv
 prep -top ldw_level_formal
 cutpoint ldw_level_formal/w:u_level.*.rdata ldw_level_formal/w:u_level.*.corrected
 cutpoint ldw_level_formal/w:u_level.*.uncorrectable
@@ -29,6 +29,7 @@ opt_clean
 ../rtl/common/ldw_pkg.sv
 ../rtl/common/ldw_level_if.sv
 ../rtl/common/ldw_ecc_if.sv
+../rtl/common/ldw_sweep_if.sv
 ../rtl/common/ldw_fifo_flop.sv
 ../rtl/common/ldw_fifo_banked.sv
 ../rtl/common/ldw_fifo.sv
@@ -39,6 +40,7 @@ opt_clean
 ../rtl/level/ldw_level_side.sv
 ../rtl/level/ldw_level_pool.sv
 ../rtl/level/ldw_level_row.sv
+../rtl/level/ldw_level_sweep.sv
 ../rtl/level/ldw_level_ecc.sv
 ../rtl/level/ldw_level_issue.sv
 ../rtl/level/ldw_level_ports.sv

@@ -20,7 +20,12 @@ module ldw_level_formal
   ldw_level_if walk_if ();
   ldw_level_if prg_if ();
   ldw_ecc_if ecc_if ();
-  logic  clear_done;
+  ldw_sweep_if sweep_if ();
+  logic clear_done;
+  // The cleanup is not part of this proof
+  assign sweep_if.active = 1'b0;
+  assign sweep_if.mask   = '0;
+
   // Losses are reported, not proved here
   /* verilator lint_off UNUSEDSIGNAL */
   logic  level_loss_valid;
@@ -61,6 +66,7 @@ module ldw_level_formal
       .prg             (prg_if),
       .clear_done      (clear_done),
       .ecc             (ecc_if),
+      .sweep           (sweep_if),
       .level_loss_valid(level_loss_valid),
       .level_loss      (level_loss)
   );

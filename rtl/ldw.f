@@ -31,6 +31,7 @@ rtl/level/ldw_level_side.sv
 rtl/level/ldw_level_pool.sv
 rtl/level/ldw_level_records.sv
 rtl/level/ldw_level_row.sv
+rtl/level/ldw_level_sweep.sv
 rtl/level/ldw_level_ecc.sv
 rtl/level/ldw_level_issue.sv
 rtl/level/ldw_level_ports.sv

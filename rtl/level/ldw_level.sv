@@ -5,6 +5,7 @@
 // issue order and uses each RAM in fixed stages, so the issue stage only has
 // to keep RAM slots apart and hold back an operation whose rows an older one
 // has yet to write. Short operations answer at stage 6, searches at stage 9.
+// The recovery cleanup borrows the purge port while the purge waits for it.
 module ldw_level
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -26,6 +27,7 @@ module ldw_level
            ldw_level_if.server prg,
     output logic               clear_done,
            ldw_ecc_if.source   ecc,
+           ldw_sweep_if.server sweep,
     output logic               level_loss_valid,
     output loss_t              level_loss
 );
@@ -51,15 +53,41 @@ module ldw_level
   level_rsp_t [PORT_COUNT-1:0] rsp_data;
   logic       [PORT_COUNT-1:0] rsp_ready;
 
-  assign req_valid = {prg.req_valid, walk.req_valid, upd.req_valid};
-  assign req = {prg.req, walk.req, upd.req};
-  assign rsp_ready = {prg.rsp_ready, walk.rsp_ready, upd.rsp_ready};
+  // Recovery cleanup, on the purge port while it runs
+  logic                        sweep_active;
+  logic                        sweep_req_valid;
+  level_req_t                  sweep_req;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [           4:0] sweep_outstanding;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldw_level_sweep #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .LEVEL_SETS (LEVEL_SETS)
+  ) u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sweep      (sweep),
+      .active     (sweep_active),
+      .req_valid  (sweep_req_valid),
+      .req        (sweep_req),
+      .req_ready  (req_ready[PORT_PRG]),
+      .rsp_taken  (sweep_active && rsp_valid[PORT_PRG]),
+      .outstanding(sweep_outstanding)
+  );
+
+  assign req_valid = {
+    sweep_active ? sweep_req_valid : prg.req_valid, walk.req_valid, upd.req_valid
+  };
+  assign req = {sweep_active ? sweep_req : prg.req, walk.req, upd.req};
+  assign rsp_ready = {prg.rsp_ready || sweep_active, walk.rsp_ready, upd.rsp_ready};
   assign upd.req_ready = req_ready[PORT_UPD];
   assign walk.req_ready = req_ready[PORT_WALK];
-  assign prg.req_ready = req_ready[PORT_PRG];
+  assign prg.req_ready = req_ready[PORT_PRG] && !sweep_active;
   assign upd.rsp_valid = rsp_valid[PORT_UPD];
   assign walk.rsp_valid = rsp_valid[PORT_WALK];
-  assign prg.rsp_valid = rsp_valid[PORT_PRG];
+  assign prg.rsp_valid = rsp_valid[PORT_PRG] && !sweep_active;
   assign upd.rsp = rsp_data[PORT_UPD];
   assign walk.rsp = rsp_data[PORT_WALK];
   assign prg.rsp = rsp_data[PORT_PRG];
@@ -272,10 +300,12 @@ module ldw_level
   track_t track3;
   logic second_read3;
   word_index_t second_word3;
-  logic hash_write4;
+  logic [LEVEL_BANKS-1:0] hash_write4;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [LEVEL_BANKS-1:0] hash_repair4;
-  logic hash_bank4;
-  hash_set_t hash_row4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hash_set_t [LEVEL_BANKS-1:0] hash_row4;
   logic bitmap_write4;
   bitmap_word_t word4;
   logic side_write4;
@@ -304,6 +334,7 @@ module ldw_level
       .side_uncorrectable  (side_uncorrectable),
       .bitmap_rdata        (bitmap_rdata),
       .bitmap_uncorrectable(bitmap_uncorrectable),
+      .sweep_mask          (sweep.mask),
       .word_live3          (word_live3),
       .set_hit             (set_hit),
       .set_hit_level       (set_hit_level),
@@ -314,7 +345,6 @@ module ldw_level
       .pick_bit5           (pick_bit5),
       .hash_write4         (hash_write4),
       .hash_repair4        (hash_repair4),
-      .hash_bank4          (hash_bank4),
       .hash_row4           (hash_row4),
       .bitmap_write4       (bitmap_write4),
       .word4               (word4),
@@ -399,8 +429,6 @@ module ldw_level
       .write_stage (stages[4]),
       .delete_stage(stages[9]),
       .hash_write  (hash_write4),
-      .hash_repair (hash_repair4),
-      .hash_bank   (hash_bank4),
       .hash_row    (hash_row4),
       .lookup_read (track6.lookup_read),
       .lookup_set0 (lookup_set0),

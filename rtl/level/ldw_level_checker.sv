@@ -55,7 +55,13 @@ module ldw_level_checker
     input logic       [  PORT_COUNT-1:0]                  grant,
     input logic                                           hold_valid,
     input logic       [      PORT_W-1:0]                  hold_port,
-    input logic       [             7:0]                  events_dropped
+    input logic       [             7:0]                  events_dropped,
+    input logic                                           sweep_active,
+    input logic                                           sweep_client_active,
+    input logic                                           sweep_done,
+    input logic                                           purge_req_valid,
+    input logic                                           sweep_rsp_taken,
+    input logic       [             4:0]                  sweep_outstanding
 );
 
   // Client handshakes
@@ -103,7 +109,9 @@ module ldw_level_checker
               )) begin
             side_overlap = 1'b1;
           end
-          if (stages[older].op.op inside {LVL_CREATE, LVL_DELETE} && uses_hash_key(
+          if (writes_set(
+                  stages[older].op.op
+              ) && uses_hash_key(
                   stages[younger].op.op
               ) && older - younger < 4 && (stages[older].op.set0 == stages[younger].op.set0 ||
                                            stages[older].op.set1 == stages[younger].op.set1)) begin
@@ -186,6 +194,22 @@ module ldw_level_checker
   a_hold_head_stays :
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> head_valid[hold_port]);
 
+  // Recovery cleanup. The purge sends nothing while its port is borrowed, and
+  // every answer taken belongs to a cleanup operation.
+  a_sweep_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_active |-> !purge_req_valid);
+
+  a_sweep_answer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_rsp_taken |-> sweep_outstanding != '0);
+
+  a_sweep_done_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_done && !sweep_client_active |=> !sweep_done);
+
+  a_sweep_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_done && sweep_client_active |=> sweep_done);
+
   // Answer time. A request is answered SHORT_LIMIT cycles after it was
   // taken, LONG_LIMIT for a next or delete. Every cycle counts except those
   // of ECC hold or set repair hold and those in which the port refuses an
@@ -248,48 +272,55 @@ bind ldw_level ldw_level_checker #(
     .LEVEL_COUNT(LEVEL_COUNT),
     .RSP_COUNT_W(RSP_COUNT_W)
 ) u_level_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .clear_done    (clear_done),
-    .req_valid     (req_valid),
-    .req           (req),
-    .req_ready     (req_ready),
-    .rsp_valid     (rsp_valid),
-    .rsp_data      (rsp_data),
-    .rsp_ready     (rsp_ready),
-    .rsp_push      (rsp_push),
-    .rsp_free      (rsp_free),
-    .in_flight     (u_issue.in_flight),
-    .stages        (stages),
-    .hash_write4   (hash_write4),
-    .hash_read1    (stages[1].valid && ldw_level_pkg::uses_hash_key(stages[1].op.op)),
-    .hash_read6    (track6.lookup_read),
-    .side_write4   (side_write4),
-    .side_write9   (side_write9),
-    .side_read1    (stages[1].valid && ldw_level_pkg::uses_side(stages[1].op.op)),
-    .bitmap_write4 (bitmap_write4),
-    .bitmap_read1  (stages[1].valid && stages[1].op.op inside {LVL_CREATE, LVL_DELETE, LVL_NEXT}),
-    .bitmap_read3  (second_read3),
-    .alloc_take    (alloc_take),
-    .alloc_ready   (alloc_ready),
-    .free_count    (free_count),
-    .high_water    (high_water),
-    .stack_count   (u_pool.stack_count),
-    .queue_push    (u_pool.queue_push),
-    .queue_ready   (u_pool.queue_ready),
-    .next_done     (stages[9].valid && stages[9].op.op == LVL_NEXT && !track[9].fault),
-    .next_found    (track[9].found),
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear_done(clear_done),
+    .req_valid(req_valid),
+    .req(req),
+    .req_ready(req_ready),
+    .rsp_valid(rsp_valid),
+    .rsp_data(rsp_data),
+    .rsp_ready(rsp_ready),
+    .rsp_push(rsp_push),
+    .rsp_free(rsp_free),
+    .in_flight(u_issue.in_flight),
+    .stages(stages),
+    .hash_write4(hash_write4 != '0),
+    .hash_read1(stages[1].valid && ldw_level_pkg::uses_hash_key(stages[1].op.op)),
+    .hash_read6(track6.lookup_read),
+    .side_write4(side_write4),
+    .side_write9(side_write9),
+    .side_read1(stages[1].valid && ldw_level_pkg::uses_side(stages[1].op.op)),
+    .bitmap_write4(bitmap_write4),
+    .bitmap_read1(stages[1].valid && stages[1].op.op inside {LVL_CREATE, LVL_DELETE, LVL_NEXT}),
+    .bitmap_read3(second_read3),
+    .alloc_take(alloc_take),
+    .alloc_ready(alloc_ready),
+    .free_count(free_count),
+    .high_water(high_water),
+    .stack_count(u_pool.stack_count),
+    .queue_push(u_pool.queue_push),
+    .queue_ready(u_pool.queue_ready),
+    .next_done(stages[9].valid && stages[9].op.op == LVL_NEXT && !track[9].fault),
+    .next_found(track[9].found),
     .next_level_hit(track[9].lookup_hit),
-    .set_repair    (hash_repair4 != '0),
-    .ecc_hold      (ecc_hold),
-    .repair_hold   (repair_hold),
-    .repair_write  (u_ports.repair_write),
-    .repair_push   (repair_valid),
-    .repair_ready  (u_ports.repair_ready),
-    .issue_valid   (u_issue.issue.valid),
-    .head_valid    (u_issue.head_valid),
-    .grant         (u_issue.grant),
-    .hold_valid    (u_issue.hold_valid),
-    .hold_port     (u_issue.hold_port),
-    .events_dropped(events_dropped)
+    .set_repair    (hash_repair4 != '0 ||
+                    (stages[4].valid && stages[4].op.op == ldw_level_pkg::LVL_SWEEP_SET)),
+    .ecc_hold(ecc_hold),
+    .repair_hold(repair_hold),
+    .repair_write(u_ports.repair_write),
+    .repair_push(repair_valid),
+    .repair_ready(u_ports.repair_ready),
+    .issue_valid(u_issue.issue.valid),
+    .head_valid(u_issue.head_valid),
+    .grant(u_issue.grant),
+    .hold_valid(u_issue.hold_valid),
+    .hold_port(u_issue.hold_port),
+    .events_dropped(events_dropped),
+    .sweep_active(sweep_active),
+    .sweep_client_active(sweep.active),
+    .sweep_done(sweep.done),
+    .purge_req_valid(prg.req_valid),
+    .sweep_rsp_taken(sweep_active && rsp_valid[ldw_level_pkg::PORT_PRG]),
+    .sweep_outstanding(sweep_outstanding)
 );

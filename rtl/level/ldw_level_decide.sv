@@ -10,7 +10,8 @@ module ldw_level_decide
     /* verilator lint_off VARHIDDEN */
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
-    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
+    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
+    localparam int INSTR_SPACE  = 1 << INSTR_W
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -27,6 +28,7 @@ module ldw_level_decide
     input  logic                           side_uncorrectable,
     input  bitmap_word_t                   bitmap_rdata,
     input  logic                           bitmap_uncorrectable,
+    input  logic         [INSTR_SPACE-1:0] sweep_mask,
     output logic                           word_live3,
     output logic                           set_hit,
     output level_t                         set_hit_level,
@@ -35,10 +37,9 @@ module ldw_level_decide
     output word_index_t                    second_word3,
     output logic                           pick_found5,
     output band_bit_t                      pick_bit5,
-    output logic                           hash_write4,
+    output logic         [LEVEL_BANKS-1:0] hash_write4,
     output logic         [LEVEL_BANKS-1:0] hash_repair4,
-    output logic                           hash_bank4,
-    output hash_set_t                      hash_row4,
+    output hash_set_t    [LEVEL_BANKS-1:0] hash_row4,
     output logic                           bitmap_write4,
     output bitmap_word_t                   word4,
     output logic                           side_write4,
@@ -201,6 +202,19 @@ module ldw_level_decide
     repaired_row3.anchor = side_uncorrectable ? '0 : side_rdata.anchor;
   end
 
+  // A set sweep keeps the entries of instruments outside the mask, and a bank
+  // that did not decode goes back empty
+  hash_set_t [LEVEL_BANKS-1:0] swept_rows3;
+
+  always_comb begin
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      swept_rows3[b] = hash_rows[b];
+      for (int w = 0; w < LEVEL_WAYS; w++) begin
+        if (sweep_mask[hash_rows[b][w].tag.instrument]) swept_rows3[b][w] = '0;
+      end
+    end
+  end
+
   // Search plan. It never looks at the start word's own summary bit or at the
   // start bit, so it can take the words as read and skip the delete's update.
   assign search3 = (op3.op == LVL_NEXT && !fault3) || (delete_index3 && side_search3);
@@ -246,7 +260,7 @@ module ldw_level_decide
     end else if (delete_ok3) begin
       track3.row = side_rdata;
       if (side_rdata.best_level == op3.level) track3.row.best_level = set_hit_level;
-    end else if (side_lost3) begin
+    end else if (side_lost3 || op3.op == LVL_SWEEP_SIDE) begin
       track3.row = repaired_row3;
     end else begin
       track3.row = side_rdata;
@@ -297,20 +311,24 @@ module ldw_level_decide
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hash_write4 <= 1'b0;
+      hash_write4 <= '0;
       hash_repair4 <= '0;
       bitmap_write4 <= 1'b0;
       side_write4 <= 1'b0;
       pool_en4 <= 1'b0;
       push4 <= 1'b0;
     end else begin
-      hash_write4 <= s3.valid && set_write3;
       // A create or delete writes a bank that does not decode back empty
       hash_repair4 <= (s3.valid && op3.op inside {LVL_CREATE, LVL_DELETE}) ?
           hash_uncorrectable : '0;
+      for (int b = 0; b < LEVEL_BANKS; b++) begin
+        hash_write4[b] <= s3.valid && ((set_write3 && set_write_bank3 == b[0]) ||
+            (op3.op inside {LVL_CREATE, LVL_DELETE} && hash_uncorrectable[b]) ||
+            op3.op == LVL_SWEEP_SET);
+      end
       bitmap_write4 <= s3.valid &&
           (create_ok3 || delete_index3 || (op3.op == LVL_DELETE && word_fault3));
-      side_write4 <= s3.valid && (create_ok3 || anchor_ok3);
+      side_write4 <= s3.valid && (create_ok3 || anchor_ok3 || op3.op == LVL_SWEEP_SIDE);
       pool_en4 <= s3.valid && (track3.pool_read || track3.mark || s3.alloc_valid || delete_ok3 ||
           (op3.op inside {LVL_WRITE, LVL_DELETE} && (POOL_COUNT_W + 1)'(op3.level) <
           (POOL_COUNT_W + 1)'(LEVEL_COUNT)));
@@ -319,8 +337,14 @@ module ldw_level_decide
   end
 
   always_ff @(posedge clk) begin
-    hash_bank4 <= set_write_bank3;
-    hash_row4 <= set_row3;
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      hash_row4[b] <= set_row3;
+      if (op3.op == LVL_SWEEP_SET) begin
+        hash_row4[b] <= swept_rows3[b];
+      end else if (hash_uncorrectable[b]) begin
+        hash_row4[b] <= '0;
+      end
+    end
     word4 <= word_fault3 ? '0 : side_word3;
     pool_we4 <= op3.op inside {LVL_CREATE, LVL_DELETE, LVL_WRITE};
     pool_level4 <= track3.level;

@@ -96,6 +96,8 @@ module ldw_level_events
           }),
           op3.instrument
         );
+        // A set sweep reads entries of every instrument
+        event_data[b].instrument_valid = op3.op != LVL_SWEEP_SET;
       end else if (lookup_track.lookup_read) begin
         event_valid[b] = hash_corrected[b] || hash_uncorrectable[b];
         event_data[b] = make_event(

@@ -50,7 +50,7 @@ module ldw_level_issue
     slots = '0;
     case (op)
       LVL_LOOKUP: slots[1] = 1'b1;
-      LVL_CREATE: begin
+      LVL_CREATE, LVL_SWEEP_SET: begin
         slots[1] = 1'b1;
         slots[4] = 1'b1;
       end
@@ -70,7 +70,7 @@ module ldw_level_issue
     slots = '0;
     slots[1] = uses_side(op);
     case (op)
-      LVL_CREATE, LVL_SET_ANCHOR: slots[4] = 1'b1;
+      LVL_CREATE, LVL_SET_ANCHOR, LVL_SWEEP_SIDE: slots[4] = 1'b1;
       LVL_DELETE: slots[9] = 1'b1;
       default: ;
     endcase
@@ -117,6 +117,8 @@ module ldw_level_issue
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
     logic [1:0] unused_count;
+    set_index_t key_set0;
+    set_index_t key_set1;
     set_index_t set0;
     set_index_t set1;
     instr_t instrument;
@@ -153,9 +155,13 @@ module ldw_level_issue
         .instrument(instrument),
         .side      (side),
         .band_bit  (price[BAND_W-1:0]),
-        .set0      (set0),
-        .set1      (set1)
+        .set0      (key_set0),
+        .set1      (key_set1)
     );
+
+    // A set sweep names its set index in both banks
+    assign set0 = (head_req[p].op == LVL_SWEEP_SET) ? set_index_t'(head_req[p].value) : key_set0;
+    assign set1 = (head_req[p].op == LVL_SWEEP_SET) ? set_index_t'(head_req[p].value) : key_set1;
 
     assign head_op[p] = '{
             op: head_req[p].op,
@@ -215,7 +221,9 @@ module ldw_level_issue
           end
           if (uses_hash_key(
                   head_op[p].op
-              ) && flights[k].op inside {LVL_CREATE, LVL_DELETE} && k <= 3 &&
+              ) && writes_set(
+                  flights[k].op
+              ) && k <= 3 &&
                   (flights[k].set0 == head_op[p].set0 || flights[k].set1 == head_op[p].set1)) begin
             blocked = 1'b1;
           end

@@ -205,17 +205,28 @@ package ldw_level_pkg;
     level_rec_t    payload;
   } rsp_entry_t;
 
+  // Cleanup operations of the recovery sweep, which never leave the server.
+  // One clears the entries of masked instruments from a set index in both
+  // banks, the other writes a side row empty.
+  localparam level_op_e LVL_SWEEP_SET = level_op_e'(4'd14);
+  localparam level_op_e LVL_SWEEP_SIDE = level_op_e'(4'd15);
+
   // Operation classes
   function automatic logic uses_side(level_op_e op);
-    return !(op inside {LVL_READ, LVL_WRITE, LVL_HOLD});
+    return !(op inside {LVL_READ, LVL_WRITE, LVL_HOLD, LVL_SWEEP_SET});
   endfunction
 
   function automatic logic writes_side(level_op_e op);
-    return op inside {LVL_CREATE, LVL_DELETE, LVL_SET_ANCHOR};
+    return op inside {LVL_CREATE, LVL_DELETE, LVL_SET_ANCHOR, LVL_SWEEP_SIDE};
   endfunction
 
   function automatic logic uses_hash_key(level_op_e op);
-    return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE};
+    return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_SWEEP_SET};
+  endfunction
+
+  // Operations that write the hash sets they read at stage 1, at stage 4
+  function automatic logic writes_set(level_op_e op);
+    return op inside {LVL_CREATE, LVL_DELETE, LVL_SWEEP_SET};
   endfunction
 
   function automatic logic names_level(level_op_e op);
@@ -244,7 +255,7 @@ package ldw_level_pkg;
   // Last stage at which a side or bitmap write of this operation happens
   function automatic int side_write_stage(level_op_e op);
     case (op)
-      LVL_CREATE, LVL_SET_ANCHOR: return 4;
+      LVL_CREATE, LVL_SET_ANCHOR, LVL_SWEEP_SIDE: return 4;
       LVL_DELETE: return 9;
       default: return 0;
     endcase

@@ -32,10 +32,8 @@ module ldw_level_ports
     input  set_index_t                                  repair_set0,
     input  set_index_t                                  repair_set1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        hash_write,
-    input  logic         [  LEVEL_BANKS-1:0]            hash_repair,
-    input  logic                                        hash_bank,
-    input  hash_set_t                                   hash_row,
+    input  logic         [  LEVEL_BANKS-1:0]            hash_write,
+    input  hash_set_t    [  LEVEL_BANKS-1:0]            hash_row,
     input  logic                                        lookup_read,
     input  logic                                        side_write,
     input  side_row_t                                   side_row,
@@ -140,8 +138,7 @@ module ldw_level_ports
           set1: SET_W'(repair_set1)
       };
   assign repair_hold = repair_valid || repair_pending;
-  assign hash_busy = clearing || hash_write || hash_repair != '0 ||
-      (read_stage.valid && uses_hash_key(
+  assign hash_busy = clearing || hash_write != '0 || (read_stage.valid && uses_hash_key(
       read_stage.op.op
   )) || lookup_read;
   assign repair_write = repair_pending && !hash_busy;
@@ -152,17 +149,16 @@ module ldw_level_ports
       hash_en[b] = 1'b0;
       hash_we[b] = 1'b0;
       hash_addr[b] = '0;
-      hash_wdata[b] = hash_row;
+      hash_wdata[b] = hash_row[b];
       if (clearing) begin
         hash_en[b] = (CLEAR_W + 1)'(clear_index) < (CLEAR_W + 1)'(LEVEL_SETS);
         hash_we[b] = 1'b1;
         hash_addr[b] = SET_W'(clear_index);
         hash_wdata[b] = '0;
-      end else if ((hash_write && hash_bank == b[0]) || hash_repair[b]) begin
+      end else if (hash_write[b]) begin
         hash_en[b]   = 1'b1;
         hash_we[b]   = 1'b1;
         hash_addr[b] = SET_W'(b == 0 ? write_stage.op.set0 : write_stage.op.set1);
-        if (hash_repair[b]) hash_wdata[b] = '0;
       end else if (read_stage.valid && uses_hash_key(read_stage.op.op)) begin
         hash_en[b]   = 1'b1;
         hash_addr[b] = SET_W'(b == 0 ? read_stage.op.set0 : read_stage.op.set1);

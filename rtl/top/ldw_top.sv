@@ -72,6 +72,7 @@ module ldw_top
   ldw_level_if level_upd ();
   ldw_level_if level_walk ();
   ldw_level_if level_prg ();
+  ldw_sweep_if level_sweep ();
   ldw_bucket_if bucket_upd ();
   ldw_bucket_if bucket_prg ();
   ldw_bucket_walk_if bucket_walk0 ();
@@ -317,13 +318,16 @@ module ldw_top
       .prg             (level_prg),
       .clear_done      (level_clear_done),
       .ecc             (level_ecc),
+      .sweep           (level_sweep),
       .level_loss_valid(level_loss_valid),
       .level_loss      (level_loss)
   );
 
-  // Stand-in until cfg takes the level losses
+  // Stand-ins until cfg takes the level losses and purge drives the sweep
   logic unused_level_loss;
-  assign unused_level_loss = ^{level_loss_valid, level_loss};
+  assign unused_level_loss  = ^{level_loss_valid, level_loss, level_sweep.done};
+  assign level_sweep.active = 1'b0;
+  assign level_sweep.mask   = '0;
 
   ldw_bucket #(
       .BUCKET_COUNT(BUCKET_COUNT)

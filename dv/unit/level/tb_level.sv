@@ -25,6 +25,7 @@ module tb_level;
   ldw_level_if walk ();
   ldw_level_if prg ();
   ldw_ecc_if ecc ();
+  ldw_sweep_if sweep ();
 
   assign upd.req_valid = bus.req_valid[0];
   assign upd.req = bus.req[0];
@@ -64,6 +65,7 @@ module tb_level;
       .prg             (prg.server),
       .clear_done      (bus.clear_done),
       .ecc             (ecc.source),
+      .sweep           (sweep.server),
       .level_loss_valid(level_loss_valid),
       .level_loss      (level_loss)
   );
@@ -95,6 +97,8 @@ module tb_level;
   task automatic reset_dut(int cycles);
     @(negedge clk);
     bus.rst_n = 1'b0;
+    sweep.active = 1'b0;
+    sweep.mask = '0;
     bus.req_valid = '0;
     bus.rsp_ready = '0;
     if (env != null) env.reset();
@@ -1366,6 +1370,186 @@ module tb_level;
     expect_free("pool after the lost entry", 0);
   endtask
 
+  // Recovery sweep over instruments 1 and 5. Every hash entry of a masked
+  // instrument goes, and every side row of one is written empty with its
+  // anchor kept when it decoded. Instrument 2 trades on one port and
+  // instrument 6 on another while the sweep runs, and a damaged set and a
+  // damaged side row are written back on the way.
+  function automatic bit swept(int instrument);
+    return instrument == 1 || instrument == 5;
+  endfunction
+
+  function automatic bit hash_entry_masked(int bank, int set_index);
+    ldw_level_pkg::hash_set_t row;
+    if (bank == 0) row = u_dut.g_bank[0].u_hash.backdoor_read_codeword(set_index);
+    else row = u_dut.g_bank[1].u_hash.backdoor_read_codeword(set_index);
+    for (int w = 0; w < 8; w++) begin
+      if (row[w].valid && swept(int'(row[w].tag.instrument))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_sweep();
+    level_rsp_t rsp;
+    level_t level;
+    int masked_levels[$];
+    int damaged_bank;
+    int damaged_set;
+    int damaged_row;
+    int instruments[4] = '{1, 2, 5, 6};
+    longint start;
+    longint sweep_cycles;
+
+    simple_op(LVL_SET_ANCHOR, 1, SIDE_SELL, 1000, rsp);
+    simple_op(LVL_SET_ANCHOR, 5, SIDE_BUY, 2000, rsp);
+    foreach (instruments[i]) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int n = 0; n < 6; n++) begin
+          int band_bit;
+          int bank;
+          band_bit = 100 + 150 * n + 7 * instruments[i];
+          if (env.model.create_fits(instr_t'(instruments[i]), side_e'(s), band_bit, bank)) begin
+            create(instruments[i], side_e'(s), price_t'(band_bit), level);
+          end
+        end
+      end
+    end
+
+    // A set that holds masked entries alone, damaged
+    damaged_set = -1;
+    foreach (env.model.live_domain[l]) begin
+      if (damaged_set < 0 && swept(env.model.live_domain[l] / 2)) begin
+        int bank;
+        int set_index;
+        bit alone;
+        bank = env.model.bank_of(l);
+        set_index = env.model.hash(
+            bank,
+            instr_t'(env.model.live_domain[l] / 2),
+            side_e'(env.model.live_domain[l] % 2),
+            env.model.live_bit[l]
+        );
+        alone = 1'b1;
+        foreach (env.model.live_domain[m]) begin
+          if (!swept(
+                  env.model.live_domain[m] / 2
+              ) && env.model.bank_of(
+                  m
+              ) == bank && env.model.hash(
+                  bank,
+                  instr_t'(env.model.live_domain[m] / 2),
+                  side_e'(env.model.live_domain[m] % 2),
+                  env.model.live_bit[m]
+              ) == set_index)
+            alone = 1'b0;
+        end
+        if (alone) begin
+          damaged_bank = bank;
+          damaged_set  = set_index;
+        end
+      end
+    end
+    if (damaged_set < 0) $fatal(1, "FAIL %s: no set of masked entries alone", test_name);
+    damaged_row = level_model::domain_of(5, SIDE_BUY);
+    repeat (20) @(negedge clk);
+    env.ecc_events.delete();
+    flip(3, damaged_bank, damaged_set, 17);
+    flip(3, damaged_bank, damaged_set, 40);
+    flip(11, 0, damaged_row, 70);
+    flip(11, 0, damaged_row, 5);
+
+    // Sweep with trading on two other instruments
+    @(negedge clk);
+    sweep.mask = '0;
+    sweep.mask[1] = 1'b1;
+    sweep.mask[5] = 1'b1;
+    sweep.active = 1'b1;
+    start = cycle;
+    for (int n = 0; n < 30; n++) begin
+      int band_bit;
+      int bank;
+      band_bit = 1500 + 11 * n;
+      if (env.model.hash(
+              damaged_bank, 2, SIDE_SELL, band_bit
+          ) != damaged_set && env.model.create_fits(
+              2, SIDE_SELL, band_bit, bank
+          ))
+        env.clients[0].send(create_req(2, SIDE_SELL, price_t'(band_bit)));
+      env.clients[0].send(level_env::make_req(LVL_BEST, 2, SIDE_SELL));
+      env.clients[1].send(level_env::make_req(LVL_NEXT, 6, SIDE_BUY, 2047));
+      env.clients[1].send(level_env::make_req(LVL_RANGE, 6, SIDE_SELL));
+    end
+    while (!sweep.done) @(negedge clk);
+    sweep_cycles = cycle - start;
+    sweep.active = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    if (sweep.done) env.model.error("done still high after active fell");
+    wait_idle();
+    $display("%s: sweep of %0d sets and 2 masked instruments took %0d cycles", test_name,
+             LEVEL_SETS, sweep_cycles);
+
+    // Events of the two damaged words, nothing else
+    repeat (8) @(negedge clk);
+    if (env.ecc_events.size() != 2) begin
+      env.model.error($sformatf("sweep: %0d ECC events", env.ecc_events.size()));
+    end
+    foreach (env.ecc_events[i]) begin
+      ecc_event_t event_seen;
+      event_seen = env.ecc_events[i];
+      if (!event_seen.uncorrectable ||
+          !(event_seen.ram_id == RAM_LEVEL_HASH && !event_seen.instrument_valid &&
+            int'(event_seen.address) == ((damaged_bank << SET_W) | damaged_set) ||
+            event_seen.ram_id == RAM_LEVEL_SIDE && event_seen.instrument_valid &&
+            event_seen.instrument == 5 && int'(event_seen.address) == damaged_row)) begin
+        env.model.error($sformatf("sweep: event %p", event_seen));
+      end
+    end
+    env.ecc_events.delete();
+
+    // No hash entry of a masked instrument is left
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < LEVEL_SETS; i++) begin
+        if (hash_entry_masked(b, i)) begin
+          env.model.error($sformatf("sweep: bank %0d set %0d holds a masked entry", b, i));
+        end
+      end
+    end
+
+    // The masked levels leave the model. Their records stay allocated, as
+    // the recovery pass frees them before a real sweep.
+    foreach (env.model.live_domain[l]) begin
+      if (swept(env.model.live_domain[l] / 2)) masked_levels.push_back(l);
+    end
+    foreach (masked_levels[i]) begin
+      env.model.remove(masked_levels[i]);
+      env.model.lost_records++;
+    end
+
+    // Masked sides are empty with their anchors, others trade on
+    foreach (instruments[i]) begin
+      for (int s = 0; s < 2; s++) begin
+        simple_op(LVL_BEST, instruments[i], side_e'(s), 0, rsp);
+        simple_op(LVL_RANGE, instruments[i], side_e'(s), 0, rsp);
+      end
+    end
+    simple_op(LVL_LOOKUP, 1, SIDE_SELL, 100 + 7, rsp);
+    simple_op(LVL_LOOKUP, 2, SIDE_SELL, 100 + 14, rsp);
+    own_check(level_env::make_req(LVL_BEST, 5, SIDE_BUY), "anchor of a damaged side row",
+              LVL_NOT_FOUND, rsp);
+    if (rsp.anchor != 0) env.model.error($sformatf("damaged side row kept anchor %0d", rsp.anchor));
+    own_check(level_env::make_req(LVL_BEST, 1, SIDE_SELL), "anchor of a swept side row",
+              LVL_NOT_FOUND, rsp);
+    if (rsp.anchor != 1000) env.model.error($sformatf("swept side row anchor %0d", rsp.anchor));
+    env.model.anchor[damaged_row] = '0;
+    create(1, SIDE_SELL, 1005, level);
+    create(5, SIDE_BUY, 30, level);
+    simple_op(LVL_BEST, 1, SIDE_SELL, 0, rsp);
+    expect_price("best after the sweep", rsp, 1005);
+    simple_op(LVL_NEXT, 5, SIDE_BUY, 2047, rsp);
+    expect_no_event("after the sweep");
+  endtask
+
   // ECC burst: bit 0 flipped in every word of every level RAM under full-rate
   // traffic. We follow each RAM port to know which reads still see a flipped
   // word and expect one corrected event for each of them. A start word read
@@ -1648,6 +1832,7 @@ module tb_level;
       "hash_set": test_hash_set();
       "records": test_records();
       "free_stack": test_free_stack();
+      "sweep": test_sweep();
       "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase

@@ -8,6 +8,7 @@ LEVEL_RTL_FILES := \
   rtl/common/ldw_pkg.sv \
   rtl/common/ldw_level_if.sv \
   rtl/common/ldw_ecc_if.sv \
+  rtl/common/ldw_sweep_if.sv \
   $(COMMON_RTL_FILES) \
   rtl/level/ldw_level_pkg.sv \
   rtl/level/ldw_level_hash.sv \
@@ -17,6 +18,7 @@ LEVEL_RTL_FILES := \
   rtl/level/ldw_level_pool.sv \
   rtl/level/ldw_level_records.sv \
   rtl/level/ldw_level_row.sv \
+  rtl/level/ldw_level_sweep.sv \
   rtl/level/ldw_level_ecc.sv \
   rtl/level/ldw_level_issue.sv \
   rtl/level/ldw_level_ports.sv \
@@ -39,10 +41,11 @@ $(call add_tb,tb_level_full,tb_level,$(LEVEL_TB_FILES), \
   $(LEVEL_TB_FLAGS) -GINSTR_COUNT=256 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096)
 
 LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete starve \
-  delete_fault hash_set records free_stack
+  delete_fault hash_set records free_stack sweep
 
 $(call add_tests,level,tb_level,$(LEVEL_TESTS))
 $(call add_test,level_random_seed2,tb_level,+seed=2 +test=random)
 $(call add_test,level_band_seed2,tb_level,+seed=2 +test=band)
 $(call add_test,level_full_basic,tb_level_full,+seed=1 +test=basic)
 $(call add_test,level_full_random,tb_level_full,+seed=1 +test=random)
+$(call add_test,level_full_sweep,tb_level_full,+seed=1 +test=sweep)
