@@ -61,7 +61,11 @@ module ldw_level_checker
     input logic                                           sweep_done,
     input logic                                           purge_req_valid,
     input logic                                           sweep_rsp_taken,
-    input logic       [             4:0]                  sweep_outstanding
+    input logic       [             4:0]                  sweep_outstanding,
+    input logic                                           pool_en4,
+    input logic                                           mark_write6,
+    input logic                                           mark_loss,
+    input logic                                           stack_loss
 );
 
   // Client handshakes
@@ -150,6 +154,14 @@ module ldw_level_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {bitmap_write4, bitmap_read1, bitmap_read3}
   ));
+
+  // A mark writes its row two stages after the read, in a slot of its own,
+  // and its loss never meets a lost stack entry
+  a_one_pool_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pool_en4 && mark_write6));
+
+  a_one_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mark_loss && stack_loss));
 
   // Free list
   a_alloc_only_when_ready :
@@ -322,5 +334,9 @@ bind ldw_level ldw_level_checker #(
     .sweep_done(sweep.done),
     .purge_req_valid(prg.req_valid),
     .sweep_rsp_taken(sweep_active && rsp_valid[ldw_level_pkg::PORT_PRG]),
-    .sweep_outstanding(sweep_outstanding)
+    .sweep_outstanding(sweep_outstanding),
+    .pool_en4(u_decide.pool_en4),
+    .mark_write6(mark_write6),
+    .mark_loss(mark_write6 && !row_free6),
+    .stack_loss(stack_loss)
 );
