@@ -5,6 +5,7 @@
 // issue order and uses each RAM in fixed stages, so the issue stage only has
 // to keep RAM slots apart and hold back an operation whose rows an older one
 // has yet to write. Short operations answer at stage 6, searches at stage 9.
+// The recovery cleanup borrows the purge port while the purge waits for it.
 module ldw_level
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -25,7 +26,10 @@ module ldw_level
            ldw_level_if.server walk,
            ldw_level_if.server prg,
     output logic               clear_done,
-           ldw_ecc_if.source   ecc
+           ldw_ecc_if.source   ecc,
+           ldw_sweep_if.server sweep,
+    output logic               level_loss_valid,
+    output loss_t              level_loss
 );
 
   localparam int SET_W = $clog2(LEVEL_SETS);
@@ -49,15 +53,41 @@ module ldw_level
   level_rsp_t [PORT_COUNT-1:0] rsp_data;
   logic       [PORT_COUNT-1:0] rsp_ready;
 
-  assign req_valid = {prg.req_valid, walk.req_valid, upd.req_valid};
-  assign req = {prg.req, walk.req, upd.req};
-  assign rsp_ready = {prg.rsp_ready, walk.rsp_ready, upd.rsp_ready};
+  // Recovery cleanup, on the purge port while it runs
+  logic                        sweep_active;
+  logic                        sweep_req_valid;
+  level_req_t                  sweep_req;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [           4:0] sweep_outstanding;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldw_level_sweep #(
+      .INSTR_COUNT(INSTR_COUNT),
+      .LEVEL_SETS (LEVEL_SETS)
+  ) u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sweep      (sweep),
+      .active     (sweep_active),
+      .req_valid  (sweep_req_valid),
+      .req        (sweep_req),
+      .req_ready  (req_ready[PORT_PRG]),
+      .rsp_taken  (sweep_active && rsp_valid[PORT_PRG]),
+      .outstanding(sweep_outstanding)
+  );
+
+  assign req_valid = {
+    sweep_active ? sweep_req_valid : prg.req_valid, walk.req_valid, upd.req_valid
+  };
+  assign req = {sweep_active ? sweep_req : prg.req, walk.req, upd.req};
+  assign rsp_ready = {prg.rsp_ready || sweep_active, walk.rsp_ready, upd.rsp_ready};
   assign upd.req_ready = req_ready[PORT_UPD];
   assign walk.req_ready = req_ready[PORT_WALK];
-  assign prg.req_ready = req_ready[PORT_PRG];
+  assign prg.req_ready = req_ready[PORT_PRG] && !sweep_active;
   assign upd.rsp_valid = rsp_valid[PORT_UPD];
   assign walk.rsp_valid = rsp_valid[PORT_WALK];
-  assign prg.rsp_valid = rsp_valid[PORT_PRG];
+  assign prg.rsp_valid = rsp_valid[PORT_PRG] && !sweep_active;
   assign upd.rsp = rsp_data[PORT_UPD];
   assign walk.rsp = rsp_data[PORT_WALK];
   assign prg.rsp = rsp_data[PORT_PRG];
@@ -71,12 +101,15 @@ module ldw_level
   level_t push_level;
   logic [POOL_COUNT_W-1:0] high_water;
   logic ecc_hold;
+  logic repair_hold;
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [POOL_COUNT_W-1:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic free_event_valid;
   ecc_event_t free_event;
+  logic refill_block;
+  logic stack_loss;
 
   ldw_level_pool #(
       .LEVEL_COUNT(LEVEL_COUNT)
@@ -91,6 +124,8 @@ module ldw_level
       .push_level    (push_level),
       .high_water    (high_water),
       .free_count    (free_count),
+      .refill_block  (refill_block),
+      .stack_loss    (stack_loss),
       .event_valid   (free_event_valid),
       .event_data    (free_event)
   );
@@ -123,6 +158,7 @@ module ldw_level
       .refill_pending(refill_pending),
       .high_water    (high_water),
       .ecc_hold      (ecc_hold),
+      .repair_hold   (repair_hold),
       .alloc_take    (alloc_take),
       .issue         (issue),
       .issue_record  (issue_record)
@@ -184,10 +220,10 @@ module ldw_level
   logic pool_en;
   logic pool_we;
   logic [POOL_ADDR_W-1:0] pool_addr;
-  level_rec_t pool_wdata;
-  level_rec_t pool_rdata;
-  logic pool_corrected;
-  logic pool_uncorrectable;
+  level_row_t pool_wdata;
+  level_row_t pool_rdata;
+  logic [1:0] pool_corrected;
+  logic [1:0] pool_uncorrectable;
 
   for (genvar b = 0; b < LEVEL_BANKS; b++) begin : g_bank
     ldw_ram_secded #(
@@ -239,10 +275,8 @@ module ldw_level
       .uncorrectable(bitmap_uncorrectable)
   );
 
-  ldw_ram_secded #(
-      .DEPTH(LEVEL_COUNT),
-      .DATA_WIDTH($bits(level_rec_t)),
-      .REGISTER_OUTPUT(1'b1)
+  ldw_level_records #(
+      .DEPTH(LEVEL_COUNT)
   ) u_records (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -266,10 +300,12 @@ module ldw_level
   track_t track3;
   logic second_read3;
   word_index_t second_word3;
-  logic hash_write4;
+  logic [LEVEL_BANKS-1:0] hash_write4;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [LEVEL_BANKS-1:0] hash_repair4;
-  logic hash_bank4;
-  hash_set_t hash_row4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hash_set_t [LEVEL_BANKS-1:0] hash_row4;
   logic bitmap_write4;
   bitmap_word_t word4;
   logic side_write4;
@@ -279,7 +315,7 @@ module ldw_level
   /* verilator lint_off UNUSEDSIGNAL */
   level_t pool_level4;
   /* verilator lint_on UNUSEDSIGNAL */
-  level_rec_t pool_record4;
+  level_row_t pool_record4;
   logic push4;
   level_t push_level4;
 
@@ -298,6 +334,7 @@ module ldw_level
       .side_uncorrectable  (side_uncorrectable),
       .bitmap_rdata        (bitmap_rdata),
       .bitmap_uncorrectable(bitmap_uncorrectable),
+      .sweep_mask          (sweep.mask),
       .word_live3          (word_live3),
       .set_hit             (set_hit),
       .set_hit_level       (set_hit_level),
@@ -308,7 +345,6 @@ module ldw_level
       .pick_bit5           (pick_bit5),
       .hash_write4         (hash_write4),
       .hash_repair4        (hash_repair4),
-      .hash_bank4          (hash_bank4),
       .hash_row4           (hash_row4),
       .bitmap_write4       (bitmap_write4),
       .word4               (word4),
@@ -326,6 +362,13 @@ module ldw_level
 
   // Stages 4 to 9
   track_t track6;
+  level_rec_t row_record6;
+  logic row_fault6;
+  logic row_lost6;
+  logic row_free6;
+  level_row_t marked_row6;
+  loss_t mark_loss6;
+  logic mark_write6;
   set_index_t lookup_set0;
   set_index_t lookup_set1;
   side_row_t row9;
@@ -340,7 +383,7 @@ module ldw_level
       .pick_found          (pick_found5),
       .pick_bit            (pick_bit5),
       .bitmap_uncorrectable(bitmap_uncorrectable),
-      .pool_uncorrectable  (pool_uncorrectable),
+      .row_fault           (row_fault6),
       .hash_uncorrectable  (hash_uncorrectable),
       .set_hit             (set_hit),
       .set_hit_level       (set_hit_level),
@@ -351,6 +394,27 @@ module ldw_level
       .row9                (row9),
       .side_write9         (side_write9)
   );
+
+  // Damaged sets met by a lookup or a search lookup, which have no write slot.
+  // The two reads come back in different cycles.
+  logic repair_valid;
+  logic [LEVEL_BANKS-1:0] repair_banks;
+  set_index_t repair_set0;
+  set_index_t repair_set1;
+
+  always_comb begin
+    repair_valid = 1'b0;
+    repair_banks = hash_uncorrectable;
+    repair_set0  = stages[3].op.set0;
+    repair_set1  = stages[3].op.set1;
+    if (stages[3].valid && stages[3].op.op == LVL_LOOKUP) begin
+      repair_valid = hash_uncorrectable != '0;
+    end else if (track[8].lookup_read) begin
+      repair_valid = hash_uncorrectable != '0;
+      repair_set0  = track[8].lookup_set0;
+      repair_set1  = track[8].lookup_set1;
+    end
+  end
 
   // RAM ports
   ldw_level_ports #(
@@ -365,8 +429,6 @@ module ldw_level
       .write_stage (stages[4]),
       .delete_stage(stages[9]),
       .hash_write  (hash_write4),
-      .hash_repair (hash_repair4),
-      .hash_bank   (hash_bank4),
       .hash_row    (hash_row4),
       .lookup_read (track6.lookup_read),
       .lookup_set0 (lookup_set0),
@@ -379,6 +441,11 @@ module ldw_level
       .bitmap_word (word4),
       .second_read (second_read3),
       .second_word (second_word3),
+      .repair_valid(repair_valid),
+      .repair_banks(repair_banks),
+      .repair_set0 (repair_set0),
+      .repair_set1 (repair_set1),
+      .repair_hold (repair_hold),
       .hash_en     (hash_en),
       .hash_we     (hash_we),
       .hash_addr   (hash_addr),
@@ -393,10 +460,42 @@ module ldw_level
       .bitmap_wdata(bitmap_wdata)
   );
 
-  assign pool_en = pool_en4;
-  assign pool_we = pool_we4;
-  assign pool_addr = POOL_ADDR_W'(pool_level4);
-  assign pool_wdata = pool_record4;
+  // Stage 6: the record row is back. A mark writes the lost row in the same
+  // stage, in a pool slot the issue stage keeps for it. A free row is only
+  // written back clean and counts nothing.
+  ldw_level_row u_row (
+      .row          (pool_rdata),
+      .uncorrectable(pool_uncorrectable),
+      .record       (row_record6),
+      .fault        (row_fault6),
+      .lost         (row_lost6),
+      .free         (row_free6),
+      .marked       (marked_row6),
+      .loss         (mark_loss6)
+  );
+
+  assign mark_write6 = stages[6].valid && track[6].mark && !row_lost6;
+
+  assign pool_en = pool_en4 || mark_write6;
+  assign pool_we = mark_write6 || pool_we4;
+  assign pool_addr = POOL_ADDR_W'(mark_write6 ? track[6].level : pool_level4);
+  assign pool_wdata = !mark_write6 ? pool_record4 : (row_free6 ? '0 : marked_row6);
+
+  // A stack entry is never read back while a mark is two stages from its
+  // report, so the two losses never meet in one cycle
+  assign refill_block = stages[4].valid && stages[4].op.op == LVL_HOLD;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_loss_valid <= 1'b0;
+    end else begin
+      level_loss_valid <= (mark_write6 && !row_free6) || stack_loss;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    level_loss <= stack_loss ? '{level: 1'b1, buckets: '0, orders: '0} : mark_loss6;
+  end
 
   // Responses
   ldw_level_respond #(
@@ -408,7 +507,7 @@ module ldw_level
       .rst_n      (rst_n),
       .short_stage(stages[SHORT_DONE_STAGE]),
       .short_track(track6),
-      .pool_rdata (pool_rdata),
+      .pool_record(row_record6),
       .long_stage (stages[LONG_DONE_STAGE]),
       .long_track (track[LONG_DONE_STAGE]),
       .rsp_valid  (rsp_valid),
@@ -436,6 +535,7 @@ module ldw_level
       .second_track        (track[5]),
       .pool_stage          (stages[6]),
       .pool_track          (track[6]),
+      .pool_identity       (pool_rdata.identity),
       .lookup_stage        (stages[8]),
       .lookup_track        (track[8]),
       .hash_corrected      (hash_corrected),

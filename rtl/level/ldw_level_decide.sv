@@ -10,7 +10,8 @@ module ldw_level_decide
     /* verilator lint_off VARHIDDEN */
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
-    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
+    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
+    localparam int INSTR_SPACE  = 1 << INSTR_W
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -27,6 +28,7 @@ module ldw_level_decide
     input  logic                           side_uncorrectable,
     input  bitmap_word_t                   bitmap_rdata,
     input  logic                           bitmap_uncorrectable,
+    input  logic         [INSTR_SPACE-1:0] sweep_mask,
     output logic                           word_live3,
     output logic                           set_hit,
     output level_t                         set_hit_level,
@@ -35,17 +37,16 @@ module ldw_level_decide
     output word_index_t                    second_word3,
     output logic                           pick_found5,
     output band_bit_t                      pick_bit5,
-    output logic                           hash_write4,
+    output logic         [LEVEL_BANKS-1:0] hash_write4,
     output logic         [LEVEL_BANKS-1:0] hash_repair4,
-    output logic                           hash_bank4,
-    output hash_set_t                      hash_row4,
+    output hash_set_t    [LEVEL_BANKS-1:0] hash_row4,
     output logic                           bitmap_write4,
     output bitmap_word_t                   word4,
     output logic                           side_write4,
     output logic                           pool_en4,
     output logic                           pool_we4,
     output level_t                         pool_level4,
-    output level_rec_t                     pool_record4,
+    output level_row_t                     pool_record4,
     output logic                           push4,
     output level_t                         push_level4
 );
@@ -100,9 +101,12 @@ module ldw_level_decide
   assign word3 = side_rdata.summary[word_index3] ? bitmap_rdata : '0;
 
   assign word_fault3 = reads_word3 && side_rdata.summary[word_index3] && bitmap_uncorrectable;
+
+  // A delete is carried out when its hash set is the only word that does not
+  // decode. The bank goes back empty either way, and the level's way with it.
   assign fault3 = (uses_hash_key(
       op3.op
-  ) && hash_uncorrectable != '0) || (uses_side(
+  ) && op3.op != LVL_DELETE && hash_uncorrectable != '0) || (uses_side(
       op3.op
   ) && side_uncorrectable) || word_fault3;
 
@@ -123,9 +127,18 @@ module ldw_level_decide
       };
   assign set_key = track8.lookup_read ? key8 : key3;
 
+  // A bank that does not decode holds no entry
+  hash_set_t [LEVEL_BANKS-1:0] hash_rows;
+
+  always_comb begin
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      hash_rows[b] = hash_uncorrectable[b] ? '0 : hash_rdata[b];
+    end
+  end
+
   ldw_level_set u_set (
-      .row0       (hash_rdata[0]),
-      .row1       (hash_rdata[1]),
+      .row0       (hash_rows[0]),
+      .row1       (hash_rows[1]),
       .key        (set_key),
       .create     (op3.op == LVL_CREATE && s3.alloc_valid && !fault3),
       .delete     (op3.op == LVL_DELETE && !fault3),
@@ -159,6 +172,8 @@ module ldw_level_decide
       LVL_LOOKUP: status3 = set_hit ? LVL_OK : LVL_NOT_FOUND;
       LVL_CREATE: status3 = (s3.pool_empty || set_full3) ? LVL_FULL : LVL_OK;
       LVL_BEST, LVL_RANGE: status3 = side_rdata.best_valid ? LVL_OK : LVL_NOT_FOUND;
+      // Only the lost mark is built, a hold that keeps the identity is not
+      LVL_HOLD: status3 = record3.valid ? LVL_FAULT : LVL_OK;
       default: ;
     endcase
     if (fault3) begin
@@ -185,6 +200,19 @@ module ldw_level_decide
   always_comb begin
     repaired_row3 = '0;
     repaired_row3.anchor = side_uncorrectable ? '0 : side_rdata.anchor;
+  end
+
+  // A set sweep keeps the entries of instruments outside the mask, and a bank
+  // that did not decode goes back empty
+  hash_set_t [LEVEL_BANKS-1:0] swept_rows3;
+
+  always_comb begin
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      swept_rows3[b] = hash_rows[b];
+      for (int w = 0; w < LEVEL_WAYS; w++) begin
+        if (sweep_mask[hash_rows[b][w].tag.instrument]) swept_rows3[b][w] = '0;
+      end
+    end
   end
 
   // Search plan. It never looks at the start word's own summary bit or at the
@@ -232,7 +260,7 @@ module ldw_level_decide
     end else if (delete_ok3) begin
       track3.row = side_rdata;
       if (side_rdata.best_level == op3.level) track3.row.best_level = set_hit_level;
-    end else if (side_lost3) begin
+    end else if (side_lost3 || op3.op == LVL_SWEEP_SIDE) begin
       track3.row = repaired_row3;
     end else begin
       track3.row = side_rdata;
@@ -259,6 +287,10 @@ module ldw_level_decide
         track3.level = op3.level;
         track3.pool_read = !s3.never_used;
       end
+      LVL_HOLD: begin
+        track3.level = op3.level;
+        track3.mark  = !record3.valid && !s3.never_used;
+      end
       default: track3.level = op3.level;
     endcase
   end
@@ -279,21 +311,25 @@ module ldw_level_decide
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hash_write4 <= 1'b0;
+      hash_write4 <= '0;
       hash_repair4 <= '0;
       bitmap_write4 <= 1'b0;
       side_write4 <= 1'b0;
       pool_en4 <= 1'b0;
       push4 <= 1'b0;
     end else begin
-      hash_write4 <= s3.valid && set_write3;
       // A create or delete writes a bank that does not decode back empty
       hash_repair4 <= (s3.valid && op3.op inside {LVL_CREATE, LVL_DELETE}) ?
           hash_uncorrectable : '0;
+      for (int b = 0; b < LEVEL_BANKS; b++) begin
+        hash_write4[b] <= s3.valid && ((set_write3 && set_write_bank3 == b[0]) ||
+            (op3.op inside {LVL_CREATE, LVL_DELETE} && hash_uncorrectable[b]) ||
+            op3.op == LVL_SWEEP_SET);
+      end
       bitmap_write4 <= s3.valid &&
           (create_ok3 || delete_index3 || (op3.op == LVL_DELETE && word_fault3));
-      side_write4 <= s3.valid && (create_ok3 || anchor_ok3);
-      pool_en4 <= s3.valid && (track3.pool_read || s3.alloc_valid || delete_ok3 ||
+      side_write4 <= s3.valid && (create_ok3 || anchor_ok3 || op3.op == LVL_SWEEP_SIDE);
+      pool_en4 <= s3.valid && (track3.pool_read || track3.mark || s3.alloc_valid || delete_ok3 ||
           (op3.op inside {LVL_WRITE, LVL_DELETE} && (POOL_COUNT_W + 1)'(op3.level) <
           (POOL_COUNT_W + 1)'(LEVEL_COUNT)));
       push4 <= s3.valid && (delete_ok3 || (s3.alloc_valid && !create_ok3));
@@ -301,8 +337,14 @@ module ldw_level_decide
   end
 
   always_ff @(posedge clk) begin
-    hash_bank4 <= set_write_bank3;
-    hash_row4 <= set_row3;
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      hash_row4[b] <= set_row3;
+      if (op3.op == LVL_SWEEP_SET) begin
+        hash_row4[b] <= swept_rows3[b];
+      end else if (hash_uncorrectable[b]) begin
+        hash_row4[b] <= '0;
+      end
+    end
     word4 <= word_fault3 ? '0 : side_word3;
     pool_we4 <= op3.op inside {LVL_CREATE, LVL_DELETE, LVL_WRITE};
     pool_level4 <= track3.level;
@@ -310,13 +352,13 @@ module ldw_level_decide
     // A create that fails clears the record it was given, so that a read of
     // the returned index shows it free
     if (create_ok3) begin
-      pool_record4 <= created_record3;
+      pool_record4 <= record_row(created_record3);
     end else if (op3.op == LVL_WRITE) begin
-      pool_record4 <= record3;
+      pool_record4 <= record_row(record3);
     end else if (op3.op == LVL_DELETE && fault3) begin
       // A faulted delete keeps the level, now without orders, so that the
       // recovery pass counts none of the removed orders as lost
-      pool_record4 <= faulted_record3;
+      pool_record4 <= record_row(faulted_record3);
     end
     push_level4 <= track3.level;
   end

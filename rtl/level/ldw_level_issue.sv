@@ -5,7 +5,8 @@
 // and side, or same hash set), while a RAM port it needs is taken in one of
 // its slots, while its port has no response credit, or while a create would
 // find the pool empty but a freed record is on its way. Nothing issues while
-// the ECC event queues are close to full.
+// the ECC event queues are close to full or a damaged hash set waits to be
+// written back.
 module ldw_level_issue
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -33,6 +34,7 @@ module ldw_level_issue
     input  logic                                           refill_pending,
     input  logic       [POOL_COUNT_W-1:0]                  high_water,
     input  logic                                           ecc_hold,
+    input  logic                                           repair_hold,
     output logic                                           alloc_take,
     output stage_op_t                                      issue,
     output level_rec_t                                     issue_record
@@ -48,7 +50,7 @@ module ldw_level_issue
     slots = '0;
     case (op)
       LVL_LOOKUP: slots[1] = 1'b1;
-      LVL_CREATE: begin
+      LVL_CREATE, LVL_SWEEP_SET: begin
         slots[1] = 1'b1;
         slots[4] = 1'b1;
       end
@@ -68,7 +70,7 @@ module ldw_level_issue
     slots = '0;
     slots[1] = uses_side(op);
     case (op)
-      LVL_CREATE, LVL_SET_ANCHOR: slots[4] = 1'b1;
+      LVL_CREATE, LVL_SET_ANCHOR, LVL_SWEEP_SIDE: slots[4] = 1'b1;
       LVL_DELETE: slots[9] = 1'b1;
       default: ;
     endcase
@@ -97,6 +99,15 @@ module ldw_level_issue
     return slots;
   endfunction
 
+  // The record row is read or written at stage 4, and a mark writes at 6
+  function automatic reserve_t pool_slots(level_op_e op);
+    reserve_t slots;
+    slots = '0;
+    slots[4] = uses_pool(op);
+    slots[6] = op == LVL_HOLD;
+    return slots;
+  endfunction
+
   // Input FIFOs
   logic [PORT_COUNT-1:0] head_valid;
   level_in_t [PORT_COUNT-1:0] head_req;
@@ -106,6 +117,8 @@ module ldw_level_issue
 
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
     logic [1:0] unused_count;
+    set_index_t key_set0;
+    set_index_t key_set1;
     set_index_t set0;
     set_index_t set1;
     instr_t instrument;
@@ -142,9 +155,13 @@ module ldw_level_issue
         .instrument(instrument),
         .side      (side),
         .band_bit  (price[BAND_W-1:0]),
-        .set0      (set0),
-        .set1      (set1)
+        .set0      (key_set0),
+        .set1      (key_set1)
     );
+
+    // A set sweep names its set index in both banks
+    assign set0 = (head_req[p].op == LVL_SWEEP_SET) ? set_index_t'(head_req[p].value) : key_set0;
+    assign set1 = (head_req[p].op == LVL_SWEEP_SET) ? set_index_t'(head_req[p].value) : key_set1;
 
     assign head_op[p] = '{
             op: head_req[p].op,
@@ -163,6 +180,7 @@ module ldw_level_issue
   reserve_t hash_reserved;
   reserve_t side_reserved;
   reserve_t bitmap_reserved;
+  reserve_t pool_reserved;
 
   // Response credits
   logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] in_flight;
@@ -185,7 +203,7 @@ module ldw_level_issue
   always_comb begin
     for (int p = 0; p < PORT_COUNT; p++) begin
       logic blocked;
-      blocked = !head_valid[p] || ecc_hold;
+      blocked = !head_valid[p] || ecc_hold || repair_hold;
 
       // Older operations
       for (int k = 1; k < LAST_STAGE; k++) begin
@@ -203,7 +221,9 @@ module ldw_level_issue
           end
           if (uses_hash_key(
                   head_op[p].op
-              ) && flights[k].op inside {LVL_CREATE, LVL_DELETE} && k <= 3 &&
+              ) && writes_set(
+                  flights[k].op
+              ) && k <= 3 &&
                   (flights[k].set0 == head_op[p].set0 || flights[k].set1 == head_op[p].set1)) begin
             blocked = 1'b1;
           end
@@ -225,7 +245,9 @@ module ldw_level_issue
               head_op[p].op
           ) & side_reserved) != '0 || (bitmap_slots(
               head_op[p].op
-          ) & bitmap_reserved) != '0) begin
+          ) & bitmap_reserved) != '0 || (pool_slots(
+              head_op[p].op
+          ) & pool_reserved) != '0) begin
         blocked = 1'b1;
       end
 
@@ -318,25 +340,19 @@ module ldw_level_issue
   assign chosen_create = grant != '0 && chosen.op == LVL_CREATE;
   assign alloc_take = chosen_create && alloc_ready;
 
+  // A row above the high-water mark was never written
+  logic chosen_never_used;
+
+  assign chosen_never_used = chosen.op inside {LVL_READ, LVL_HOLD} &&
+      (LEVEL_W + 1)'(chosen.level) >= (LEVEL_W + 1)'(high_water);
+
   assign issue = '{
           valid: grant != '0,
           op: chosen,
           alloc_valid: alloc_take,
           alloc_level: alloc_level,
           pool_empty: chosen_create && !alloc_ready,
-          never_used:
-          chosen.op
-          ==
-          LVL_READ
-          && (
-          LEVEL_W + 1
-          )'(
-          chosen.level
-          ) >= (
-          LEVEL_W + 1
-          )'(
-          high_water
-          )
+          never_used: chosen_never_used
       };
 
   always_ff @(posedge clk) begin
@@ -344,6 +360,7 @@ module ldw_level_issue
       hash_reserved <= '0;
       side_reserved <= '0;
       bitmap_reserved <= '0;
+      pool_reserved <= '0;
       last_grant <= '0;
       hold_valid <= 1'b0;
       hold_port <= '0;
@@ -361,6 +378,7 @@ module ldw_level_issue
       hash_reserved   <= (hash_reserved | (issue.valid ? hash_slots(chosen.op) : '0)) >> 1;
       side_reserved   <= (side_reserved | (issue.valid ? side_slots(chosen.op) : '0)) >> 1;
       bitmap_reserved <= (bitmap_reserved | (issue.valid ? bitmap_slots(chosen.op) : '0)) >> 1;
+      pool_reserved   <= (pool_reserved | (issue.valid ? pool_slots(chosen.op) : '0)) >> 1;
       if (issue.valid) begin
         last_grant <= grant_port;
       end

@@ -50,6 +50,61 @@ package ldw_level_pkg;
     price_t   anchor;
   } side_row_t;
 
+  // Level record row, two codewords. The identity names the owner and keeps
+  // copies of the counts, so either codeword alone gives what a loss counts.
+  localparam int CODE_IDENTITY = 0;
+  localparam int CODE_BODY = 1;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     lost;
+    instr_t                   instrument;
+    side_e                    side;
+    price_t                   price;
+    logic [LEVEL_COUNT_W-1:0] order_count;
+    logic [CHAIN_COUNT_W-1:0] bucket_count;
+  } level_identity_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     lost;
+    bucket_t                  head;
+    bucket_t                  tail;
+    logic [SLOT_COUNT-1:0]    tail_free;
+    logic [CHAIN_COUNT_W-1:0] bucket_count;
+    logic [LEVEL_COUNT_W-1:0] order_count;
+    logic [LEVEL_TOTAL_W-1:0] total_quantity;
+  } level_body_t;
+
+  typedef struct packed {
+    level_body_t     body;
+    level_identity_t identity;
+  } level_row_t;
+
+  function automatic level_row_t record_row(level_rec_t record);
+    level_row_t row;
+    row.identity = '{
+        valid: record.valid,
+        lost: 1'b0,
+        instrument: record.instrument,
+        side: record.side,
+        price: record.price,
+        order_count: record.order_count,
+        bucket_count: record.bucket_count
+    };
+    row.body = '{
+        valid: record.valid,
+        lost: 1'b0,
+        head: record.head,
+        tail: record.tail,
+        tail_free: record.tail_free,
+        bucket_count: record.bucket_count,
+        order_count: record.order_count,
+        total_quantity: record.total_quantity
+    };
+    return row;
+  endfunction
+
   // Request as queued at a port. No operation uses both a price and a level,
   // so they share one field.
   typedef struct packed {
@@ -109,6 +164,7 @@ package ldw_level_pkg;
     level_t        level;
     side_row_t     row;
     logic          pool_read;
+    logic          mark;
     logic          search;
     logic          search_best;
     logic          search_up;
@@ -149,21 +205,36 @@ package ldw_level_pkg;
     level_rec_t    payload;
   } rsp_entry_t;
 
+  // Cleanup operations of the recovery sweep, which never leave the server.
+  // One clears the entries of masked instruments from a set index in both
+  // banks, the other writes a side row empty.
+  localparam level_op_e LVL_SWEEP_SET = level_op_e'(4'd14);
+  localparam level_op_e LVL_SWEEP_SIDE = level_op_e'(4'd15);
+
   // Operation classes
   function automatic logic uses_side(level_op_e op);
-    return !(op inside {LVL_READ, LVL_WRITE});
+    return !(op inside {LVL_READ, LVL_WRITE, LVL_HOLD, LVL_SWEEP_SET});
   endfunction
 
   function automatic logic writes_side(level_op_e op);
-    return op inside {LVL_CREATE, LVL_DELETE, LVL_SET_ANCHOR};
+    return op inside {LVL_CREATE, LVL_DELETE, LVL_SET_ANCHOR, LVL_SWEEP_SIDE};
   endfunction
 
   function automatic logic uses_hash_key(level_op_e op);
-    return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE};
+    return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_SWEEP_SET};
+  endfunction
+
+  // Operations that write the hash sets they read at stage 1, at stage 4
+  function automatic logic writes_set(level_op_e op);
+    return op inside {LVL_CREATE, LVL_DELETE, LVL_SWEEP_SET};
   endfunction
 
   function automatic logic names_level(level_op_e op);
-    return op inside {LVL_DELETE, LVL_READ, LVL_WRITE};
+    return op inside {LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD};
+  endfunction
+
+  function automatic logic uses_pool(level_op_e op);
+    return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD};
   endfunction
 
   function automatic level_in_t queue_request(level_req_t req);
@@ -184,7 +255,7 @@ package ldw_level_pkg;
   // Last stage at which a side or bitmap write of this operation happens
   function automatic int side_write_stage(level_op_e op);
     case (op)
-      LVL_CREATE, LVL_SET_ANCHOR: return 4;
+      LVL_CREATE, LVL_SET_ANCHOR, LVL_SWEEP_SIDE: return 4;
       LVL_DELETE: return 9;
       default: return 0;
     endcase

@@ -72,6 +72,7 @@ module ldw_top
   ldw_level_if level_upd ();
   ldw_level_if level_walk ();
   ldw_level_if level_prg ();
+  ldw_sweep_if level_sweep ();
   ldw_bucket_if bucket_upd ();
   ldw_bucket_if bucket_prg ();
   ldw_bucket_walk_if bucket_walk0 ();
@@ -94,6 +95,8 @@ module ldw_top
   filter_t                                 filters            [FILTER_COUNT];
   logic                                    oid_clear_done;
   logic                                    level_clear_done;
+  logic                                    level_loss_valid;
+  loss_t                                   level_loss;
   logic                                    bucket_clear_done;
   logic                                    clear_done;
   logic                                    oid_lost;
@@ -324,14 +327,23 @@ module ldw_top
       .LEVEL_COUNT(LEVEL_COUNT),
       .LEVEL_SETS (LEVEL_SETS)
   ) u_level (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .upd       (level_upd),
-      .walk      (level_walk),
-      .prg       (level_prg),
-      .clear_done(level_clear_done),
-      .ecc       (level_ecc)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .upd             (level_upd),
+      .walk            (level_walk),
+      .prg             (level_prg),
+      .clear_done      (level_clear_done),
+      .ecc             (level_ecc),
+      .sweep           (level_sweep),
+      .level_loss_valid(level_loss_valid),
+      .level_loss      (level_loss)
   );
+
+  // Stand-ins until cfg takes the level losses and purge drives the sweep
+  logic unused_level_loss;
+  assign unused_level_loss  = ^{level_loss_valid, level_loss, level_sweep.done};
+  assign level_sweep.active = 1'b0;
+  assign level_sweep.mask   = '0;
 
   ldw_bucket #(
       .BUCKET_COUNT(BUCKET_COUNT)

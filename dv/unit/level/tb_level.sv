@@ -25,6 +25,7 @@ module tb_level;
   ldw_level_if walk ();
   ldw_level_if prg ();
   ldw_ecc_if ecc ();
+  ldw_sweep_if sweep ();
 
   assign upd.req_valid = bus.req_valid[0];
   assign upd.req = bus.req[0];
@@ -47,19 +48,31 @@ module tb_level;
   assign bus.ecc_valid = ecc.valid;
   assign bus.ecc = ecc.ecc;
 
+  // Losses reported, checked by the tests that cause them
+  logic  level_loss_valid;
+  loss_t level_loss;
+  loss_t losses_seen      [$];
+
   ldw_level #(
       .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(LEVEL_COUNT),
       .LEVEL_SETS (LEVEL_SETS)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (bus.rst_n),
-      .upd       (upd.server),
-      .walk      (walk.server),
-      .prg       (prg.server),
-      .clear_done(bus.clear_done),
-      .ecc       (ecc.source)
+      .clk             (clk),
+      .rst_n           (bus.rst_n),
+      .upd             (upd.server),
+      .walk            (walk.server),
+      .prg             (prg.server),
+      .clear_done      (bus.clear_done),
+      .ecc             (ecc.source),
+      .sweep           (sweep.server),
+      .level_loss_valid(level_loss_valid),
+      .level_loss      (level_loss)
   );
+
+  always @(negedge clk) begin
+    if (bus.rst_n && level_loss_valid) losses_seen.push_back(level_loss);
+  end
 
   // Clock, cycle count and watchdog
   initial clk = 1'b0;
@@ -84,6 +97,8 @@ module tb_level;
   task automatic reset_dut(int cycles);
     @(negedge clk);
     bus.rst_n = 1'b0;
+    sweep.active = 1'b0;
+    sweep.mask = '0;
     bus.req_valid = '0;
     bus.rsp_ready = '0;
     if (env != null) env.reset();
@@ -633,7 +648,8 @@ module tb_level;
         if (bank == 0) u_dut.g_bank[0].u_hash.flip_bit(address, bit_index);
         else u_dut.g_bank[1].u_hash.flip_bit(address, bit_index);
       end
-      4: u_dut.u_records.flip_bit(address, bit_index);
+      4: u_dut.u_records.flip_body_bit(address, bit_index);
+      13: u_dut.u_records.flip_identity_bit(address, bit_index);
       5: u_dut.u_bitmap.flip_bit(address, bit_index);
       default: u_dut.u_side.flip_bit(address, bit_index);
     endcase
@@ -664,16 +680,6 @@ module tb_level;
     side_row = instrument * 2 + 1;
     word_row = side_row * 32 + 500 / 64;
     lookup = level_env::make_req(LVL_LOOKUP, 3, SIDE_SELL, 500);
-
-    // Hash set
-    flip(3, bank, set_index, 17);
-    run_op(0, lookup, rsp);
-    expect_event("hash single", 0, 3, (bank << SET_W) | set_index, instrument);
-    flip(3, bank, set_index, 40);
-    expect_fault(lookup);
-    expect_event("hash double", 1, 3, (bank << SET_W) | set_index, instrument);
-    flip(3, bank, set_index, 17);
-    flip(3, bank, set_index, 40);
 
     // Side row
     flip(11, 0, side_row, 70);
@@ -706,6 +712,15 @@ module tb_level;
     expect_event("record double", 1, 4, int'(record_level), instrument);
     flip(4, 0, int'(record_level), 100);
     flip(4, 0, int'(record_level), 3);
+
+    // Hash set, last because the lookup writes it back empty and the level
+    // at 500 loses its way
+    flip(3, bank, set_index, 17);
+    run_op(0, lookup, rsp);
+    expect_event("hash single", 0, 3, (bank << SET_W) | set_index, instrument);
+    flip(3, bank, set_index, 40);
+    expect_fault(lookup);
+    expect_event("hash double", 1, 3, (bank << SET_W) | set_index, instrument);
 
     // Everything still works
     simple_op(LVL_BEST, instrument, SIDE_SELL, 0, rsp);
@@ -791,8 +806,8 @@ module tb_level;
     price_t near_price;
     price_t far_price;
 
-    // Hash bank of the best level. Its set is written back empty, so the
-    // level's way is gone, and the second delete finds no hash entry.
+    // Hash bank of the best level. The delete is carried out and the set is
+    // written back empty.
     domain = level_model::domain_of(5, SIDE_SELL);
     near_price = apart_price(5, SIDE_SELL, 300, 300, 4);
     far_price = apart_price(5, SIDE_SELL, 300, near_price, 14);
@@ -810,23 +825,16 @@ module tb_level;
 
     flip(3, bank, set_index, 17);
     flip(3, bank, set_index, 40);
-    expect_fault(live_delete(first));
+    run_op(0, live_delete(first), rsp);
     expect_event("delete, hash bank", 1, 3, (bank << SET_W) | set_index, 5);
-    expect_free("faulted delete, hash bank", free_before);
+    expect_free("delete carried out, hash bank", free_before + 1);
     run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(first)), rsp);
     simple_op(LVL_BEST, 5, SIDE_SELL, 0, rsp);
+    expect_price("best after the delete with a lost set", rsp, near_price);
     simple_op(LVL_RANGE, 5, SIDE_SELL, 0, rsp);
-    own_check(level_env::make_req(LVL_LOOKUP, 5, SIDE_SELL, 300), "lookup of the lost way",
-              LVL_NOT_FOUND, rsp);
+    simple_op(LVL_LOOKUP, 5, SIDE_SELL, 300, rsp);
     simple_op(LVL_LOOKUP, 5, SIDE_SELL, near_price, rsp);
     expect_no_event("hash bank written back");
-
-    run_op(0, live_delete(first), rsp);
-    expect_free("second delete, lost way", free_before + 1);
-    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(first)), rsp);
-    simple_op(LVL_BEST, 5, SIDE_SELL, 0, rsp);
-    expect_price("best after the lost way's delete", rsp, near_price);
-    simple_op(LVL_RANGE, 5, SIDE_SELL, 0, rsp);
 
     // Side row. The side goes back empty with anchor 0, and its levels are
     // then deleted one by one.
@@ -972,6 +980,574 @@ module tb_level;
       simple_op(LVL_BEST, 4, SIDE_SELL, 0, rsp);
       expect_no_event("second level at the price");
     end
+  endtask
+
+  // Hash sets shared by two instruments. Every operation that reads a set
+  // that does not decode writes it back empty: a lookup, a create, a delete
+  // and the lookup of a search. The delete is still carried out.
+  price_t shared_prices[$];
+  instr_t shared_instruments[$];
+
+  task automatic shared_create(int instrument, price_t price);
+    level_t level;
+    create(instrument, SIDE_SELL, price, level);
+    shared_instruments.push_back(instr_t'(instrument));
+    shared_prices.push_back(price);
+  endtask
+
+  // Level A of instrument 1 and level B of instrument 2 in one set of bank 0.
+  // Levels of instrument 3 fill bank 1 until B's key also goes to bank 0.
+  task automatic shared_set(output int level_a, output int level_b, output price_t price_b,
+                            output int set_index);
+    int bank;
+    bit found;
+    shared_create(1, 100);
+    level_a = env.model.level_of(level_model::domain_of(1, SIDE_SELL), 100);
+    if (env.model.bank_of(level_a) != 0) $fatal(1, "FAIL %s: level A not in bank 0", test_name);
+    set_index = env.model.hash(0, 1, SIDE_SELL, 100);
+    found = 1'b0;
+    price_b = '0;
+    for (int f = 0; f < 40 && !found; f++) begin
+      for (int p = 0; p < 2048 && !found; p++) begin
+        if (env.model.hash(
+                0, 2, SIDE_SELL, p
+            ) == set_index && env.model.create_fits(
+                2, SIDE_SELL, p, bank
+            ) && bank == 0) begin
+          found   = 1'b1;
+          price_b = price_t'(p);
+        end
+      end
+      if (!found) shared_create(3, price_t'(f * 37 + 5));
+    end
+    if (!found) $fatal(1, "FAIL %s: no key of instrument 2 shares the set", test_name);
+    shared_create(2, price_b);
+    level_b = env.model.level_of(level_model::domain_of(2, SIDE_SELL), int'(price_b));
+    if (env.model.bank_of(level_b) != 0) $fatal(1, "FAIL %s: level B not in bank 0", test_name);
+    repeat (20) @(negedge clk);
+    env.ecc_events.delete();
+  endtask
+
+  task automatic shared_cleanup();
+    while (shared_prices.size() != 0) begin
+      instr_t instrument;
+      price_t price;
+      instrument = shared_instruments.pop_front();
+      price = shared_prices.pop_front();
+      if (env.model.is_occupied(level_model::domain_of(instrument, SIDE_SELL), int'(price[10:0])))
+        delete_level(instrument, SIDE_SELL, price);
+    end
+    expect_free("every level deleted", LEVEL_COUNT);
+    expect_no_event("every level deleted");
+  endtask
+
+  task automatic damage_set(int set_index);
+    flip(3, 0, set_index, 17);
+    flip(3, 0, set_index, 40);
+  endtask
+
+  // Both entries are gone and the set decodes
+  task automatic expect_set_empty(string what, price_t price_b);
+    level_rsp_t rsp;
+    own_check(level_env::make_req(LVL_LOOKUP, 1, SIDE_SELL, 100), {what, ", level A"},
+              LVL_NOT_FOUND, rsp);
+    own_check(level_env::make_req(LVL_LOOKUP, 2, SIDE_SELL, price_b), {what, ", level B"},
+              LVL_NOT_FOUND, rsp);
+    expect_no_event({what, ", set written back"});
+  endtask
+
+  task automatic test_hash_set();
+    level_rsp_t rsp;
+    int level_a;
+    int level_b;
+    int set_index;
+    price_t price_b;
+    price_t price_c;
+
+    // Lookup
+    shared_set(level_a, level_b, price_b, set_index);
+    damage_set(set_index);
+    expect_fault(level_env::make_req(LVL_LOOKUP, 1, SIDE_SELL, 100));
+    expect_event("lookup", 1, 3, set_index, 1);
+    expect_set_empty("after the lookup", price_b);
+    shared_cleanup();
+
+    // Create of a third instrument's key in the same set
+    shared_set(level_a, level_b, price_b, set_index);
+    price_c = '0;
+    for (int p = 2047; p >= 0; p--) begin
+      if (env.model.hash(0, 4, SIDE_SELL, p) == set_index) price_c = price_t'(p);
+    end
+    damage_set(set_index);
+    expect_fault(create_req(4, SIDE_SELL, price_c));
+    expect_event("create", 1, 3, set_index, 4);
+    expect_free("faulted create", LEVEL_COUNT - shared_prices.size());
+    expect_set_empty("after the create", price_b);
+    own_check(level_env::make_req(LVL_LOOKUP, 4, SIDE_SELL, price_c),
+              "lookup of the faulted create", LVL_NOT_FOUND, rsp);
+    shared_cleanup();
+
+    // Delete, carried out
+    shared_set(level_a, level_b, price_b, set_index);
+    damage_set(set_index);
+    run_op(0, live_delete(level_a), rsp);
+    expect_event("delete", 1, 3, set_index, 1);
+    expect_free("delete carried out", LEVEL_COUNT - shared_prices.size() + 1);
+    run_op(0, level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(level_a)), rsp);
+    simple_op(LVL_BEST, 1, SIDE_SELL, 0, rsp);
+    own_check(level_env::make_req(LVL_LOOKUP, 2, SIDE_SELL, price_b), "after the delete, level B",
+              LVL_NOT_FOUND, rsp);
+    expect_no_event("after the delete, set written back");
+    shared_cleanup();
+
+    // Lookup of a search, which has no write slot of its own
+    shared_set(level_a, level_b, price_b, set_index);
+    damage_set(set_index);
+    expect_fault(level_env::make_req(LVL_NEXT, 1, SIDE_SELL, 50));
+    expect_event("search lookup", 1, 3, set_index, 1);
+    expect_set_empty("after the search", price_b);
+    shared_cleanup();
+  endtask
+
+  // Level record rows. A reader that cannot decode the identity answers a
+  // fault with no record and writes nothing. A damaged body still gives the
+  // identity and the counts kept with it. Only a mark writes the record lost,
+  // reports its loss once, and after it every read answers a fault with no
+  // new event.
+  task automatic expect_event_owner(string what, bit uncorrectable, int ram_id, int address,
+                                    bit instrument_valid, int instrument);
+    repeat (8) @(negedge clk);
+    if (env.ecc_events.size() != 1) begin
+      env.model.error($sformatf("%s: %0d ECC events", what, env.ecc_events.size()));
+    end else begin
+      ecc_event_t event_seen;
+      event_seen = env.ecc_events.pop_front();
+      if (event_seen.uncorrectable != uncorrectable || int'(event_seen.ram_id) != ram_id ||
+          int'(event_seen.address) != address || event_seen.instrument_valid != instrument_valid ||
+          (instrument_valid && int'(event_seen.instrument) != instrument)) begin
+        env.model.error($sformatf("%s: event %p", what, event_seen));
+      end
+    end
+    env.ecc_events.delete();
+  endtask
+
+  task automatic expect_loss(string what, int orders, int buckets);
+    repeat (8) @(negedge clk);
+    if (losses_seen.size() != 1) begin
+      env.model.error($sformatf("%s: %0d losses reported", what, losses_seen.size()));
+    end else if (!losses_seen[0].level || int'(losses_seen[0].orders) != orders ||
+                 int'(losses_seen[0].buckets) != buckets) begin
+      env.model.error(
+          $sformatf(
+          "%s: loss %p, expected %0d orders %0d buckets", what, losses_seen[0], orders, buckets));
+    end
+    losses_seen.delete();
+  endtask
+
+  task automatic expect_no_loss(string what);
+    repeat (8) @(negedge clk);
+    if (losses_seen.size() != 0) begin
+      env.model.error($sformatf("%s: %0d losses reported", what, losses_seen.size()));
+    end
+    losses_seen.delete();
+  endtask
+
+  task automatic read_record(int level, string what, level_status_e want, output level_rsp_t rsp);
+    own_check(level_env::make_req(LVL_READ, '0, SIDE_BUY, '0, level_t'(level)), what, want, rsp);
+  endtask
+
+  task automatic expect_record(string what, level_rec_t got, level_rec_t want);
+    if (got != want) env.model.error($sformatf("%s: record %p, expected %p", what, got, want));
+  endtask
+
+  task automatic mark_lost(int level, string what);
+    level_req_t req;
+    level_rsp_t rsp;
+    req = level_env::make_req(LVL_HOLD, '0, SIDE_BUY, '0, level_t'(level));
+    req.record.valid = 1'b0;
+    own_check(req, what, LVL_OK, rsp);
+  endtask
+
+  task automatic expect_row_kept(string what, int level, logic [511:0] row_before);
+    if (512'(u_dut.u_records.backdoor_read_row(level)) != row_before) begin
+      env.model.error($sformatf("%s: row %0d was written", what, level));
+    end
+  endtask
+
+  task automatic test_records();
+    level_rsp_t rsp;
+    level_t level;
+    level_rec_t live;
+    level_rec_t want;
+    logic [511:0] row;
+    int first;
+    int second;
+    int third;
+    int free;
+    int domain;
+
+    domain = level_model::domain_of(3, SIDE_SELL);
+    create(3, SIDE_SELL, 500, level);
+    create(3, SIDE_SELL, 600, level);
+    create(3, SIDE_SELL, 700, level);
+    create(3, SIDE_SELL, 800, level);
+    first  = env.model.level_of(domain, 500);
+    second = env.model.level_of(domain, 600);
+    third  = env.model.level_of(domain, 700);
+    free   = env.model.level_of(domain, 800);
+    delete_level(3, SIDE_SELL, 800);
+    repeat (20) @(negedge clk);
+    env.ecc_events.delete();
+    losses_seen.delete();
+
+    // Single flips are corrected, and a corrected identity still names the owner
+    flip(13, 0, first, 20);
+    read_record(first, "identity single", LVL_OK, rsp);
+    expect_record("identity single", rsp.record, env.model.pool[first]);
+    expect_event_owner("identity single", 0, 13, first, 1, 3);
+    flip(13, 0, first, 20);
+    flip(4, 0, first, 30);
+    read_record(first, "body single", LVL_OK, rsp);
+    expect_record("body single", rsp.record, env.model.pool[first]);
+    expect_event_owner("body single", 0, 4, first, 1, 3);
+    flip(4, 0, first, 30);
+
+    // Live record, identity lost: no record, no owner, nothing written
+    live = env.model.pool[first];
+    flip(13, 0, first, 20);
+    flip(13, 0, first, 50);
+    row = 512'(u_dut.u_records.backdoor_read_row(first));
+    read_record(first, "identity double", LVL_FAULT, rsp);
+    expect_record("identity double", rsp.record, '0);
+    expect_event_owner("identity double", 1, 13, first, 0, 0);
+    own_check(level_env::make_req(LVL_LOOKUP, 3, SIDE_SELL, 500), "lookup, identity double",
+              LVL_FAULT, rsp);
+    expect_event_owner("lookup, identity double", 1, 13, first, 0, 0);
+    expect_row_kept("identity double", first, row);
+    expect_no_loss("identity double before the mark");
+
+    // The mark counts the body's orders and buckets once
+    mark_lost(first, "mark, identity lost");
+    expect_loss("mark, identity lost", int'(live.order_count), int'(live.bucket_count));
+    expect_no_event("mark, identity lost");
+    read_record(first, "read of a record marked lost", LVL_FAULT, rsp);
+    expect_record("read of a record marked lost", rsp.record, '0);
+    own_check(level_env::make_req(LVL_LOOKUP, 3, SIDE_SELL, 500), "lookup of a record marked lost",
+              LVL_FAULT, rsp);
+    expect_no_event("reads of a record marked lost");
+    mark_lost(first, "second mark");
+    expect_no_loss("second mark");
+    expect_no_event("second mark");
+
+    // Live record, body lost: the identity and its count copies come back
+    live = env.model.pool[second];
+    flip(4, 0, second, 3);
+    flip(4, 0, second, 100);
+    row = 512'(u_dut.u_records.backdoor_read_row(second));
+    read_record(second, "body double", LVL_FAULT, rsp);
+    want = '0;
+    want.valid = 1'b1;
+    want.instrument = live.instrument;
+    want.side = live.side;
+    want.price = live.price;
+    want.order_count = live.order_count;
+    want.bucket_count = live.bucket_count;
+    expect_record("body double", rsp.record, want);
+    expect_event_owner("body double", 1, 4, second, 1, 3);
+    expect_row_kept("body double", second, row);
+    mark_lost(second, "mark, body lost");
+    expect_loss("mark, body lost", int'(live.order_count), int'(live.bucket_count));
+    read_record(second, "read after the mark, body lost", LVL_FAULT, rsp);
+    expect_record("read after the mark, body lost", rsp.record, '0);
+    expect_no_event("mark, body lost");
+
+    // Both codewords lost: the mark counts the record alone
+    flip(13, 0, third, 1);
+    flip(13, 0, third, 60);
+    flip(4, 0, third, 7);
+    flip(4, 0, third, 90);
+    read_record(third, "both lost", LVL_FAULT, rsp);
+    expect_record("both lost", rsp.record, '0);
+    repeat (8) @(negedge clk);
+    if (env.ecc_events.size() != 2) begin
+      env.model.error($sformatf("both lost: %0d ECC events", env.ecc_events.size()));
+    end
+    env.ecc_events.delete();
+    mark_lost(third, "mark, both lost");
+    expect_loss("mark, both lost", 0, 0);
+    read_record(third, "read after the mark, both lost", LVL_FAULT, rsp);
+    expect_no_event("mark, both lost");
+
+    // Free record: a lost identity still answers a fault, a lost body names
+    // no owner, and nothing is written
+    flip(13, 0, free, 20);
+    flip(13, 0, free, 50);
+    row = 512'(u_dut.u_records.backdoor_read_row(free));
+    read_record(free, "free record, identity double", LVL_FAULT, rsp);
+    expect_record("free record, identity double", rsp.record, '0);
+    expect_event_owner("free record, identity double", 1, 13, free, 0, 0);
+    expect_row_kept("free record, identity double", free, row);
+    flip(13, 0, free, 20);
+    flip(13, 0, free, 50);
+    flip(4, 0, free, 3);
+    flip(4, 0, free, 100);
+    row = 512'(u_dut.u_records.backdoor_read_row(free));
+    read_record(free, "free record, body double", LVL_FAULT, rsp);
+    expect_record("free record, body double", rsp.record, '0);
+    expect_event_owner("free record, body double", 1, 4, free, 0, 0);
+    expect_row_kept("free record, body double", free, row);
+    mark_lost(free, "mark of a free record");
+    read_record(free, "free record restored", LVL_OK, rsp);
+    expect_record("free record restored", rsp.record, '0);
+    expect_no_event("free record restored");
+    expect_no_loss("free record");
+  endtask
+
+  // Free stack entry that does not decode: its record is lost, reported once
+  // with no orders or buckets, and the pool is one record short
+  task automatic fill_pool();
+    int tries;
+    tries = 0;
+    while (env.model.live_count < LEVEL_COUNT && tries < 100000) begin
+      int instrument;
+      side_e side;
+      int band_bit;
+      int bank;
+      instrument = $urandom_range(INSTR_COUNT - 1);
+      side = side_e'($urandom_range(1));
+      band_bit = $urandom_range(2047);
+      tries++;
+      if (!env.model.is_occupied(
+              level_model::domain_of(instr_t'(instrument), side), band_bit
+          ) && env.model.create_fits(
+              instr_t'(instrument), side, band_bit, bank
+          )) begin
+        level_rsp_t rsp;
+        run_op(0, create_req(instrument, side, price_t'(band_bit)), rsp);
+      end
+    end
+    if (env.model.live_count != LEVEL_COUNT) begin
+      env.model.error($sformatf("pool holds %0d levels", env.model.live_count));
+    end
+  endtask
+
+  task automatic test_free_stack();
+    int levels[$];
+    fill_pool();
+    foreach (env.model.live_domain[l]) levels.push_back(l);
+    for (int i = 0; i < 10; i++) begin
+      level_rsp_t rsp;
+      run_op(0, live_delete(levels[i]), rsp);
+    end
+    repeat (20) @(negedge clk);
+    if (int'(u_dut.u_pool.stack_count) != 6) begin
+      env.model.error($sformatf("%0d entries on the free stack", u_dut.u_pool.stack_count));
+    end
+    env.ecc_events.delete();
+    losses_seen.delete();
+    u_dut.u_pool.u_stack.flip_bit(0, 2);
+    u_dut.u_pool.u_stack.flip_bit(0, 5);
+    env.model.lost_records = 1;
+    for (int i = 0; i < 10; i++) begin
+      int instrument;
+      side_e side;
+      int band_bit;
+      int bank;
+      level_rsp_t rsp;
+      do begin
+        instrument = $urandom_range(INSTR_COUNT - 1);
+        side = side_e'($urandom_range(1));
+        band_bit = $urandom_range(2047);
+      end while (env.model.is_occupied(
+          level_model::domain_of(instr_t'(instrument), side), band_bit
+      ) || !env.model.create_fits(
+          instr_t'(instrument), side, band_bit, bank
+      ));
+      run_op(0, create_req(instrument, side, price_t'(band_bit)), rsp);
+    end
+    expect_event_owner("free stack entry", 1, 6, 0, 0, 0);
+    expect_loss("free stack entry", 0, 0);
+    expect_free("pool after the lost entry", 0);
+  endtask
+
+  // Recovery sweep over instruments 1 and 5. Every hash entry of a masked
+  // instrument goes, and every side row of one is written empty with its
+  // anchor kept when it decoded. Instrument 2 trades on one port and
+  // instrument 6 on another while the sweep runs, and a damaged set and a
+  // damaged side row are written back on the way.
+  function automatic bit swept(int instrument);
+    return instrument == 1 || instrument == 5;
+  endfunction
+
+  function automatic bit hash_entry_masked(int bank, int set_index);
+    ldw_level_pkg::hash_set_t row;
+    if (bank == 0) row = u_dut.g_bank[0].u_hash.backdoor_read_codeword(set_index);
+    else row = u_dut.g_bank[1].u_hash.backdoor_read_codeword(set_index);
+    for (int w = 0; w < 8; w++) begin
+      if (row[w].valid && swept(int'(row[w].tag.instrument))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_sweep();
+    level_rsp_t rsp;
+    level_t level;
+    int masked_levels[$];
+    int damaged_bank;
+    int damaged_set;
+    int damaged_row;
+    int instruments[4] = '{1, 2, 5, 6};
+    longint start;
+    longint sweep_cycles;
+
+    simple_op(LVL_SET_ANCHOR, 1, SIDE_SELL, 1000, rsp);
+    simple_op(LVL_SET_ANCHOR, 5, SIDE_BUY, 2000, rsp);
+    foreach (instruments[i]) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int n = 0; n < 6; n++) begin
+          int band_bit;
+          int bank;
+          band_bit = 100 + 150 * n + 7 * instruments[i];
+          if (env.model.create_fits(instr_t'(instruments[i]), side_e'(s), band_bit, bank)) begin
+            create(instruments[i], side_e'(s), price_t'(band_bit), level);
+          end
+        end
+      end
+    end
+
+    // A set that holds masked entries alone, damaged
+    damaged_set = -1;
+    foreach (env.model.live_domain[l]) begin
+      if (damaged_set < 0 && swept(env.model.live_domain[l] / 2)) begin
+        int bank;
+        int set_index;
+        bit alone;
+        bank = env.model.bank_of(l);
+        set_index = env.model.hash(
+            bank,
+            instr_t'(env.model.live_domain[l] / 2),
+            side_e'(env.model.live_domain[l] % 2),
+            env.model.live_bit[l]
+        );
+        alone = 1'b1;
+        foreach (env.model.live_domain[m]) begin
+          if (!swept(
+                  env.model.live_domain[m] / 2
+              ) && env.model.bank_of(
+                  m
+              ) == bank && env.model.hash(
+                  bank,
+                  instr_t'(env.model.live_domain[m] / 2),
+                  side_e'(env.model.live_domain[m] % 2),
+                  env.model.live_bit[m]
+              ) == set_index)
+            alone = 1'b0;
+        end
+        if (alone) begin
+          damaged_bank = bank;
+          damaged_set  = set_index;
+        end
+      end
+    end
+    if (damaged_set < 0) $fatal(1, "FAIL %s: no set of masked entries alone", test_name);
+    damaged_row = level_model::domain_of(5, SIDE_BUY);
+    repeat (20) @(negedge clk);
+    env.ecc_events.delete();
+    flip(3, damaged_bank, damaged_set, 17);
+    flip(3, damaged_bank, damaged_set, 40);
+    flip(11, 0, damaged_row, 70);
+    flip(11, 0, damaged_row, 5);
+
+    // Sweep with trading on two other instruments
+    @(negedge clk);
+    sweep.mask = '0;
+    sweep.mask[1] = 1'b1;
+    sweep.mask[5] = 1'b1;
+    sweep.active = 1'b1;
+    start = cycle;
+    for (int n = 0; n < 30; n++) begin
+      int band_bit;
+      int bank;
+      band_bit = 1500 + 11 * n;
+      if (env.model.hash(
+              damaged_bank, 2, SIDE_SELL, band_bit
+          ) != damaged_set && env.model.create_fits(
+              2, SIDE_SELL, band_bit, bank
+          ))
+        env.clients[0].send(create_req(2, SIDE_SELL, price_t'(band_bit)));
+      env.clients[0].send(level_env::make_req(LVL_BEST, 2, SIDE_SELL));
+      env.clients[1].send(level_env::make_req(LVL_NEXT, 6, SIDE_BUY, 2047));
+      env.clients[1].send(level_env::make_req(LVL_RANGE, 6, SIDE_SELL));
+    end
+    while (!sweep.done) @(negedge clk);
+    sweep_cycles = cycle - start;
+    sweep.active = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    if (sweep.done) env.model.error("done still high after active fell");
+    wait_idle();
+    $display("%s: sweep of %0d sets and 2 masked instruments took %0d cycles", test_name,
+             LEVEL_SETS, sweep_cycles);
+
+    // Events of the two damaged words, nothing else
+    repeat (8) @(negedge clk);
+    if (env.ecc_events.size() != 2) begin
+      env.model.error($sformatf("sweep: %0d ECC events", env.ecc_events.size()));
+    end
+    foreach (env.ecc_events[i]) begin
+      ecc_event_t event_seen;
+      event_seen = env.ecc_events[i];
+      if (!event_seen.uncorrectable ||
+          !(event_seen.ram_id == RAM_LEVEL_HASH && !event_seen.instrument_valid &&
+            int'(event_seen.address) == ((damaged_bank << SET_W) | damaged_set) ||
+            event_seen.ram_id == RAM_LEVEL_SIDE && event_seen.instrument_valid &&
+            event_seen.instrument == 5 && int'(event_seen.address) == damaged_row)) begin
+        env.model.error($sformatf("sweep: event %p", event_seen));
+      end
+    end
+    env.ecc_events.delete();
+
+    // No hash entry of a masked instrument is left
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < LEVEL_SETS; i++) begin
+        if (hash_entry_masked(b, i)) begin
+          env.model.error($sformatf("sweep: bank %0d set %0d holds a masked entry", b, i));
+        end
+      end
+    end
+
+    // The masked levels leave the model. Their records stay allocated, as
+    // the recovery pass frees them before a real sweep.
+    foreach (env.model.live_domain[l]) begin
+      if (swept(env.model.live_domain[l] / 2)) masked_levels.push_back(l);
+    end
+    foreach (masked_levels[i]) begin
+      env.model.remove(masked_levels[i]);
+      env.model.lost_records++;
+    end
+
+    // Masked sides are empty with their anchors, others trade on
+    foreach (instruments[i]) begin
+      for (int s = 0; s < 2; s++) begin
+        simple_op(LVL_BEST, instruments[i], side_e'(s), 0, rsp);
+        simple_op(LVL_RANGE, instruments[i], side_e'(s), 0, rsp);
+      end
+    end
+    simple_op(LVL_LOOKUP, 1, SIDE_SELL, 100 + 7, rsp);
+    simple_op(LVL_LOOKUP, 2, SIDE_SELL, 100 + 14, rsp);
+    own_check(level_env::make_req(LVL_BEST, 5, SIDE_BUY), "anchor of a damaged side row",
+              LVL_NOT_FOUND, rsp);
+    if (rsp.anchor != 0) env.model.error($sformatf("damaged side row kept anchor %0d", rsp.anchor));
+    own_check(level_env::make_req(LVL_BEST, 1, SIDE_SELL), "anchor of a swept side row",
+              LVL_NOT_FOUND, rsp);
+    if (rsp.anchor != 1000) env.model.error($sformatf("swept side row anchor %0d", rsp.anchor));
+    env.model.anchor[damaged_row] = '0;
+    create(1, SIDE_SELL, 1005, level);
+    create(5, SIDE_BUY, 30, level);
+    simple_op(LVL_BEST, 1, SIDE_SELL, 0, rsp);
+    expect_price("best after the sweep", rsp, 1005);
+    simple_op(LVL_NEXT, 5, SIDE_BUY, 2047, rsp);
+    expect_no_event("after the sweep");
   endtask
 
   // ECC burst: bit 0 flipped in every word of every level RAM under full-rate
@@ -1253,6 +1829,10 @@ module tb_level;
       "reset": test_reset();
       "next_delete": test_next_delete(1500);
       "delete_fault": test_delete_fault();
+      "hash_set": test_hash_set();
+      "records": test_records();
+      "free_stack": test_free_stack();
+      "sweep": test_sweep();
       "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
