@@ -69,6 +69,7 @@ rtl/purge/ldw_purge_bucket_req.sv
 rtl/purge/ldw_purge_writeback.sv
 rtl/purge/ldw_purge_level.sv
 rtl/purge/ldw_purge_holes.sv
+rtl/purge/ldw_purge_cleanup.sv
 rtl/purge/ldw_purge.sv
 rtl/bucket/ldw_bucket_arbiter.sv
 rtl/bucket/ldw_bucket_freelist.sv

@@ -1,7 +1,8 @@
 // Mass-cancel purge. We keep the open filters, scan the level pool while a
 // filter is joined or while buckets run low and some instrument has new holes,
 // and remove covered orders one level at a time under the instrument's
-// hazard. MASS_DONE follows a filter's full turn of the scan.
+// hazard. MASS_DONE follows a filter's full turn of the scan, and for a
+// recovery filter the order-ID and level sweeps of its mask as well.
 module ldw_purge
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -29,6 +30,11 @@ module ldw_purge
     ldw_rec_if.producer   rec,
     ldw_dlt_if.producer   dlt,
 
+    input  logic               [INSTR_COUNT-1:0] fault_halt_mask,
+    output logic                                 recovery_open,
+           ldw_sweep_if.client                   oid_sweep,
+           ldw_sweep_if.client                   level_sweep,
+
     input logic   [SEEN_LANES-1:0] seen_valid,
     input gen_t   [SEEN_LANES-1:0] seen_generation,
     input logic   [    BUCKET_W:0] free_count,
@@ -50,44 +56,49 @@ module ldw_purge
 
   localparam int HOLE_PORTS = 2 + WALK_COUNT;
 
-  filter_mask_t                   joined;
-  filter_mask_t                   retire;
-  filter_mask_t                   finished;
-  filter_age_t                    older;
-  level_t                         scan_position;
-  logic                           level_done;
-  level_t                         level_done_index;
-  filter_mask_t                   level_done_mask;
-  logic                           done_valid;
-  logic                           done_ready;
-  record_t                        done_record;
-  logic         [   FILTER_W-1:0] done_slot;
-  logic                           compact;
-  logic                           scan_run;
-  logic                           scan_req_valid;
-  level_req_t                     scan_req;
-  logic                           scan_rsp_valid;
-  logic                           scan_outstanding;
-  logic                           head_valid;
-  scan_entry_t                    head;
-  logic                           head_pop;
-  logic                           worker_idle;
-  logic                           worker_lvl_valid;
-  level_req_t                     worker_lvl_req;
-  logic                           worker_rsp_valid;
-  logic                           worker_rec_valid;
-  logic                           worker_rec_ready;
-  rec_beat_t                      worker_rec_beat;
-  logic                           done_owns;
-  logic                           done_present;
-  logic                           worker_present;
-  logic         [ HOLE_PORTS-1:0] hole_valid;
-  instr_t       [ HOLE_PORTS-1:0] hole_instrument;
-  logic                           turn_done;
-  logic         [INSTR_COUNT-1:0] may_merge;
-  logic                           head_may_merge;
+  filter_mask_t                                     joined;
+  filter_mask_t                                     retire;
+  filter_mask_t                                     finished;
+  filter_age_t                                      older;
+  filter_mask_t                                     recovery;
+  filter_mask_t                                     cleaning;
+  filter_mask_t                                     cleaned;
+  logic         [FILTER_COUNT-1:0][INSTR_COUNT-1:0] masks;
+  level_t                                           scan_position;
+  logic                                             level_done;
+  level_t                                           level_done_index;
+  filter_mask_t                                     level_done_mask;
+  logic                                             done_valid;
+  logic                                             done_ready;
+  record_t                                          done_record;
+  logic         [    FILTER_W-1:0]                  done_slot;
+  logic                                             compact;
+  logic                                             scan_run;
+  logic                                             scan_req_valid;
+  level_req_t                                       scan_req;
+  logic                                             scan_rsp_valid;
+  logic                                             scan_outstanding;
+  logic                                             head_valid;
+  scan_entry_t                                      head;
+  logic                                             head_pop;
+  logic                                             worker_idle;
+  logic                                             worker_lvl_valid;
+  level_req_t                                       worker_lvl_req;
+  logic                                             worker_rsp_valid;
+  logic                                             worker_rec_valid;
+  logic                                             worker_rec_ready;
+  rec_beat_t                                        worker_rec_beat;
+  logic                                             done_owns;
+  logic                                             done_present;
+  logic                                             worker_present;
+  logic         [  HOLE_PORTS-1:0]                  hole_valid;
+  instr_t       [  HOLE_PORTS-1:0]                  hole_instrument;
+  logic                                             turn_done;
+  logic         [ INSTR_COUNT-1:0]                  may_merge;
+  logic                                             head_may_merge;
 
   ldw_purge_filters #(
+      .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(LEVEL_COUNT),
       .SEEN_LANES (SEEN_LANES)
   ) u_filters (
@@ -98,6 +109,11 @@ module ldw_purge
       .open_filter      (hazard.open_filter),
       .oldest_valid     (hazard.oldest_valid),
       .oldest_generation(hazard.oldest_generation),
+      .fault_halt_mask  (fault_halt_mask),
+      .masks            (masks),
+      .recovery         (recovery),
+      .cleaning         (cleaning),
+      .cleaned          (cleaned),
       .filters          (filters),
       .joined           (joined),
       .older            (older),
@@ -113,6 +129,21 @@ module ldw_purge
       .done_record      (done_record),
       .done_slot        (done_slot),
       .finished         (finished)
+  );
+
+  assign recovery_open = recovery != '0;
+
+  ldw_purge_cleanup #(
+      .INSTR_COUNT(INSTR_COUNT)
+  ) u_cleanup (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cleaning   (cleaning),
+      .older      (older),
+      .masks      (masks),
+      .cleaned    (cleaned),
+      .oid_sweep  (oid_sweep),
+      .level_sweep(level_sweep)
   );
 
   // Compaction below the low-water mark
@@ -194,7 +225,9 @@ module ldw_purge
   assign scan_rsp_valid = lvl.rsp_valid && scan_outstanding;
   assign worker_rsp_valid = lvl.rsp_valid && !scan_outstanding;
 
-  ldw_purge_level u_level (
+  ldw_purge_level #(
+      .INSTR_COUNT(INSTR_COUNT)
+  ) u_level (
       .clk             (clk),
       .rst_n           (rst_n),
       .head_valid      (head_valid),
@@ -203,6 +236,8 @@ module ldw_purge
       .filters         (filters),
       .joined          (joined),
       .older           (older),
+      .recovery        (recovery),
+      .masks           (masks),
       .compact         (compact),
       .may_merge       (head_may_merge),
       .active_epoch    (active_epoch),

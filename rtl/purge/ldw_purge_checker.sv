@@ -43,7 +43,18 @@ module ldw_purge_checker
     input filter_mask_t                finished,
     input filter_mask_t                joined,
     input logic                        done_valid,
-    input logic         [FILTER_W-1:0] done_slot
+    input logic         [FILTER_W-1:0] done_slot,
+
+    input filter_mask_t recovery,
+    input filter_mask_t cleaning,
+    input logic         recovery_open,
+
+    input logic                      oid_sweep_active,
+    input logic                      oid_sweep_done,
+    input logic [(1 << INSTR_W)-1:0] oid_sweep_mask,
+    input logic                      level_sweep_active,
+    input logic                      level_sweep_done,
+    input logic [(1 << INSTR_W)-1:0] level_sweep_mask
 );
 
   logic                                held;
@@ -92,7 +103,12 @@ module ldw_purge_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       bkt_valid |-> held && bkt_req.instrument == held_instrument);
   assert property (@(posedge clk) disable iff (!rst_n)
-      lvl_valid && lvl_req.op != LVL_READ |-> held && lvl_req.instrument == held_instrument);
+      lvl_valid && !(lvl_req.op inside {LVL_READ, LVL_HOLD})
+      |-> held && lvl_req.instrument == held_instrument);
+
+  // A lost-identity mark names no owner and comes only from a recovery pass
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && lvl_req.op == LVL_HOLD |-> !lvl_req.record.valid && recovery != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       oid_valid |-> held && oid_req.op == OID_SET_HANDLE && oid_req.instrument == held_instrument);
   assert property (@(posedge clk) disable iff (!rst_n) del_valid |-> held);
@@ -102,29 +118,36 @@ module ldw_purge_checker
 
   // Chain free after the delete's answer. The worker has nothing else
   // outstanding on the level port while its delete is, so the next answer
-  // is the delete's.
-  logic delete_open;
-  logic delete_refused;
+  // is the delete's. A refused delete may be sent once more in a recovery.
+  logic       delete_open;
+  logic       delete_refused;
+  logic [1:0] delete_refusals;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       delete_open <= 1'b0;
       delete_refused <= 1'b0;
+      delete_refusals <= '0;
     end else begin
       if (lvl_valid && lvl_ready && lvl_req.op == LVL_DELETE) begin
         delete_open <= 1'b1;
       end else if (lvl_rsp_valid && delete_open) begin
         delete_open <= 1'b0;
         delete_refused <= lvl_rsp_status != LVL_OK;
+        if (lvl_rsp_status != LVL_OK) delete_refusals <= delete_refusals + 1'b1;
       end
-      if (release_valid) delete_refused <= 1'b0;
+      if (release_valid) begin
+        delete_refused  <= 1'b0;
+        delete_refusals <= '0;
+      end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
       bkt_valid && bkt_req.op == BKT_FREE_CHAIN |-> !delete_open && !delete_refused);
   assert property (@(posedge clk) disable iff (!rst_n)
-      lvl_valid && lvl_req.op == LVL_DELETE |-> !delete_open && !delete_refused);
+      lvl_valid && lvl_req.op == LVL_DELETE |-> !delete_open
+      && (!delete_refused || (delete_refusals == 2'd1 && recovery != '0)));
 
   // Filter slots
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,6 +159,31 @@ module ldw_purge_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       open_valid && open_ready |=> open_count != '0);
   assert property (@(posedge clk) disable iff (!rst_n) (finished & joined) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (cleaning & (joined | finished)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (cleaning & ~recovery) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) recovery_open == (recovery != '0));
+
+  // Cleanup handshakes. A request rises only on an idle server, holds its
+  // mask, and falls only once its server is done.
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(oid_sweep_active) |-> !oid_sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      level_sweep_active
+  ) |-> !level_sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oid_sweep_active && !oid_sweep_done |=> oid_sweep_active);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      level_sweep_active && !level_sweep_done |=> level_sweep_active);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oid_sweep_active |=> !oid_sweep_active || $stable(
+      oid_sweep_mask
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      level_sweep_active |=> !level_sweep_active || $stable(
+      level_sweep_mask
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oid_sweep_active || level_sweep_active |-> cleaning != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) oid_sweep_mask == level_sweep_mask);
 
   // MASS_DONE only for a retired filter, alone in its beat
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,39 +235,48 @@ module ldw_purge_checker
 endmodule
 
 bind ldw_purge ldw_purge_checker u_purge_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .grant_req       (hazard.grant_req),
-    .grant_instrument(hazard.grant_instrument),
-    .grant           (hazard.grant),
-    .release_valid   (hazard.release_valid),
-    .open_valid      (hazard.open_valid),
-    .open_ready      (hazard.open_ready),
-    .open_filter     (hazard.open_filter),
-    .filters         (filters),
-    .bkt_valid       (bkt.req_valid),
-    .bkt_ready       (bkt.req_ready),
-    .bkt_req         (bkt.req),
-    .lvl_valid       (lvl.req_valid),
-    .lvl_ready       (lvl.req_ready),
-    .lvl_req         (lvl.req),
-    .lvl_rsp_valid   (lvl.rsp_valid),
-    .lvl_rsp_status  (lvl.rsp.status),
-    .oid_valid       (oid.req_valid),
-    .oid_ready       (oid.req_ready),
-    .oid_req         (oid.req),
-    .del_valid       (del.valid),
-    .del_ready       (del.ready),
-    .del_row         (del.row),
-    .dlt_valid       (dlt.valid),
-    .dlt_ready       (dlt.ready),
-    .dlt_delta       (dlt.delta),
-    .rec_valid       (rec.valid),
-    .rec_ready       (rec.ready),
-    .rec_beat        (rec.beat),
-    .active_epoch    (active_epoch),
-    .finished        (finished),
-    .joined          (joined),
-    .done_valid      (done_valid),
-    .done_slot       (done_slot)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .grant_req         (hazard.grant_req),
+    .grant_instrument  (hazard.grant_instrument),
+    .grant             (hazard.grant),
+    .release_valid     (hazard.release_valid),
+    .open_valid        (hazard.open_valid),
+    .open_ready        (hazard.open_ready),
+    .open_filter       (hazard.open_filter),
+    .filters           (filters),
+    .bkt_valid         (bkt.req_valid),
+    .bkt_ready         (bkt.req_ready),
+    .bkt_req           (bkt.req),
+    .lvl_valid         (lvl.req_valid),
+    .lvl_ready         (lvl.req_ready),
+    .lvl_req           (lvl.req),
+    .lvl_rsp_valid     (lvl.rsp_valid),
+    .lvl_rsp_status    (lvl.rsp.status),
+    .oid_valid         (oid.req_valid),
+    .oid_ready         (oid.req_ready),
+    .oid_req           (oid.req),
+    .del_valid         (del.valid),
+    .del_ready         (del.ready),
+    .del_row           (del.row),
+    .dlt_valid         (dlt.valid),
+    .dlt_ready         (dlt.ready),
+    .dlt_delta         (dlt.delta),
+    .rec_valid         (rec.valid),
+    .rec_ready         (rec.ready),
+    .rec_beat          (rec.beat),
+    .active_epoch      (active_epoch),
+    .finished          (finished),
+    .joined            (joined),
+    .done_valid        (done_valid),
+    .done_slot         (done_slot),
+    .recovery          (recovery),
+    .cleaning          (cleaning),
+    .recovery_open     (recovery_open),
+    .oid_sweep_active  (oid_sweep.active),
+    .oid_sweep_done    (oid_sweep.done),
+    .oid_sweep_mask    (oid_sweep.mask),
+    .level_sweep_active(level_sweep.active),
+    .level_sweep_done  (level_sweep.done),
+    .level_sweep_mask  (level_sweep.mask)
 );

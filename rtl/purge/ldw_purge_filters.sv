@@ -1,13 +1,14 @@
 // Mass-cancel filter slots. A filter joins the scan once no older message is
 // queued or in flight and retires when the scan is back at its join position.
-// MASS_DONE waits a few cycles after retirement so the last record counts from
-// the report have landed.
+// A recovery filter then waits for its cleanup before it finishes. MASS_DONE
+// waits a few cycles after that so the last record counts have landed.
 module ldw_purge_filters
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
 #(
     // Reduced size shadows the package's full size on purpose
     /* verilator lint_off VARHIDDEN */
+    parameter int INSTR_COUNT   = ldw_pkg::INSTR_COUNT,
     parameter int LEVEL_COUNT   = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     parameter int SETTLE_CYCLES = 4,
@@ -21,6 +22,12 @@ module ldw_purge_filters
     input  filter_t open_filter,
     input  logic    oldest_valid,
     input  gen_t    oldest_generation,
+
+    input  logic         [ INSTR_COUNT-1:0]                  fault_halt_mask,
+    output logic         [FILTER_COUNT-1:0][INSTR_COUNT-1:0] masks,
+    output filter_mask_t                                     recovery,
+    output filter_mask_t                                     cleaning,
+    input  filter_mask_t                                     cleaned,
 
     output filter_t      filters      [FILTER_COUNT],
     output filter_mask_t joined,
@@ -84,14 +91,14 @@ module ldw_purge_filters
     end else begin
       for (int f = 0; f < FILTER_COUNT; f++) begin
         allowed_q[f] <= slot[f].valid && !joined_q[f] && !finished[f] && !retire[f]
-            && (!oldest_valid || !gen_older(oldest_generation, slot[f].generation));
+            && !cleaning[f] && (!oldest_valid || !gen_older(oldest_generation, slot[f].generation));
       end
     end
   end
 
   always_comb begin
     for (int f = 0; f < FILTER_COUNT; f++) begin
-      joining[f] = allowed_q[f] && slot[f].valid && !joined_q[f] && !finished[f];
+      joining[f] = allowed_q[f] && slot[f].valid && !joined_q[f] && !finished[f] && !cleaning[f];
     end
   end
 
@@ -123,6 +130,7 @@ module ldw_purge_filters
       end
       joined_q <= '0;
       finished <= '0;
+      cleaning <= '0;
       settle   <= '0;
     end else begin
       for (int f = 0; f < FILTER_COUNT; f++) begin
@@ -139,7 +147,14 @@ module ldw_purge_filters
           joined_q[f] <= 1'b0;
         end
 
-        if (retire[f]) begin
+        // A recovery filter is held for its cleanup, the others finish
+        if (retire[f] && slot[f].recovery) begin
+          cleaning[f] <= 1'b1;
+        end else if (cleaned[f]) begin
+          cleaning[f] <= 1'b0;
+        end
+
+        if ((retire[f] && !slot[f].recovery) || cleaned[f]) begin
           finished[f] <= 1'b1;
           settle[f]   <= SETTLE_W'(SETTLE_CYCLES);
         end else if (done_valid && done_ready && done_slot == FILTER_W'(f)) begin
@@ -148,6 +163,34 @@ module ldw_purge_filters
           settle[f] <= settle[f] - 1'b1;
         end
       end
+    end
+  end
+
+  // Instruments of a recovery, latched as the filter opens. The mask is
+  // the next value of the fault-halt bits, so a clear in the opening cycle
+  // is left out.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      masks <= '0;
+    end else begin
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        if (open_fire && open_slot == FILTER_W'(f)) begin
+          masks[f] <= '0;
+          if (open_filter.recovery && open_filter.scope == MC_FAULTED) begin
+            masks[f] <= fault_halt_mask;
+          end else if (open_filter.recovery) begin
+            for (int i = 0; i < INSTR_COUNT; i++) begin
+              masks[f][i] <= fault_halt_mask[i] && open_filter.instrument == instr_t'(i);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      recovery[f] = slot[f].valid && slot[f].recovery;
     end
   end
 

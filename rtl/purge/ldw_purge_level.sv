@@ -4,10 +4,17 @@
 // level is then rewritten or deleted and the instrument released. The chain
 // of a deleted level is freed only once the delete is answered LVL_OK, and on
 // any other answer the level is rewritten to name the buckets it still has.
+// A recovery pass also deletes levels whose body was lost and has the level
+// server mark records whose identity was lost.
 module ldw_purge_level
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
-(
+#(
+    // Reduced size shadows the package's full size on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,12 +22,14 @@ module ldw_purge_level
     input  scan_entry_t head,
     output logic        head_pop,
 
-    input filter_t      filters     [FILTER_COUNT],
-    input filter_mask_t joined,
-    input filter_age_t  older,
-    input logic         compact,
-    input logic         may_merge,
-    input epoch_t       active_epoch,
+    input filter_t                                          filters     [FILTER_COUNT],
+    input filter_mask_t                                     joined,
+    input filter_age_t                                      older,
+    input filter_mask_t                                     recovery,
+    input logic         [FILTER_COUNT-1:0][INSTR_COUNT-1:0] masks,
+    input logic                                             compact,
+    input logic                                             may_merge,
+    input epoch_t                                           active_epoch,
 
     output logic         idle,
     output logic         level_done,
@@ -66,84 +75,109 @@ module ldw_purge_level
     S_APPLY,
     S_TOTALS,
     S_LEVEL,
-    S_DRAIN
+    S_DRAIN,
+    S_MARK,
+    S_MARK_WAIT
   } state_e;
 
-  state_e                                         state;
+  state_e                                               state;
 
   // Level under work
-  level_t                                         level_index;
-  filter_mask_t                                   level_mask;
-  instr_t                                         level_instrument;
-  logic                                           level_compact;
-  logic                                           level_purge;
-  level_rec_t                                     record;
+  level_t                                               level_index;
+  filter_mask_t                                         level_mask;
+  instr_t                                               level_instrument;
+  logic                                                 level_compact;
+  logic                                                 level_purge;
+  logic                                                 level_recovery;
+  logic                                                 level_body;
+  filter_mask_t                                         level_hit;
+  level_rec_t                                           record;
 
   // Bucket under work
-  bucket_t                                        current;
-  bucket_word_t                                   word;
-  slot_mask_t                                     damaged;
-  slot_mask_t                                     attr_bad;
-  logic                                           link_bad;
-  slot_mask_t                                     covered;
-  slot_mask_t                                     slot_hit;
-  logic         [   SLOT_COUNT-1:0][FILTER_W-1:0] slot_filter;
-  logic         [   SLOT_COUNT-1:0][FILTER_W-1:0] cover_filter;
-  bucket_plan_t                                   plan_d;
-  bucket_plan_t                                   plan;
+  bucket_t                                              current;
+  bucket_word_t                                         word;
+  slot_mask_t                                           damaged;
+  slot_mask_t                                           attr_bad;
+  logic                                                 link_bad;
+  slot_mask_t                                           covered;
+  slot_mask_t                                           slot_hit;
+  logic         [   SLOT_COUNT-1:0][      FILTER_W-1:0] slot_filter;
+  logic         [   SLOT_COUNT-1:0][      FILTER_W-1:0] cover_filter;
+  bucket_plan_t                                         plan_d;
+  bucket_plan_t                                         plan;
 
   // Chain so far
-  logic                                           prev_valid;
-  bucket_t                                        prev;
-  bucket_link_t                                   prev_link;
-  slot_mask_t                                     prev_live;
-  logic                                           more;
-  bucket_t                                        next;
-  bucket_t                                        head_new;
-  bucket_t                                        tail_new;
-  slot_mask_t                                     tail_free_new;
-  logic         [CHAIN_COUNT_W-1:0]               bucket_count;
-  logic         [CHAIN_COUNT_W-1:0]               reached;
-  logic                                           changed;
-  logic                                           chain_cut;
-  epoch_t                                         delta_epoch;
+  logic                                                 prev_valid;
+  bucket_t                                              prev;
+  bucket_link_t                                         prev_link;
+  slot_mask_t                                           prev_live;
+  logic                                                 more;
+  bucket_t                                              next;
+  bucket_t                                              head_new;
+  bucket_t                                              tail_new;
+  slot_mask_t                                           tail_free_new;
+  logic         [CHAIN_COUNT_W-1:0]                     bucket_count;
+  logic         [CHAIN_COUNT_W-1:0]                     reached;
+  logic                                                 changed;
+  logic                                                 chain_cut;
+  epoch_t                                               delta_epoch;
 
   // Hand-off progress
-  logic         [              1:0]               bkt_sent;
-  logic         [        OUT_W-1:0]               bkt_outstanding;
-  logic         [        OUT_W-1:0]               lvl_outstanding;
-  logic         [        OUT_W-1:0]               oid_outstanding;
+  logic         [              1:0]                     bkt_sent;
+  logic         [        OUT_W-1:0]                     bkt_outstanding;
+  logic         [        OUT_W-1:0]                     lvl_outstanding;
+  logic         [        OUT_W-1:0]                     oid_outstanding;
 
-  logic                                           purge_need;
-  logic                                           compact_need;
-  filter_mask_t                                   head_mask;
-  epoch_t                                         head_epoch;
-  epoch_t                                         level_epoch;
-  logic         [              1:0]               bkt_ops;
-  logic                                           apply_done;
-  logic                                           level_finish;
-  logic                                           drained;
-  logic                                           bkt_fire;
-  logic                                           free_valid;
-  logic                                           lvl_fire;
-  logic                                           oid_fire;
+  logic                                                 purge_need;
+  logic                                                 compact_need;
+  logic                                                 body_need;
+  logic                                                 mark_need;
+  logic                                                 recovery_need;
+  filter_mask_t                                         head_hit;
+  filter_mask_t                                         head_mask;
+  epoch_t                                               head_epoch;
+  epoch_t                                               level_epoch;
+  logic         [              1:0]                     bkt_ops;
+  logic                                                 apply_done;
+  logic                                                 level_finish;
+  logic                                                 drained;
+  logic                                                 bkt_fire;
+  logic                                                 free_valid;
+  logic                                                 lvl_fire;
+  logic                                                 oid_fire;
+  logic                                                 body_lost;
+
+  // Recovery masks, padded to every instrument code so that synthesis
+  // builds a mux tree per filter
+  logic         [ FILTER_COUNT-1:0][(1 << INSTR_W)-1:0] masks_by_code;
+
+  always_comb begin
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      masks_by_code[f] = (1 << INSTR_W)'(masks[f]);
+      head_hit[f] = filter_takes(filters[f], masks_by_code[f][head.record.instrument],
+                                 head.record.instrument);
+    end
+  end
 
   // Scan head decision. A mass-cancel pass that loses orders only to damaged
   // status words sends no record, so its delta takes the epoch of the oldest
-  // filter that brought the level in.
+  // filter that brought the level in. A faulted read is acted on only in a
+  // recovery pass: a lost body by the recovery that covers its owner, and a
+  // lost identity by any recovery, because the owner is unknown.
   always_comb begin
     filter_mask_t applies;
     head_mask = head.mask & joined;
-    for (int f = 0; f < FILTER_COUNT; f++) begin
-      applies[f] = head_mask[f] && (filters[f].scope != MC_INSTRUMENT
-          || filters[f].instrument == head.record.instrument);
-    end
-    purge_need = applies != '0 && head.record.valid;
+    applies = head_mask & head_hit;
+    recovery_need = (applies & recovery) != '0;
+    purge_need = applies != '0 && head.record.valid && !head.fault;
+    body_need = recovery_need && head.record.valid && head.fault;
+    mark_need = (head_mask & recovery) != '0 && !head.record.valid && head.fault;
     head_epoch = '0;
     for (int f = FILTER_COUNT - 1; f >= 0; f--) begin
       if (applies[f] && (applies & older[f]) == '0) head_epoch = filters[f].epoch;
     end
-    compact_need = compact && may_merge && head.record.valid && head.record.bucket_count > 1
+    compact_need = compact && may_merge && head.record.valid && !head.fault
+        && head.record.bucket_count > 1
         && head.record.order_count <= {head.record.bucket_count - 1'b1, 2'b00};
   end
 
@@ -157,11 +191,11 @@ module ldw_purge_level
     level_done = 1'b0;
     level_done_index = level_index;
     level_done_mask = level_mask;
-    if (idle && head_valid && !purge_need && !compact_need) begin
+    if (idle && head_valid && !purge_need && !compact_need && !body_need && !mark_need) begin
       level_done = 1'b1;
       level_done_index = head.index;
       level_done_mask = head_mask;
-    end else if (drained) begin
+    end else if (drained || (state == S_MARK_WAIT && lvl_rsp_valid)) begin
       level_done = 1'b1;
     end
   end
@@ -173,31 +207,37 @@ module ldw_purge_level
   assign grant_instrument = level_instrument;
 
   ldw_purge_plan u_plan (
-      .filters         (filters),
-      .older           (older),
-      .level_mask      (level_mask),
-      .level_instrument(level_instrument),
-      .level_compact   (level_compact),
-      .tail            (record.tail),
-      .current         (current),
-      .word            (word),
-      .damaged         (damaged),
-      .attr_bad        (attr_bad),
-      .link_bad        (link_bad),
-      .covered         (covered),
-      .cover_filter    (cover_filter),
-      .prev_valid      (prev_valid),
-      .prev            (prev),
-      .prev_link       (prev_link),
-      .prev_live       (prev_live),
-      .slot_hit        (slot_hit),
-      .slot_filter     (slot_filter),
-      .plan            (plan_d)
+      .filters      (filters),
+      .older        (older),
+      .level_mask   (level_mask),
+      .level_hit    (level_hit),
+      .level_compact(level_compact),
+      .tail         (record.tail),
+      .current      (current),
+      .word         (word),
+      .damaged      (damaged),
+      .attr_bad     (attr_bad),
+      .link_bad     (link_bad),
+      .covered      (covered),
+      .cover_filter (cover_filter),
+      .prev_valid   (prev_valid),
+      .prev         (prev),
+      .prev_link    (prev_link),
+      .prev_live    (prev_live),
+      .slot_hit     (slot_hit),
+      .slot_filter  (slot_filter),
+      .plan         (plan_d)
   );
 
   // Worker state
   assign lvl_fire = lvl_req_valid && lvl_req_ready;
   assign oid_fire = oid.req_valid && oid.req_ready;
+
+  // A body that does not decode under a known owner, met in a recovery pass.
+  // Its chain cannot be walked, so the level goes straight to its delete and
+  // the counts in the answer are taken as lost.
+  assign body_lost = level_recovery && lvl_rsp.status == LVL_FAULT && lvl_rsp.record.valid
+      && lvl_rsp.record.instrument == level_instrument;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,7 +252,11 @@ module ldw_purge_level
 
       unique case (state)
         S_IDLE: begin
-          if (head_valid && (purge_need || compact_need)) state <= S_GRANT;
+          if (head_valid && mark_need) begin
+            state <= S_MARK;
+          end else if (head_valid && (purge_need || compact_need || body_need)) begin
+            state <= S_GRANT;
+          end
         end
         S_GRANT: begin
           if (grant) state <= S_READ_LEVEL;
@@ -225,6 +269,8 @@ module ldw_purge_level
             if (lvl_rsp.status == LVL_OK && lvl_rsp.record.valid
                 && lvl_rsp.record.instrument == level_instrument) begin
               state <= (lvl_rsp.record.bucket_count == '0) ? S_TOTALS : S_READ_BUCKET;
+            end else if (body_lost) begin
+              state <= S_TOTALS;
             end else begin
               state <= S_DRAIN;
             end
@@ -250,6 +296,12 @@ module ldw_purge_level
         S_DRAIN: begin
           if (level_done) state <= S_IDLE;
         end
+        S_MARK: begin
+          if (lvl_fire) state <= S_MARK_WAIT;
+        end
+        S_MARK_WAIT: begin
+          if (lvl_rsp_valid) state <= S_IDLE;
+        end
         default: state <= S_IDLE;
       endcase
     end
@@ -263,7 +315,12 @@ module ldw_purge_level
       level_instrument <= head.record.instrument;
       level_compact <= compact_need;
       level_purge <= purge_need;
+      level_recovery <= recovery_need;
+      level_hit <= head_hit;
       level_epoch <= head_epoch;
+    end
+    if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
+      level_body <= body_lost;
     end
     if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
       record  <= lvl_rsp.record;
@@ -297,7 +354,7 @@ module ldw_purge_level
       bucket_count <= '0;
       reached <= '0;
       changed <= 1'b0;
-      chain_cut <= 1'b0;
+      chain_cut <= body_lost;
       delta_epoch <= level_epoch;
     end else if (state == S_PLAN) begin
       more <= !link_bad && word.link.has_next && !plan_d.is_tail;
@@ -396,6 +453,9 @@ module ldw_purge_level
       .clk             (clk),
       .rst_n           (rst_n),
       .level_read      (state == S_READ_LEVEL),
+      .marking         (state == S_MARK),
+      .retry           (level_recovery),
+      .body_lost       (level_body),
       .level_wait      (state == S_WAIT_LEVEL),
       .totals          (state == S_TOTALS),
       .finishing       (state == S_LEVEL),

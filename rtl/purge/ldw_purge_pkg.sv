@@ -8,10 +8,12 @@ package ldw_purge_pkg;
   typedef logic [$clog2(SLOT_COUNT+1)-1:0] slot_count_t;
   typedef logic [FILTER_COUNT-1:0][FILTER_COUNT-1:0] filter_age_t;
 
-  // Level record read by the scan, with the filters joined when it was read
+  // Level record read by the scan, with the filters joined when it was read.
+  // A faulted read keeps whatever identity the answer carried.
   typedef struct packed {
     level_t       index;
     filter_mask_t mask;
+    logic         fault;
     level_rec_t   record;
   } scan_entry_t;
 
@@ -46,17 +48,29 @@ package ldw_purge_pkg;
     logic [FILTER_W-1:0] last_filter;
   } bucket_plan_t;
 
-  // Callers pass whole words and the scope picks one field of each
+  // Callers pass whole words and the scope picks one field of each. The
+  // instrument scopes come in already decided for the level's instrument.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic filter_in_scope(filter_t filter, slot_attr_t attr, instr_t instrument);
+  function automatic logic filter_in_scope(filter_t filter, slot_attr_t attr, logic instrument_hit);
     unique case (filter.scope)
       MC_PARTICIPANT: return attr.participant == filter.value;
       MC_FIRM: return attr.firm == filter.value;
       MC_STP_KEY: return attr.stp_key == filter.value;
-      default: return instrument == filter.instrument;
+      default: return instrument_hit;
     endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Whether a filter can cover orders of an instrument at all. A scope-4
+  // filter selects by its mask, and every other scope by its instrument
+  // field or not at all.
+  function automatic logic filter_takes(filter_t filter, logic masked, instr_t instrument);
+    unique case (filter.scope)
+      MC_INSTRUMENT: return filter.instrument == instrument;
+      MC_FAULTED: return masked;
+      default: return 1'b1;
+    endcase
+  endfunction
 
   // Whether a bucket write leaves a hole. Whole words come in and only the
   // status enables and valid bits are read.

@@ -9,10 +9,10 @@ module ldw_purge_plan
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
 (
-    input filter_t      filters         [FILTER_COUNT],
+    input filter_t      filters      [FILTER_COUNT],
     input filter_age_t  older,
     input filter_mask_t level_mask,
-    input instr_t       level_instrument,
+    input filter_mask_t level_hit,
     input logic         level_compact,
     input bucket_t      tail,
 
@@ -61,7 +61,7 @@ module ldw_purge_plan
     logic [SLOT_COUNT-1:0][FILTER_COUNT-1:0] hit;
     for (int s = 0; s < SLOT_COUNT; s++) begin
       for (int f = 0; f < FILTER_COUNT; f++) begin
-        hit[s][f] = level_mask[f] && filter_in_scope(filters[f], word.attr[s], level_instrument) &&
+        hit[s][f] = level_mask[f] && filter_in_scope(filters[f], word.attr[s], level_hit[f]) &&
             gen_older(word.attr[s].stamp, filters[f].generation);
       end
     end

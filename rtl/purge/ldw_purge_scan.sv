@@ -38,6 +38,7 @@ module ldw_purge_scan
   level_t                     entry_index   [SCAN_DEPTH];
   filter_mask_t               entry_mask    [SCAN_DEPTH];
   level_rec_t                 entry_record  [SCAN_DEPTH];
+  logic                       entry_fault   [SCAN_DEPTH];
   logic         [  PTR_W-1:0] alloc_ptr;
   logic         [  PTR_W-1:0] fill_ptr;
   logic         [  PTR_W-1:0] head_ptr;
@@ -115,8 +116,11 @@ module ldw_purge_scan
       if (fire && alloc_ptr == PTR_W'(e)) begin
         entry_index[e] <= position;
       end
+      // A fault answer keeps the identity it carries, and any other refusal
+      // reads as a free record
       if (fill && fill_ptr == PTR_W'(e)) begin
-        entry_record[e] <= (rsp.status == LVL_OK) ? rsp.record : '0;
+        entry_fault[e]  <= rsp.status == LVL_FAULT;
+        entry_record[e] <= (rsp.status inside {LVL_OK, LVL_FAULT}) ? rsp.record : '0;
       end
     end
   end
@@ -125,6 +129,7 @@ module ldw_purge_scan
   assign head_valid  = occupied != in_flight;
   assign head.index  = entry_index[head_ptr];
   assign head.mask   = entry_mask[head_ptr];
+  assign head.fault  = entry_fault[head_ptr];
   assign head.record = entry_record[head_ptr];
 
   // Only the record and status of a read are used

@@ -1,7 +1,8 @@
 // Level write-back and loss counts of the purge worker. We sum what the walk
 // removed and kept, then rewrite or delete the level record and send its
 // delta. Orders and buckets the walk could not account for are reported as
-// lost once the level is finished.
+// lost once the level is finished. In a recovery pass a refused delete is
+// sent once more, since the word that failed it has been written back.
 module ldw_purge_writeback
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -10,6 +11,9 @@ module ldw_purge_writeback
     input logic rst_n,
 
     input logic level_read,
+    input logic marking,
+    input logic retry,
+    input logic body_lost,
     input logic level_wait,
     input logic totals,
     input logic finishing,
@@ -63,6 +67,7 @@ module ldw_purge_writeback
   logic                     level_sent;
   logic                     delete_answered;
   logic                     delete_failed;
+  logic                     delete_retried;
   logic                     free_sent;
   logic                     dlt_sent;
   logic                     level_delete;
@@ -105,6 +110,7 @@ module ldw_purge_writeback
       level_sent <= 1'b0;
       delete_answered <= 1'b0;
       delete_failed <= 1'b0;
+      delete_retried <= 1'b0;
       free_sent <= 1'b0;
       dlt_sent <= 1'b0;
     end else if (finishing) begin
@@ -113,12 +119,19 @@ module ldw_purge_writeback
       if (dlt.valid && dlt.ready) dlt_sent <= 1'b1;
 
       // The first answer in S_LEVEL is the delete's. A refused delete is
-      // followed by a write of the record, sent in place of the delete.
+      // followed by a write of the record, sent in place of the delete. A
+      // level whose body was lost is left alone instead, because a write
+      // would claim a chain that is not known.
       if (level_delete && level_sent && !delete_answered && lvl_rsp_valid) begin
-        delete_answered <= 1'b1;
-        if (lvl_rsp_status != LVL_OK) begin
-          delete_failed <= 1'b1;
+        if (lvl_rsp_status != LVL_OK && retry && !delete_retried) begin
+          delete_retried <= 1'b1;
           level_sent <= 1'b0;
+        end else begin
+          delete_answered <= 1'b1;
+          if (lvl_rsp_status != LVL_OK) begin
+            delete_failed <= 1'b1;
+            level_sent <= body_lost;
+          end
         end
       end
     end
@@ -146,6 +159,14 @@ module ldw_purge_writeback
     if (level_read) begin
       lvl_req_valid = 1'b1;
       lvl_req.op = LVL_READ;
+    end else if (marking) begin
+      // Lost-identity mark, which has no owner to name
+      lvl_req_valid = 1'b1;
+      lvl_req.op = LVL_HOLD;
+      lvl_req.instrument = '0;
+      lvl_req.side = SIDE_BUY;
+      lvl_req.price = '0;
+      lvl_req.record = '0;
     end else if (finishing) begin
       lvl_req_valid = (level_delete || level_write) && !level_sent;
       lvl_req.op = (level_delete && !delete_failed) ? LVL_DELETE : LVL_WRITE;
@@ -182,7 +203,8 @@ module ldw_purge_writeback
     if (!rst_n) begin
       lost_valid <= 1'b0;
     end else begin
-      lost_valid <= level_finish && (cut_count != '0 || lost_count != '0);
+      lost_valid <= level_finish && !(body_lost && delete_failed)
+          && (cut_count != '0 || lost_count != '0);
     end
   end
 

@@ -60,6 +60,11 @@ module tb_purge;
   ldw_oid_del_if del_bus ();
   ldw_rec_if rec_bus ();
   ldw_dlt_if dlt_bus ();
+  ldw_sweep_if oid_sweep ();
+  ldw_sweep_if level_sweep ();
+
+  logic [TB_INSTR_COUNT-1:0] fault_halt_mask;
+  logic                      recovery_open;
 
   ldw_purge #(
       .INSTR_COUNT (TB_INSTR_COUNT),
@@ -76,6 +81,10 @@ module tb_purge;
       .del              (del_bus.client),
       .rec              (rec_bus.producer),
       .dlt              (dlt_bus.producer),
+      .fault_halt_mask  (fault_halt_mask),
+      .recovery_open    (recovery_open),
+      .oid_sweep        (oid_sweep.client),
+      .level_sweep      (level_sweep.client),
       .seen_valid       (seen_valid),
       .seen_generation  (seen_generation),
       .free_count       (free_count),
@@ -139,10 +148,10 @@ module tb_purge;
     end
   end
 
-  task automatic fail(string message);
+  function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("ERROR %0d: %s", cycle, message);
-  endtask
+  endfunction
 
   // Book storage behind the servers
   level_rec_t   level_mem  [ TB_LEVEL_COUNT];
@@ -221,12 +230,19 @@ module tb_purge;
   end
 
   // Level server. One delete of fault_level can be answered LVL_FAULT, and
-  // then the server carries none of it out.
+  // then the server carries none of it out. A level can have its body or
+  // its identity lost, and reads of it then answer LVL_FAULT.
   level_pending_t level_queue     [$];
   bit             delete_queue    [$];
   int             fault_level;
   bit             fault_armed;
+  int             fault_extra;
   int             deletes_faulted;
+  bit             body_bad        [TB_LEVEL_COUNT];
+  bit             ident_bad       [TB_LEVEL_COUNT];
+  bit             ident_marked    [TB_LEVEL_COUNT];
+  int             marks_counted;
+  int             marks_sent;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,9 +278,36 @@ module tb_purge;
                    req.record.order_count);
         end
         unique case (req.op)
-          LVL_READ: rsp.record = level_mem[req.level];
+          LVL_READ: begin
+            if (ident_bad[req.level] && level_mem[req.level].valid) begin
+              rsp.status = LVL_FAULT;
+            end else if (body_bad[req.level] && level_mem[req.level].valid) begin
+              rsp.status = LVL_FAULT;
+              rsp.record.valid = 1'b1;
+              rsp.record.instrument = level_mem[req.level].instrument;
+              rsp.record.side = level_mem[req.level].side;
+              rsp.record.price = level_mem[req.level].price;
+              rsp.record.order_count = level_mem[req.level].order_count;
+              rsp.record.bucket_count = level_mem[req.level].bucket_count;
+            end else begin
+              rsp.record = level_mem[req.level];
+            end
+          end
+          LVL_HOLD: begin
+            marks_sent++;
+            if (!recovery_open) fail("lost mark outside a recovery");
+            if (req.record.valid) fail("hold of a level with a known identity");
+            if (!ident_bad[req.level]) fail($sformatf("lost mark of sound level %0d", req.level));
+            if (ident_bad[req.level] && !ident_marked[req.level]) begin
+              ident_marked[req.level] = 1;
+              marks_counted++;
+            end
+          end
           LVL_WRITE: begin
             if (!held || req.instrument != held_instrument) fail("level write outside the hazard");
+            if (body_bad[req.level] || ident_bad[req.level]) begin
+              fail($sformatf("write of damaged level %0d", req.level));
+            end
             if (!req.record.valid || !level_mem[req.level].valid) fail("bad level write");
             level_mem[req.level] = req.record;
           end
@@ -276,9 +319,11 @@ module tb_purge;
                 || level_mem[req.level].price != req.record.price) begin
               fail("level delete of a different level");
             end
+            if (ident_bad[req.level]) fail($sformatf("delete of lost level %0d", req.level));
             if (fault_armed && int'(req.level) == fault_level) begin
               rsp.status  = LVL_FAULT;
-              fault_armed = 0;
+              fault_armed = fault_extra > 0;
+              fault_extra--;
               deletes_faulted++;
             end else begin
               level_mem[req.level].valid = 1'b0;
@@ -291,6 +336,87 @@ module tb_purge;
       lvl_bus.req_ready <= !level_stall;
       lvl_bus.rsp_valid <= level_queue.size() > 0 && level_queue[0].due <= cycle + 1;
       lvl_bus.rsp <= level_queue.size() > 0 ? level_queue[0].rsp : '0;
+    end
+  end
+
+  // Sweep servers. Each is done a set number of cycles after its request
+  // rises and lowers done a set number of cycles after the request falls.
+  // The order-ID sweep removes every entry of a masked instrument.
+  int                        oid_sweep_cycles;
+  int                        level_sweep_cycles;
+  int                        release_cycles;
+  int                        oid_sweep_count;
+  int                        level_sweep_count;
+  int                        oid_release_count;
+  int                        level_release_count;
+  logic [TB_INSTR_COUNT-1:0] sweep_masks          [$];
+  longint                    sweep_start          [$];
+  longint                    oid_sweep_end        [$];
+  longint                    level_sweep_end      [$];
+  longint                    cleanup_end          [$];
+  bit                        sweeps_overlap;
+
+  function automatic logic [TB_INSTR_COUNT-1:0] sweep_mask_of(logic [(1 << INSTR_W)-1:0] mask);
+    if ((mask >> TB_INSTR_COUNT) != '0) fail("sweep mask names an instrument out of range");
+    return mask[TB_INSTR_COUNT-1:0];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oid_sweep.done <= 1'b0;
+      level_sweep.done <= 1'b0;
+      oid_sweep_count = 0;
+      level_sweep_count = 0;
+      oid_release_count = 0;
+      level_release_count = 0;
+    end else begin
+      if (oid_sweep.active && level_sweep.active && oid_sweep_count == 0
+          && level_sweep_count == 0) begin
+        if (sweep_start.size() != cleanup_end.size()) sweeps_overlap = 1;
+        sweep_masks.push_back(sweep_mask_of(oid_sweep.mask));
+        sweep_start.push_back(cycle);
+        sweep_started(sweep_mask_of(oid_sweep.mask));
+      end
+      if (oid_sweep.active && !oid_sweep.done) begin
+        oid_sweep_count++;
+        if (oid_sweep.mask != level_sweep.mask) fail("sweep masks differ");
+        if (oid_sweep_count >= oid_sweep_cycles) begin
+          logic [TB_INSTR_COUNT-1:0] mask;
+          mask = sweep_mask_of(oid_sweep.mask);
+          foreach (oid_table[key]) begin
+            if (mask[key[INSTR_W+ORDER_ID_W-1:ORDER_ID_W]]) oid_table.delete(key);
+          end
+          oid_sweep.done <= 1'b1;
+          oid_sweep_end.push_back(cycle);
+        end
+      end
+      if (level_sweep.active && !level_sweep.done) begin
+        level_sweep_count++;
+        if (level_sweep_count >= level_sweep_cycles) begin
+          level_sweep.done <= 1'b1;
+          level_sweep_end.push_back(cycle);
+        end
+      end
+      if (!oid_sweep.active && oid_sweep.done) begin
+        oid_release_count++;
+        if (oid_release_count >= release_cycles) begin
+          oid_sweep.done <= 1'b0;
+          oid_sweep_count = 0;
+          oid_release_count = 0;
+        end
+      end
+      if (!level_sweep.active && level_sweep.done) begin
+        level_release_count++;
+        if (level_release_count >= release_cycles) begin
+          level_sweep.done <= 1'b0;
+          level_sweep_count = 0;
+          level_release_count = 0;
+        end
+      end
+      if (!oid_sweep.done && !level_sweep.done && !oid_sweep.active && !level_sweep.active
+          && cleanup_end.size() < sweep_start.size()) begin
+        cleanup_end.push_back(cycle);
+      end
     end
   end
 
@@ -534,6 +660,7 @@ module tb_purge;
 
   // Report and delta sinks
   record_t got_records    [$];
+  longint  done_cycle     [gen_t];
   delta_t  got_deltas     [$];
   epoch_t  active_at_delta[$];
 
@@ -557,6 +684,9 @@ module tb_purge;
       if (rec_bus.beat.count == 2'd0 || rec_bus.beat.count > 2'd2) fail("bad record count");
       for (int r = 0; r < int'(rec_bus.beat.count); r++) begin
         got_records.push_back(rec_bus.beat.records[r]);
+        if (rec_bus.beat.records[r].rec_type == REC_MASS_DONE) begin
+          done_cycle[gen_t'(rec_bus.beat.records[r].other)] = cycle;
+        end
       end
     end
     if (rst_n && dlt_bus.valid && dlt_bus.ready) begin
@@ -580,13 +710,60 @@ module tb_purge;
   filter_t    opened            [             $];
   int         injected          [         gen_t];
 
-  function automatic logic in_scope(filter_t filter, slot_attr_t attr, instr_t instrument);
-    unique case (filter.scope)
-      MC_PARTICIPANT: return attr.participant == filter.value;
-      MC_FIRM: return attr.firm == filter.value;
-      MC_STP_KEY: return attr.stp_key == filter.value;
-      default: return instrument == filter.instrument;
+  // Instruments of each opened filter's recovery, from the fault-halt bits
+  // when it opened
+  logic       [TB_INSTR_COUNT-1:0] opened_mask[$];
+  longint                          opened_at  [$];
+
+  function automatic logic takes(int f, instr_t instrument);
+    unique case (opened[f].scope)
+      MC_INSTRUMENT: return instrument == opened[f].instrument;
+      MC_FAULTED: return opened_mask[f][instrument];
+      default: return 1'b1;
     endcase
+  endfunction
+
+  function automatic logic in_scope(int f, slot_attr_t attr, instr_t instrument);
+    unique case (opened[f].scope)
+      MC_PARTICIPANT: return attr.participant == opened[f].value;
+      MC_FIRM: return attr.firm == opened[f].value;
+      MC_STP_KEY: return attr.stp_key == opened[f].value;
+      default: return takes(f, instrument);
+    endcase
+  endfunction
+
+  // Whether a recovery filter covers the owner of a level, and whether any
+  // recovery is open at all
+  function automatic bit recovered(instr_t instrument);
+    foreach (opened[f]) if (opened[f].recovery && takes(f, instrument)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit any_recovery();
+    foreach (opened[f]) if (opened[f].recovery) return 1;
+    return 0;
+  endfunction
+
+  // At the start of a cleanup, every cancel of the recoveries with that
+  // mask has been sent
+  function automatic void sweep_started(logic [TB_INSTR_COUNT-1:0] mask);
+    bit got[order_id_t];
+    bit matched;
+    matched = 0;
+    foreach (got_records[i]) begin
+      if (got_records[i].rec_type == REC_MASS_CANCEL) got[got_records[i].order_id] = 1;
+    end
+    foreach (opened[f]) begin
+      if (opened[f].recovery && opened_mask[f] == mask) begin
+        matched = 1;
+        foreach (want_records[id]) begin
+          if (gen_t'(want_records[id].other) == opened[f].generation && !got.exists(id)) begin
+            fail($sformatf("cleanup started ahead of the cancel of order %0d", id));
+          end
+        end
+      end
+    end
+    if (!matched) fail($sformatf("cleanup with mask %b of no recovery", mask));
   endfunction
 
   // A random book of LEVELS_USED levels with holes and empty buckets
@@ -772,6 +949,14 @@ module tb_purge;
       start_level[l] = level_mem[l];
       left_orders[l].delete();
       want_order[l].delete();
+      // A lost body in a recovery is deleted and counted whole, and a lost
+      // identity is marked and counted by the level server
+      if (level_mem[l].valid && body_bad[l] && recovered(level_mem[l].instrument)) begin
+        want_lost_orders += longint'(level_mem[l].order_count);
+        want_lost_buckets += longint'(level_mem[l].bucket_count);
+        continue;
+      end
+      if (level_mem[l].valid && ident_bad[l] && any_recovery()) continue;
       foreach (start_orders[l][i]) begin
         if (bad_link && l == bad_level && start_orders[l][i].bucket == bad_bucket) begin
           if (in_bad.size() == 0) begin
@@ -797,7 +982,7 @@ module tb_purge;
         pick = -1;
         foreach (opened[f]) begin
           if (in_scope(
-                  opened[f], o.attr, level_mem[l].instrument
+                  f, o.attr, level_mem[l].instrument
               ) && gen_older(
                   o.attr.stamp, opened[f].generation
               )) begin
@@ -838,10 +1023,11 @@ module tb_purge;
   endtask
 
   task automatic open_filter(mc_scope_e scope, logic [15:0] value, instr_t instrument,
-                             gen_t generation);
+                             gen_t generation, bit recovery = 0);
     filter_t f;
     f = '0;
     f.valid = 1'b1;
+    f.recovery = recovery;
     f.scope = scope;
     f.value = value;
     f.instrument = instrument;
@@ -855,6 +1041,10 @@ module tb_purge;
     @(negedge clk);
     hazard.open_valid = 1'b0;
     opened.push_back(f);
+    if (!recovery) opened_mask.push_back('0);
+    else if (scope == MC_FAULTED) opened_mask.push_back(fault_halt_mask);
+    else opened_mask.push_back(fault_halt_mask & (TB_INSTR_COUNT'(1) << instrument));
+    opened_at.push_back(cycle);
   endtask
 
   task automatic wait_done(int filters_expected, int limit);
@@ -989,6 +1179,34 @@ module tb_purge;
       touched = 0;
       total   = '0;
       foreach (left_orders[l][i]) total += LEVEL_TOTAL_W'(left_orders[l][i].quantity);
+
+      // Damaged levels keep their chains out of use
+      if (start_level[l].valid && ((body_bad[l] && recovered(start_level[l].instrument))
+          || (ident_bad[l] && any_recovery()))) begin
+        bucket_t b;
+        bit      zero_delta;
+        b = start_level[l].head;
+        for (int c = 0; c < int'(start_level[l].bucket_count); c++) begin
+          if (bucket_free[b]) fail($sformatf("bucket %0d of damaged level %0d freed", b, l));
+          linked[b] = 1;
+          b = bucket_mem[b].link.next;
+        end
+        zero_delta = 0;
+        foreach (got_deltas[d]) begin
+          if (got_deltas[d].instrument == start_level[l].instrument
+              && got_deltas[d].price == start_level[l].price) begin
+            zero_delta = got_deltas[d].order_count == '0 && got_deltas[d].total_quantity == '0;
+          end
+        end
+        if (body_bad[l]) begin
+          if (level_mem[l].valid) fail($sformatf("level %0d with a lost body not deleted", l));
+          if (!zero_delta) fail($sformatf("no delta for level %0d with a lost body", l));
+        end else begin
+          if (!ident_marked[l]) fail($sformatf("level %0d with a lost identity not marked", l));
+          if (zero_delta) fail($sformatf("delta for level %0d with a lost identity", l));
+        end
+        continue;
+      end
       lost_here = 0;
       foreach (start_orders[l][i]) begin
         foreach (dropped[k]) lost_here |= start_orders[l][i].id == dropped[k];
@@ -1026,7 +1244,7 @@ module tb_purge;
         int pick;
         pick = -1;
         foreach (opened[f]) begin
-          if ((opened[f].scope != MC_INSTRUMENT || opened[f].instrument == start_level[l].instrument)
+          if (takes(f, start_level[l].instrument)
               && (pick < 0 || gen_older(
                   opened[f].generation, opened[pick].generation
               )))
@@ -1072,8 +1290,7 @@ module tb_purge;
         // Only a level the purge visits has its empty buckets unlinked
         visited = 0;
         foreach (opened[f]) begin
-          visited |= opened[f].scope != MC_INSTRUMENT
-              || opened[f].instrument == start_level[l].instrument;
+          visited |= takes(f, start_level[l].instrument);
         end
         b = record.head;
         chain = 0;
@@ -1164,6 +1381,60 @@ module tb_purge;
     end
   endtask
 
+  task automatic clear_damage();
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      body_bad[l] = 0;
+      ident_bad[l] = 0;
+      ident_marked[l] = 0;
+    end
+    marks_counted = 0;
+    marks_sent = 0;
+    sweep_masks.delete();
+    sweep_start.delete();
+    oid_sweep_end.delete();
+    level_sweep_end.delete();
+    cleanup_end.delete();
+  endtask
+
+  // A level of the instrument holding orders, other than the one given
+  function automatic int level_of(instr_t instrument, int other);
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      if (level_mem[l].valid && level_mem[l].instrument == instrument
+          && level_mem[l].order_count != '0 && l != other) begin
+        return l;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic need_level(int l, string what);
+    if (l < 0) begin
+      $display("FAIL %s: no level for %s", test_name, what);
+      $finish;
+    end
+  endtask
+
+  // Recovery cleanups against the filters that opened them
+  task automatic check_cleanups();
+    int want[$];
+    foreach (opened[f]) if (opened[f].recovery) want.push_back(f);
+    want.sort() with (opened[item].generation);
+    if (sweep_masks.size() != want.size()) begin
+      fail($sformatf("%0d cleanups for %0d recoveries", sweep_masks.size(), want.size()));
+    end
+    if (sweeps_overlap) fail("a cleanup started before the one ahead of it ended");
+    if (recovery_open) fail("recovery still open at the end");
+    foreach (want[k]) begin
+      if (k < sweep_masks.size() && sweep_masks[k] != opened_mask[want[k]]) begin
+        fail($sformatf("cleanup %0d mask %b, want %b", k, sweep_masks[k], opened_mask[want[k]]));
+      end
+      if (k < cleanup_end.size() && done_cycle.exists(opened[want[k]].generation)
+          && done_cycle[opened[want[k]].generation] <= cleanup_end[k]) begin
+        fail($sformatf("MASS_DONE %0d ahead of its cleanup", opened[want[k]].generation));
+      end
+    end
+  endtask
+
   function automatic int valid_levels();
     int count;
     count = 0;
@@ -1192,7 +1463,23 @@ module tb_purge;
     decoy_participant = '0;
     fault_level = -1;
     fault_armed = 0;
+    fault_extra = 0;
     deletes_faulted = 0;
+    clear_damage();
+    fault_halt_mask = '0;
+    oid_sweep_cycles = 5;
+    level_sweep_cycles = 7;
+    release_cycles = 1;
+    sweeps_overlap = 0;
+    if (scenario == "recovery_slow" || scenario == "recovery_reset") begin
+      oid_sweep_cycles = 300;
+      level_sweep_cycles = 120;
+      release_cycles = 40;
+    end else if (scenario == "recovery_twice") begin
+      oid_sweep_cycles = 60;
+      level_sweep_cycles = 80;
+      release_cycles = 10;
+    end
     three_level = -1;
     checked_lost_buckets = 0;
     checked_lost_orders = 0;
@@ -1319,6 +1606,91 @@ module tb_purge;
         level_mem[empty_level].total_quantity = '0;
         open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
+      "recovery", "recovery_delete_twice": begin
+        // Instruments 0 and 2 are halted. A level of 0 has lost its body, a
+        // level of 1 its identity, and the first delete of a level of 2 is
+        // refused (both deletes in the second test). A participant filter
+        // runs alongside and finishes without a cleanup.
+        int body_level;
+        int ident_level;
+        body_level  = level_of(8'd0, -1);
+        ident_level = level_of(8'd1, -1);
+        fault_level = level_of(8'd2, -1);
+        need_level(body_level, "a lost body");
+        need_level(ident_level, "a lost identity");
+        need_level(fault_level, "a refused delete");
+        body_bad[body_level] = 1;
+        ident_bad[ident_level] = 1;
+        fault_armed = 1;
+        fault_extra = (scenario == "recovery_delete_twice") ? 1 : 0;
+        fault_halt_mask = 4'b0101;
+        open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd14);
+        open_filter(MC_FAULTED, 16'd0, 8'd1, 32'd15, 1);
+      end
+      "recovery_instrument": begin
+        // Instruments 1 and 3 are halted and only 1 is recovered. A level of
+        // 3 with a lost body is passed over.
+        int body_level;
+        body_level = level_of(8'd3, -1);
+        need_level(body_level, "a lost body");
+        body_bad[body_level] = 1;
+        fault_halt_mask = 4'b1010;
+        open_filter(MC_INSTRUMENT, 16'd1, 8'd1, 32'd15, 1);
+      end
+      "recovery_slow": begin
+        fault_halt_mask = 4'b0001;
+        open_filter(MC_FAULTED, 16'd0, 8'd0, 32'd15, 1);
+      end
+      "recovery_twice": begin
+        // The second recovery opens after instrument 3 is halted too, and
+        // takes only instrument 3
+        fault_halt_mask = 4'b0001;
+        open_filter(MC_FAULTED, 16'd0, 8'd0, 32'd15, 1);
+        fault_halt_mask = 4'b1001;
+        open_filter(MC_INSTRUMENT, 16'd3, 8'd3, 32'd16, 1);
+      end
+      "recovery_reset": begin
+        // Reset lands in the middle of a cleanup. The book is then built
+        // again and a second recovery runs in full.
+        bit waited;
+        fault_halt_mask = 4'b0011;
+        open_filter(MC_FAULTED, 16'd0, 8'd0, 32'd15, 1);
+        @(negedge clk);
+        hazard.oldest_valid = 1'b0;
+        waited = 0;
+        for (int c = 0; c < 50000 && !waited; c++) begin
+          @(negedge clk);
+          waited = oid_sweep.active && oid_sweep_count > 100;
+        end
+        if (!waited) fail("no cleanup reached");
+        rst_n = 1'b0;
+        hazard.oldest_valid = 1'b1;
+        build_book();
+        clear_damage();
+        got_records.delete();
+        got_deltas.delete();
+        active_at_delta.delete();
+        opened.delete();
+        opened_mask.delete();
+        opened_at.delete();
+        done_cycle.delete();
+        grants = 0;
+        merges = 0;
+        handle_moves = 0;
+        checked_lost_buckets = 0;
+        checked_lost_orders = 0;
+        repeat (5) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        repeat (3) begin
+          if (oid_sweep.active || level_sweep.active || recovery_open) begin
+            fail("cleanup or recovery after reset");
+          end
+          @(negedge clk);
+        end
+        fault_halt_mask = 4'b0100;
+        open_filter(MC_FAULTED, 16'd0, 8'd0, 32'd15, 1);
+      end
       "hold_reset": begin
         // Reset lands while a bucket write waits at the port behind a level
         // write or delete. The book is then built again and purged in full,
@@ -1341,6 +1713,8 @@ module tb_purge;
         got_deltas.delete();
         active_at_delta.delete();
         opened.delete();
+      opened_mask.delete();
+      opened_at.delete();
         grants = 0;
         merges = 0;
         handle_moves = 0;
@@ -1429,6 +1803,8 @@ module tb_purge;
       got_deltas.delete();
       active_at_delta.delete();
       opened.delete();
+      opened_mask.delete();
+      opened_at.delete();
       hazard.oldest_valid = 1'b1;
       hazard.oldest_generation = 32'd15;
       open_filter(MC_FIRM, 16'd10, '0, 32'd20);
@@ -1444,6 +1820,44 @@ module tb_purge;
       check_book();
     end
 
+    if (any_recovery()) begin
+      longint pass_end;
+      check_cleanups();
+      foreach (sweep_start[k]) begin
+        $display("%s: cleanup %0d mask %b, opened at %0d, sweeps %0d to %0d/%0d, ended %0d",
+                 test_name, k, sweep_masks[k], k < opened_at.size() ? opened_at[0] : 0,
+                 sweep_start[k], k < oid_sweep_end.size() ? oid_sweep_end[k] : -1,
+                 k < level_sweep_end.size() ? level_sweep_end[k] : -1,
+                 k < cleanup_end.size() ? cleanup_end[k] : -1);
+      end
+      foreach (opened[f]) begin
+        if (opened[f].recovery && done_cycle.exists(opened[f].generation)) begin
+          $display("%s: recovery %0d MASS_DONE at %0d", test_name, opened[f].generation,
+                   done_cycle[opened[f].generation]);
+        end
+      end
+      if (sweep_start.size() != 0 && cleanup_end.size() != 0) begin
+        $display("%s: phase cycles: pass %0d, order-ID sweep %0d, level sweep %0d, release %0d, to MASS_DONE %0d",
+                 test_name, sweep_start[0] - opened_at[opened_at.size()-1],
+                 oid_sweep_end[0] - sweep_start[0], level_sweep_end[0] - sweep_start[0],
+                 cleanup_end[0] - (oid_sweep_end[0] > level_sweep_end[0] ? oid_sweep_end[0]
+                 : level_sweep_end[0]), done_cycle[opened[opened.size()-1].generation]
+                 - cleanup_end[0]);
+      end
+    end
+    if (scenario inside {"recovery", "recovery_delete_twice"}) begin
+      int want_faults;
+      want_faults = (scenario == "recovery") ? 1 : 2;
+      if (marks_counted != 1) fail($sformatf("%0d lost marks, want 1", marks_counted));
+      if (deletes_faulted != want_faults) begin
+        fail($sformatf("%0d deletes refused, want %0d", deletes_faulted, want_faults));
+      end
+      if (scenario == "recovery" && level_mem[fault_level].valid) begin
+        fail("refused delete not sent again");
+      end
+    end
+    if (scenario == "recovery_instrument" && marks_sent != 0) fail("lost mark with no lost identity");
+
     if (scenario == "empty_level" && level_mem[empty_level].valid) begin
       fail("level with no bucket not deleted");
     end
@@ -1457,6 +1871,8 @@ module tb_purge;
       got_deltas.delete();
       active_at_delta.delete();
       opened.delete();
+      opened_mask.delete();
+      opened_at.delete();
       hazard.oldest_valid = 1'b1;
       hazard.oldest_generation = 32'd15;
       open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd20);

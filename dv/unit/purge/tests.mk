@@ -11,6 +11,7 @@ PURGE_RTL_FILES := \
   rtl/common/ldw_oid_del_if.sv \
   rtl/common/ldw_rec_if.sv \
   rtl/common/ldw_dlt_if.sv \
+  rtl/common/ldw_sweep_if.sv \
   rtl/purge/ldw_purge_pkg.sv \
   rtl/purge/ldw_purge_filters.sv \
   rtl/purge/ldw_purge_scan.sv \
@@ -20,6 +21,7 @@ PURGE_RTL_FILES := \
   rtl/purge/ldw_purge_writeback.sv \
   rtl/purge/ldw_purge_level.sv \
   rtl/purge/ldw_purge_holes.sv \
+  rtl/purge/ldw_purge_cleanup.sv \
   rtl/purge/ldw_purge.sv \
   rtl/purge/ldw_purge_checker.sv
 
@@ -27,6 +29,8 @@ $(call add_tb,tb_purge,tb_purge,$(PURGE_RTL_FILES) dv/unit/purge/tb_purge.sv,$(U
 
 PURGE_TESTS := basic scopes compact compact_only watermark reuse ecc compact_idle ecc_compact ecc_link ecc_epoch
 PURGE_TESTS += delete_fault link_cut link_cut_empty attr_bad empty_level
+PURGE_TESTS += recovery recovery_delete_twice recovery_instrument recovery_slow recovery_twice
+PURGE_TESTS += recovery_reset
 
 $(call add_tests,purge,tb_purge,$(PURGE_TESTS))
 $(call add_test,purge_scopes_seed2,tb_purge,+seed=2 +test=scopes)
