@@ -64,6 +64,7 @@ package ldw_purge_pkg;
   // Whether a filter can cover orders of an instrument at all. A scope-4
   // filter selects by its mask, and every other scope by its instrument
   // field or not at all.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic filter_takes(filter_t filter, logic masked, instr_t instrument);
     unique case (filter.scope)
       MC_INSTRUMENT: return filter.instrument == instrument;
@@ -71,6 +72,7 @@ package ldw_purge_pkg;
       default: return 1'b1;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Whether a bucket write leaves a hole. Whole words come in and only the
   // status enables and valid bits are read.

@@ -90,6 +90,9 @@ module ldw_top
   ldw_ecc_if bucket_ecc ();
   ldw_ecc_if dispatch_ecc ();
 
+  ldw_sweep_if oid_sweep ();
+  ldw_sweep_if level_sweep ();
+
   // Side signals
   filter_t                                 filters            [FILTER_COUNT];
   logic                                    oid_clear_done;
@@ -119,6 +122,10 @@ module ldw_top
   logic                     purge_lost_valid;
   logic [CHAIN_COUNT_W-1:0] purge_lost_buckets;
   logic [LEVEL_COUNT_W-1:0] purge_lost_orders;
+
+  // Recovery
+  logic [  INSTR_COUNT-1:0] fault_halt_mask;
+  logic                     recovery_open;
 
   // Message front
   ldw_ingress #(
@@ -268,6 +275,10 @@ module ldw_top
       .del              (oid_prg_del),
       .rec              (purge_rec),
       .dlt              (purge_dlt),
+      .fault_halt_mask  (fault_halt_mask),
+      .recovery_open    (recovery_open),
+      .oid_sweep        (oid_sweep),
+      .level_sweep      (level_sweep),
       .seen_valid       (mc_seen_valid),
       .seen_generation  (mc_seen_generation),
       .free_count       (free_count),
