@@ -232,8 +232,8 @@ module tb_purge;
   // Level server. One delete of fault_level can be answered LVL_FAULT, and
   // then the server carries none of it out. A level can have its body or
   // its identity lost, and reads of it then answer LVL_FAULT.
-  level_pending_t level_queue     [$];
-  bit             delete_queue    [$];
+  level_pending_t level_queue     [             $];
+  bit             delete_queue    [             $];
   int             fault_level;
   bit             fault_armed;
   int             fault_extra;
@@ -329,7 +329,7 @@ module tb_purge;
               level_mem[req.level].valid = 1'b0;
             end
           end
-          default:  fail($sformatf("unexpected level op %0d", req.op));
+          default: fail($sformatf("unexpected level op %0d", req.op));
         endcase
         level_queue.push_back('{due: cycle + LEVEL_LATENCY, rsp: rsp});
       end
@@ -342,19 +342,19 @@ module tb_purge;
   // Sweep servers. Each is done a set number of cycles after its request
   // rises and lowers done a set number of cycles after the request falls.
   // The order-ID sweep removes every entry of a masked instrument.
-  int                        oid_sweep_cycles;
-  int                        level_sweep_cycles;
-  int                        release_cycles;
-  int                        oid_sweep_count;
-  int                        level_sweep_count;
-  int                        oid_release_count;
-  int                        level_release_count;
-  logic [TB_INSTR_COUNT-1:0] sweep_masks          [$];
-  longint                    sweep_start          [$];
-  longint                    oid_sweep_end        [$];
-  longint                    level_sweep_end      [$];
-  longint                    cleanup_end          [$];
-  bit                        sweeps_overlap;
+  int                          oid_sweep_cycles;
+  int                          level_sweep_cycles;
+  int                          release_cycles;
+  int                          oid_sweep_count;
+  int                          level_sweep_count;
+  int                          oid_release_count;
+  int                          level_release_count;
+  logic   [TB_INSTR_COUNT-1:0] sweep_masks         [$];
+  longint                      sweep_start         [$];
+  longint                      oid_sweep_end       [$];
+  longint                      level_sweep_end     [$];
+  longint                      cleanup_end         [$];
+  bit                          sweeps_overlap;
 
   function automatic logic [TB_INSTR_COUNT-1:0] sweep_mask_of(logic [(1 << INSTR_W)-1:0] mask);
     if ((mask >> TB_INSTR_COUNT) != '0) fail("sweep mask names an instrument out of range");
@@ -363,7 +363,7 @@ module tb_purge;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      oid_sweep.done <= 1'b0;
+      oid_sweep.done   <= 1'b0;
       level_sweep.done <= 1'b0;
       oid_sweep_count = 0;
       level_sweep_count = 0;
@@ -401,7 +401,7 @@ module tb_purge;
         oid_release_count++;
         if (oid_release_count >= release_cycles) begin
           oid_sweep.done <= 1'b0;
-          oid_sweep_count = 0;
+          oid_sweep_count   = 0;
           oid_release_count = 0;
         end
       end
@@ -409,7 +409,7 @@ module tb_purge;
         level_release_count++;
         if (level_release_count >= release_cycles) begin
           level_sweep.done <= 1'b0;
-          level_sweep_count = 0;
+          level_sweep_count   = 0;
           level_release_count = 0;
         end
       end
@@ -659,10 +659,10 @@ module tb_purge;
   end
 
   // Report and delta sinks
-  record_t got_records    [$];
+  record_t got_records    [    $];
   longint  done_cycle     [gen_t];
-  delta_t  got_deltas     [$];
-  epoch_t  active_at_delta[$];
+  delta_t  got_deltas     [    $];
+  epoch_t  active_at_delta[    $];
 
   assign rec_bus.ready = !rec_stall;
   assign dlt_bus.ready = !dlt_stall;
@@ -697,23 +697,23 @@ module tb_purge;
   end
 
   // Reference book
-  level_rec_t start_level       [TB_LEVEL_COUNT];
-  order_t     start_orders      [TB_LEVEL_COUNT] [$];
-  order_t     left_orders       [TB_LEVEL_COUNT] [$];
-  record_t    want_records      [    order_id_t];
-  order_id_t  want_order        [TB_LEVEL_COUNT] [$];
-  order_id_t  dropped           [             $];
-  order_id_t  unknown_owner     [             $];
-  bucket_t    cut_buckets       [             $];
-  longint     want_lost_orders;
-  longint     want_lost_buckets;
-  filter_t    opened            [             $];
-  int         injected          [         gen_t];
+  level_rec_t                      start_level       [TB_LEVEL_COUNT];
+  order_t                          start_orders      [TB_LEVEL_COUNT] [$];
+  order_t                          left_orders       [TB_LEVEL_COUNT] [$];
+  record_t                         want_records      [    order_id_t];
+  order_id_t                       want_order        [TB_LEVEL_COUNT] [$];
+  order_id_t                       dropped           [             $];
+  order_id_t                       unknown_owner     [             $];
+  bucket_t                         cut_buckets       [             $];
+  longint                          want_lost_orders;
+  longint                          want_lost_buckets;
+  filter_t                         opened            [             $];
+  int                              injected          [         gen_t];
 
   // Instruments of each opened filter's recovery, from the fault-halt bits
   // when it opened
-  logic       [TB_INSTR_COUNT-1:0] opened_mask[$];
-  longint                          opened_at  [$];
+  logic       [TB_INSTR_COUNT-1:0] opened_mask       [             $];
+  longint                          opened_at         [             $];
 
   function automatic logic takes(int f, instr_t instrument);
     unique case (opened[f].scope)
@@ -1181,8 +1181,9 @@ module tb_purge;
       foreach (left_orders[l][i]) total += LEVEL_TOTAL_W'(left_orders[l][i].quantity);
 
       // Damaged levels keep their chains out of use
-      if (start_level[l].valid && ((body_bad[l] && recovered(start_level[l].instrument))
-          || (ident_bad[l] && any_recovery()))) begin
+      if (start_level[l].valid && ((body_bad[l] && recovered(
+              start_level[l].instrument
+          )) || (ident_bad[l] && any_recovery()))) begin
         bucket_t b;
         bit      zero_delta;
         b = start_level[l].head;
@@ -1244,8 +1245,9 @@ module tb_purge;
         int pick;
         pick = -1;
         foreach (opened[f]) begin
-          if (takes(f, start_level[l].instrument)
-              && (pick < 0 || gen_older(
+          if (takes(
+                  f, start_level[l].instrument
+              ) && (pick < 0 || gen_older(
                   opened[f].generation, opened[pick].generation
               )))
             pick = f;
@@ -1428,8 +1430,9 @@ module tb_purge;
       if (k < sweep_masks.size() && sweep_masks[k] != opened_mask[want[k]]) begin
         fail($sformatf("cleanup %0d mask %b, want %b", k, sweep_masks[k], opened_mask[want[k]]));
       end
-      if (k < cleanup_end.size() && done_cycle.exists(opened[want[k]].generation)
-          && done_cycle[opened[want[k]].generation] <= cleanup_end[k]) begin
+      if (k < cleanup_end.size() && done_cycle.exists(
+              opened[want[k]].generation
+          ) && done_cycle[opened[want[k]].generation] <= cleanup_end[k]) begin
         fail($sformatf("MASS_DONE %0d ahead of its cleanup", opened[want[k]].generation));
       end
     end
@@ -1713,8 +1716,8 @@ module tb_purge;
         got_deltas.delete();
         active_at_delta.delete();
         opened.delete();
-      opened_mask.delete();
-      opened_at.delete();
+        opened_mask.delete();
+        opened_at.delete();
         grants = 0;
         merges = 0;
         handle_moves = 0;
@@ -1837,12 +1840,12 @@ module tb_purge;
         end
       end
       if (sweep_start.size() != 0 && cleanup_end.size() != 0) begin
-        $display("%s: phase cycles: pass %0d, order-ID sweep %0d, level sweep %0d, release %0d, to MASS_DONE %0d",
-                 test_name, sweep_start[0] - opened_at[opened_at.size()-1],
-                 oid_sweep_end[0] - sweep_start[0], level_sweep_end[0] - sweep_start[0],
-                 cleanup_end[0] - (oid_sweep_end[0] > level_sweep_end[0] ? oid_sweep_end[0]
-                 : level_sweep_end[0]), done_cycle[opened[opened.size()-1].generation]
-                 - cleanup_end[0]);
+        $display(
+            "%s: phase cycles: pass %0d, order-ID sweep %0d, level sweep %0d, release %0d, to MASS_DONE %0d",
+            test_name, sweep_start[0] - opened_at[opened_at.size()-1],
+            oid_sweep_end[0] - sweep_start[0], level_sweep_end[0] - sweep_start[0],
+            cleanup_end[0] - (oid_sweep_end[0] > level_sweep_end[0] ? oid_sweep_end[0] : level_sweep_end[0]),
+            done_cycle[opened[opened.size()-1].generation] - cleanup_end[0]);
       end
     end
     if (scenario inside {"recovery", "recovery_delete_twice"}) begin
@@ -1856,7 +1859,8 @@ module tb_purge;
         fail("refused delete not sent again");
       end
     end
-    if (scenario == "recovery_instrument" && marks_sent != 0) fail("lost mark with no lost identity");
+    if (scenario == "recovery_instrument" && marks_sent != 0)
+      fail("lost mark with no lost identity");
 
     if (scenario == "empty_level" && level_mem[empty_level].valid) begin
       fail("level with no bucket not deleted");
