@@ -127,6 +127,15 @@ module ldw_top
   logic [  INSTR_COUNT-1:0] fault_halt_mask;
   logic                     recovery_open;
 
+  // Stand-ins until the fault-halt mask, its recovery input and the sweep
+  // servers are connected. No filter opens as a recovery before then.
+  logic                     unused_recovery;
+  assign fault_halt_mask = '0;
+  assign unused_recovery = ^{recovery_open, oid_sweep.active, oid_sweep.mask,
+      level_sweep.active, level_sweep.mask};
+  assign oid_sweep.done = 1'b0;
+  assign level_sweep.done = 1'b0;
+
   // Message front
   ldw_ingress #(
       .INSTR_COUNT(INSTR_COUNT),
