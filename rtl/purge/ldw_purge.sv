@@ -197,6 +197,7 @@ module ldw_purge
   assign scan_run = (joined != '0 || (compact && may_merge != '0)) && worker_idle;
 
   ldw_purge_scan #(
+      .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(LEVEL_COUNT),
       .SCAN_DEPTH (SCAN_DEPTH)
   ) u_scan (
@@ -206,6 +207,8 @@ module ldw_purge
       .joined     (joined),
       .retire     (retire),
       .position   (scan_position),
+      .filters    (filters),
+      .masks      (masks),
       .req_valid  (scan_req_valid),
       .req_ready  (lvl.req_ready),
       .req        (scan_req),
@@ -225,9 +228,7 @@ module ldw_purge
   assign scan_rsp_valid = lvl.rsp_valid && scan_outstanding;
   assign worker_rsp_valid = lvl.rsp_valid && !scan_outstanding;
 
-  ldw_purge_level #(
-      .INSTR_COUNT(INSTR_COUNT)
-  ) u_level (
+  ldw_purge_level u_level (
       .clk             (clk),
       .rst_n           (rst_n),
       .head_valid      (head_valid),
@@ -237,7 +238,6 @@ module ldw_purge
       .joined          (joined),
       .older           (older),
       .recovery        (recovery),
-      .masks           (masks),
       .compact         (compact),
       .may_merge       (head_may_merge),
       .active_epoch    (active_epoch),

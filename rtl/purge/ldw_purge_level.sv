@@ -9,12 +9,7 @@
 module ldw_purge_level
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
-#(
-    // Reduced size shadows the package's full size on purpose
-    /* verilator lint_off VARHIDDEN */
-    parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT
-    /* verilator lint_on VARHIDDEN */
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -22,14 +17,13 @@ module ldw_purge_level
     input  scan_entry_t head,
     output logic        head_pop,
 
-    input filter_t                                          filters     [FILTER_COUNT],
-    input filter_mask_t                                     joined,
-    input filter_age_t                                      older,
-    input filter_mask_t                                     recovery,
-    input logic         [FILTER_COUNT-1:0][INSTR_COUNT-1:0] masks,
-    input logic                                             compact,
-    input logic                                             may_merge,
-    input epoch_t                                           active_epoch,
+    input filter_t      filters     [FILTER_COUNT],
+    input filter_mask_t joined,
+    input filter_age_t  older,
+    input filter_mask_t recovery,
+    input logic         compact,
+    input logic         may_merge,
+    input epoch_t       active_epoch,
 
     output logic         idle,
     output logic         level_done,
@@ -80,84 +74,74 @@ module ldw_purge_level
     S_MARK_WAIT
   } state_e;
 
-  state_e                                               state;
+  state_e                                         state;
 
   // Level under work
-  level_t                                               level_index;
-  filter_mask_t                                         level_mask;
-  instr_t                                               level_instrument;
-  logic                                                 level_compact;
-  logic                                                 level_purge;
-  logic                                                 level_recovery;
-  logic                                                 level_body;
-  filter_mask_t                                         level_hit;
-  level_rec_t                                           record;
+  level_t                                         level_index;
+  filter_mask_t                                   level_mask;
+  instr_t                                         level_instrument;
+  logic                                           level_compact;
+  logic                                           level_purge;
+  logic                                           level_recovery;
+  logic                                           level_body;
+  filter_mask_t                                   level_hit;
+  level_rec_t                                     record;
 
   // Bucket under work
-  bucket_t                                              current;
-  bucket_word_t                                         word;
-  slot_mask_t                                           damaged;
-  slot_mask_t                                           attr_bad;
-  logic                                                 link_bad;
-  slot_mask_t                                           covered;
-  slot_mask_t                                           slot_hit;
-  logic         [   SLOT_COUNT-1:0][      FILTER_W-1:0] slot_filter;
-  logic         [   SLOT_COUNT-1:0][      FILTER_W-1:0] cover_filter;
-  bucket_plan_t                                         plan_d;
-  bucket_plan_t                                         plan;
+  bucket_t                                        current;
+  bucket_word_t                                   word;
+  slot_mask_t                                     damaged;
+  slot_mask_t                                     attr_bad;
+  logic                                           link_bad;
+  slot_mask_t                                     covered;
+  slot_mask_t                                     slot_hit;
+  logic         [   SLOT_COUNT-1:0][FILTER_W-1:0] slot_filter;
+  logic         [   SLOT_COUNT-1:0][FILTER_W-1:0] cover_filter;
+  bucket_plan_t                                   plan_d;
+  bucket_plan_t                                   plan;
 
   // Chain so far
-  logic                                                 prev_valid;
-  bucket_t                                              prev;
-  bucket_link_t                                         prev_link;
-  slot_mask_t                                           prev_live;
-  logic                                                 more;
-  bucket_t                                              next;
-  bucket_t                                              head_new;
-  bucket_t                                              tail_new;
-  slot_mask_t                                           tail_free_new;
-  logic         [CHAIN_COUNT_W-1:0]                     bucket_count;
-  logic         [CHAIN_COUNT_W-1:0]                     reached;
-  logic                                                 changed;
-  logic                                                 chain_cut;
-  epoch_t                                               delta_epoch;
+  logic                                           prev_valid;
+  bucket_t                                        prev;
+  bucket_link_t                                   prev_link;
+  slot_mask_t                                     prev_live;
+  logic                                           more;
+  bucket_t                                        next;
+  bucket_t                                        head_new;
+  bucket_t                                        tail_new;
+  slot_mask_t                                     tail_free_new;
+  logic         [CHAIN_COUNT_W-1:0]               bucket_count;
+  logic         [CHAIN_COUNT_W-1:0]               reached;
+  logic                                           changed;
+  logic                                           chain_cut;
+  epoch_t                                         delta_epoch;
 
   // Hand-off progress
-  logic         [              1:0]                     bkt_sent;
-  logic         [        OUT_W-1:0]                     bkt_outstanding;
-  logic         [        OUT_W-1:0]                     lvl_outstanding;
-  logic         [        OUT_W-1:0]                     oid_outstanding;
+  logic         [              1:0]               bkt_sent;
+  logic         [        OUT_W-1:0]               bkt_outstanding;
+  logic         [        OUT_W-1:0]               lvl_outstanding;
+  logic         [        OUT_W-1:0]               oid_outstanding;
 
-  logic                                                 purge_need;
-  logic                                                 compact_need;
-  logic                                                 body_need;
-  logic                                                 mark_need;
-  logic                                                 recovery_need;
-  filter_mask_t                                         head_hit;
-  filter_mask_t                                         head_mask;
-  epoch_t                                               head_epoch;
-  epoch_t                                               level_epoch;
-  logic         [              1:0]                     bkt_ops;
-  logic                                                 apply_done;
-  logic                                                 level_finish;
-  logic                                                 drained;
-  logic                                                 bkt_fire;
-  logic                                                 free_valid;
-  logic                                                 lvl_fire;
-  logic                                                 oid_fire;
-  logic                                                 body_lost;
+  logic                                           purge_need;
+  logic                                           compact_need;
+  logic                                           body_need;
+  logic                                           mark_need;
+  logic                                           recovery_need;
+  filter_mask_t                                   head_hit;
+  filter_mask_t                                   head_mask;
+  epoch_t                                         head_epoch;
+  epoch_t                                         level_epoch;
+  logic         [              1:0]               bkt_ops;
+  logic                                           apply_done;
+  logic                                           level_finish;
+  logic                                           drained;
+  logic                                           bkt_fire;
+  logic                                           free_valid;
+  logic                                           lvl_fire;
+  logic                                           oid_fire;
+  logic                                           body_lost;
 
-  // Recovery masks, padded to every instrument code so that synthesis
-  // builds a mux tree per filter
-  logic         [ FILTER_COUNT-1:0][(1 << INSTR_W)-1:0] masks_by_code;
-
-  always_comb begin
-    for (int f = 0; f < FILTER_COUNT; f++) begin
-      masks_by_code[f] = (1 << INSTR_W)'(masks[f]);
-      head_hit[f] = filter_takes(filters[f], masks_by_code[f][head.record.instrument],
-                                 head.record.instrument);
-    end
-  end
+  assign head_hit = head.hit;
 
   // Scan head decision. A mass-cancel pass that loses orders only to damaged
   // status words sends no record, so its delta takes the epoch of the oldest

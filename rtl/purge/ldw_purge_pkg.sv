@@ -8,11 +8,13 @@ package ldw_purge_pkg;
   typedef logic [$clog2(SLOT_COUNT+1)-1:0] slot_count_t;
   typedef logic [FILTER_COUNT-1:0][FILTER_COUNT-1:0] filter_age_t;
 
-  // Level record read by the scan, with the filters joined when it was read.
-  // A faulted read keeps whatever identity the answer carried.
+  // Level record read by the scan, with the filters joined when it was read
+  // and those that can cover its instrument. A faulted read keeps whatever
+  // identity the answer carried.
   typedef struct packed {
     level_t       index;
     filter_mask_t mask;
+    filter_mask_t hit;
     logic         fault;
     level_rec_t   record;
   } scan_entry_t;

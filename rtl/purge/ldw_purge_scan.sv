@@ -8,6 +8,7 @@ module ldw_purge_scan
 #(
     // Reduced size shadows the package's full size on purpose
     /* verilator lint_off VARHIDDEN */
+    parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT,
     parameter int LEVEL_COUNT = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     parameter int SCAN_DEPTH  = 8
@@ -19,6 +20,9 @@ module ldw_purge_scan
     input  filter_mask_t joined,
     input  filter_mask_t retire,
     output level_t       position,
+
+    input filter_t filters[FILTER_COUNT],
+    input logic [FILTER_COUNT-1:0][INSTR_COUNT-1:0] masks,
 
     output logic       req_valid,
     input  logic       req_ready,
@@ -39,6 +43,8 @@ module ldw_purge_scan
   filter_mask_t               entry_mask    [SCAN_DEPTH];
   level_rec_t                 entry_record  [SCAN_DEPTH];
   logic                       entry_fault   [SCAN_DEPTH];
+  filter_mask_t               entry_hit     [SCAN_DEPTH];
+  filter_mask_t               fill_hit;
   logic         [  PTR_W-1:0] alloc_ptr;
   logic         [  PTR_W-1:0] fill_ptr;
   logic         [  PTR_W-1:0] head_ptr;
@@ -94,6 +100,20 @@ module ldw_purge_scan
     req.record = '0;
   end
 
+  // Filters that can cover the instrument of the answer. A filter that
+  // opens after the read is not in the entry's mask, so its bit here is
+  // never used. The masks are padded to every instrument code so that
+  // synthesis builds a mux tree per filter.
+  logic [FILTER_COUNT-1:0][(1 << INSTR_W)-1:0] masks_by_code;
+
+  always_comb begin
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      masks_by_code[f] = (1 << INSTR_W)'(masks[f]);
+      fill_hit[f] =
+          filter_takes(filters[f], masks_by_code[f][rsp.record.instrument], rsp.record.instrument);
+    end
+  end
+
   // Buffer entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,6 +140,7 @@ module ldw_purge_scan
       // reads as a free record
       if (fill && fill_ptr == PTR_W'(e)) begin
         entry_fault[e]  <= rsp.status == LVL_FAULT;
+        entry_hit[e]    <= fill_hit;
         entry_record[e] <= (rsp.status inside {LVL_OK, LVL_FAULT}) ? rsp.record : '0;
       end
     end
@@ -130,6 +151,7 @@ module ldw_purge_scan
   assign head.index  = entry_index[head_ptr];
   assign head.mask   = entry_mask[head_ptr];
   assign head.fault  = entry_fault[head_ptr];
+  assign head.hit    = entry_hit[head_ptr];
   assign head.record = entry_record[head_ptr];
 
   // Only the record and status of a read are used
