@@ -349,6 +349,7 @@ module tb_purge;
   int                          level_sweep_count;
   int                          oid_release_count;
   int                          level_release_count;
+  longint                      released_at;
   logic   [TB_INSTR_COUNT-1:0] sweep_masks         [$];
   longint                      sweep_start         [$];
   longint                      oid_sweep_end       [$];
@@ -1782,6 +1783,7 @@ module tb_purge;
     if (!force_low && grants != 0) fail("hazard taken with no filter joined");
     @(negedge clk);
     hazard.oldest_valid = 1'b0;
+    released_at = cycle;
 
     if (scenario == "compact_idle") begin
       // Nothing can merge, so the level is left alone
@@ -1823,29 +1825,25 @@ module tb_purge;
       check_book();
     end
 
+    // Cycles of each phase: the pass from the release of the watermark to the
+    // cleanup request (waiting for an earlier cleanup included), the two
+    // sweeps, the return of both dones, and the MASS_DONE after that
     if (any_recovery()) begin
-      longint pass_end;
+      int order[$];
       check_cleanups();
-      foreach (sweep_start[k]) begin
-        $display("%s: cleanup %0d mask %b, opened at %0d, sweeps %0d to %0d/%0d, ended %0d",
-                 test_name, k, sweep_masks[k], k < opened_at.size() ? opened_at[0] : 0,
-                 sweep_start[k], k < oid_sweep_end.size() ? oid_sweep_end[k] : -1,
-                 k < level_sweep_end.size() ? level_sweep_end[k] : -1,
-                 k < cleanup_end.size() ? cleanup_end[k] : -1);
-      end
-      foreach (opened[f]) begin
-        if (opened[f].recovery && done_cycle.exists(opened[f].generation)) begin
-          $display("%s: recovery %0d MASS_DONE at %0d", test_name, opened[f].generation,
-                   done_cycle[opened[f].generation]);
-        end
-      end
-      if (sweep_start.size() != 0 && cleanup_end.size() != 0) begin
+      foreach (opened[f]) if (opened[f].recovery) order.push_back(f);
+      order.sort() with (opened[item].generation);
+      foreach (order[k]) begin
+        longint swept;
+        gen_t   generation;
+        generation = opened[order[k]].generation;
+        if (k >= cleanup_end.size() || !done_cycle.exists(generation)) continue;
+        swept = oid_sweep_end[k] > level_sweep_end[k] ? oid_sweep_end[k] : level_sweep_end[k];
         $display(
-            "%s: phase cycles: pass %0d, order-ID sweep %0d, level sweep %0d, release %0d, to MASS_DONE %0d",
-            test_name, sweep_start[0] - opened_at[opened_at.size()-1],
-            oid_sweep_end[0] - sweep_start[0], level_sweep_end[0] - sweep_start[0],
-            cleanup_end[0] - (oid_sweep_end[0] > level_sweep_end[0] ? oid_sweep_end[0] : level_sweep_end[0]),
-            done_cycle[opened[opened.size()-1].generation] - cleanup_end[0]);
+            "%s: recovery %0d mask %b cycles: pass %0d, order-ID sweep %0d, level sweep %0d, release %0d, MASS_DONE %0d",
+            test_name, generation, sweep_masks[k], sweep_start[k] - released_at,
+            oid_sweep_end[k] - sweep_start[k], level_sweep_end[k] - sweep_start[k],
+            cleanup_end[k] - swept, done_cycle[generation] - cleanup_end[k]);
       end
     end
     if (scenario inside {"recovery", "recovery_delete_twice"}) begin
