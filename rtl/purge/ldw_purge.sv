@@ -74,6 +74,9 @@ module ldw_purge
   logic         [    FILTER_W-1:0]                  done_slot;
   logic                                             compact;
   logic                                             scan_run;
+  logic                                             worker_quiet;
+  logic                                             level_quiet;
+  logic                                             level_closed;
   logic                                             scan_req_valid;
   level_req_t                                       scan_req;
   logic                                             scan_rsp_valid;
@@ -136,14 +139,16 @@ module ldw_purge
   ldw_purge_cleanup #(
       .INSTR_COUNT(INSTR_COUNT)
   ) u_cleanup (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cleaning   (cleaning),
-      .older      (older),
-      .masks      (masks),
-      .cleaned    (cleaned),
-      .oid_sweep  (oid_sweep),
-      .level_sweep(level_sweep)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .level_quiet (level_quiet),
+      .level_closed(level_closed),
+      .cleaning    (cleaning),
+      .older       (older),
+      .masks       (masks),
+      .cleaned     (cleaned),
+      .oid_sweep   (oid_sweep),
+      .level_sweep (level_sweep)
   );
 
   // Compaction below the low-water mark
@@ -194,7 +199,8 @@ module ldw_purge
   assign may_merge_by_code = (1 << INSTR_W)'(may_merge);
   assign head_may_merge = may_merge_by_code[head.record.instrument];
 
-  assign scan_run = (joined != '0 || (compact && may_merge != '0)) && worker_idle;
+  // The scan stops while a recovery waits for or runs its cleanup
+  assign scan_run = (joined != '0 || (compact && may_merge != '0)) && worker_idle && cleaning == '0;
 
   ldw_purge_scan #(
       .INSTR_COUNT(INSTR_COUNT),
@@ -210,7 +216,7 @@ module ldw_purge
       .filters    (filters),
       .masks      (masks),
       .req_valid  (scan_req_valid),
-      .req_ready  (lvl.req_ready),
+      .req_ready  (lvl.req_ready && !level_closed),
       .req        (scan_req),
       .rsp_valid  (scan_rsp_valid),
       .rsp        (lvl.rsp),
@@ -222,7 +228,8 @@ module ldw_purge
 
   // Level port. The worker issues only while no scan read is waiting, and
   // scan answers come back ahead of every worker answer.
-  assign lvl.req_valid = scan_req_valid || worker_lvl_valid;
+  assign lvl.req_valid = (scan_req_valid || worker_lvl_valid) && !level_closed;
+  assign level_quiet = !scan_req_valid && !scan_outstanding && worker_quiet;
   assign lvl.req = scan_req_valid ? scan_req : worker_lvl_req;
   assign lvl.rsp_ready = 1'b1;
   assign scan_rsp_valid = lvl.rsp_valid && scan_outstanding;
@@ -242,6 +249,7 @@ module ldw_purge
       .may_merge       (head_may_merge),
       .active_epoch    (active_epoch),
       .idle            (worker_idle),
+      .level_quiet     (worker_quiet),
       .level_done      (level_done),
       .level_done_index(level_done_index),
       .level_done_mask (level_done_mask),
@@ -250,7 +258,7 @@ module ldw_purge
       .grant           (hazard.grant),
       .release_valid   (hazard.release_valid),
       .lvl_req_valid   (worker_lvl_valid),
-      .lvl_req_ready   (lvl.req_ready && !scan_req_valid),
+      .lvl_req_ready   (lvl.req_ready && !scan_req_valid && !level_closed),
       .lvl_req         (worker_lvl_req),
       .lvl_rsp_valid   (worker_rsp_valid),
       .lvl_rsp         (lvl.rsp),

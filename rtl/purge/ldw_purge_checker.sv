@@ -185,6 +185,11 @@ module ldw_purge_checker
       oid_sweep_active || level_sweep_active |-> cleaning != '0);
   assert property (@(posedge clk) disable iff (!rst_n) oid_sweep_mask == level_sweep_mask);
 
+  // The level server cleans through the purge's request path, so the purge
+  // has nothing on its level port while that sweep runs
+  assert property (@(posedge clk) disable iff (!rst_n) level_sweep_active |-> !lvl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) level_sweep_active |-> !lvl_rsp_valid);
+
   // MASS_DONE only for a retired filter, alone in its beat
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_valid && rec_has_done |-> done_valid && finished[done_slot]

@@ -1,7 +1,9 @@
 // Recovery cleanup. Once a recovery filter's pass is over we raise both
 // sweeps with its mask, wait until both servers are done, drop the requests
 // and wait for both dones to fall before the filter may finish. Recoveries
-// take their turn oldest first.
+// take their turn oldest first. The level server runs its cleanup through
+// the purge's request path, so the purge's level port must be idle when a
+// cleanup starts and stays closed until it ends.
 module ldw_purge_cleanup
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -14,6 +16,8 @@ module ldw_purge_cleanup
     input logic clk,
     input logic rst_n,
 
+    input  logic                                             level_quiet,
+    output logic                                             level_closed,
     input  filter_mask_t                                     cleaning,
     input  filter_age_t                                      older,
     input  logic         [FILTER_COUNT-1:0][INSTR_COUNT-1:0] masks,
@@ -64,7 +68,7 @@ module ldw_purge_cleanup
     end else begin
       unique case (state)
         C_IDLE: begin
-          if (pick_valid) begin
+          if (pick_valid && level_quiet) begin
             state        <= C_SWEEP;
             slot         <= pick;
             oid_active   <= 1'b1;
@@ -98,10 +102,12 @@ module ldw_purge_cleanup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mask <= '0;
-    end else if (state == C_IDLE && pick_valid) begin
+    end else if (state == C_IDLE && pick_valid && level_quiet) begin
       mask <= masks[pick];
     end
   end
+
+  assign level_closed = state != C_IDLE;
 
   assign oid_sweep.active = oid_active;
   assign oid_sweep.mask = (1 << INSTR_W)'(mask);

@@ -26,6 +26,7 @@ module ldw_purge_level
     input epoch_t       active_epoch,
 
     output logic         idle,
+    output logic         level_quiet,
     output logic         level_done,
     output level_t       level_done_index,
     output filter_mask_t level_done_mask,
@@ -166,6 +167,7 @@ module ldw_purge_level
   end
 
   assign idle = state == S_IDLE;
+  assign level_quiet = !lvl_req_valid && lvl_outstanding == '0;
   assign head_pop = idle && head_valid;
 
   assign drained = state == S_DRAIN && bkt_outstanding == '0 && lvl_outstanding == '0

@@ -270,6 +270,7 @@ module tb_purge;
         rsp.level = req.level;
         rsp.status = LVL_OK;
         if (int'(req.level) >= TB_LEVEL_COUNT) fail("level index out of range");
+        if (level_sweep.active) fail("level request during the level sweep");
         if (req.op != LVL_READ && bkt_bus.req_valid) level_ops_past_request++;
         delete_queue.push_back(req.op == LVL_DELETE);
         if (trace && req.op != LVL_READ) begin
@@ -1475,7 +1476,7 @@ module tb_purge;
     level_sweep_cycles = 7;
     release_cycles = 1;
     sweeps_overlap = 0;
-    if (scenario == "recovery_slow" || scenario == "recovery_reset") begin
+    if (scenario inside {"recovery_slow", "recovery_reset", "recovery_busy"}) begin
       oid_sweep_cycles = 300;
       level_sweep_cycles = 120;
       release_cycles = 40;
@@ -1641,6 +1642,11 @@ module tb_purge;
         fault_halt_mask = 4'b1010;
         open_filter(MC_INSTRUMENT, 16'd1, 8'd1, 32'd15, 1);
       end
+      "recovery_busy": begin
+        fault_halt_mask = 4'b0010;
+        open_filter(MC_FAULTED, 16'd0, 8'd0, 32'd15, 1);
+        open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd16);
+      end
       "recovery_slow": begin
         fault_halt_mask = 4'b0001;
         open_filter(MC_FAULTED, 16'd0, 8'd0, 32'd15, 1);
@@ -1782,6 +1788,12 @@ module tb_purge;
     if (got_records.size() != 0) fail("purge ran ahead of an older message");
     if (!force_low && grants != 0) fail("hazard taken with no filter joined");
     @(negedge clk);
+    if (scenario == "recovery_busy") begin
+      // The recovery joins first and the participant filter half a pass
+      // later, so the participant's pass runs into the cleanup
+      hazard.oldest_generation = 32'd15;
+      repeat (120) @(negedge clk);
+    end
     hazard.oldest_valid = 1'b0;
     released_at = cycle;
 
@@ -1856,6 +1868,14 @@ module tb_purge;
       if (scenario == "recovery" && level_mem[fault_level].valid) begin
         fail("refused delete not sent again");
       end
+    end
+    if (scenario == "recovery_busy" && (sweep_start.size() == 0 || !done_cycle.exists(
+            32'd16
+        ) || done_cycle[32'd16] <= sweep_start[0])) begin
+      fail("participant pass did not run into the cleanup");
+    end else if (scenario == "recovery_busy") begin
+      $display("%s: participant MASS_DONE at %0d, cleanup %0d to %0d", test_name,
+               done_cycle[32'd16], sweep_start[0], cleanup_end[0]);
     end
     if (scenario == "recovery_instrument" && marks_sent != 0)
       fail("lost mark with no lost identity");
