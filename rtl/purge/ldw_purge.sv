@@ -1,7 +1,8 @@
 // Mass-cancel purge. We keep the open filters, scan the level pool while a
 // filter is joined or while buckets run low and some instrument has new holes,
 // and remove covered orders one level at a time under the instrument's
-// hazard. MASS_DONE follows a filter's full turn of the scan.
+// hazard. MASS_DONE follows a filter's full turn of the scan, and for a
+// recovery filter the order-ID and level sweeps of its mask as well.
 module ldw_purge
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -29,6 +30,11 @@ module ldw_purge
     ldw_rec_if.producer   rec,
     ldw_dlt_if.producer   dlt,
 
+    input  logic               [INSTR_COUNT-1:0] fault_halt_mask,
+    output logic                                 recovery_open,
+           ldw_sweep_if.client                   oid_sweep,
+           ldw_sweep_if.client                   level_sweep,
+
     input logic   [SEEN_LANES-1:0] seen_valid,
     input gen_t   [SEEN_LANES-1:0] seen_generation,
     input logic   [    BUCKET_W:0] free_count,
@@ -50,44 +56,52 @@ module ldw_purge
 
   localparam int HOLE_PORTS = 2 + WALK_COUNT;
 
-  filter_mask_t                   joined;
-  filter_mask_t                   retire;
-  filter_mask_t                   finished;
-  filter_age_t                    older;
-  level_t                         scan_position;
-  logic                           level_done;
-  level_t                         level_done_index;
-  filter_mask_t                   level_done_mask;
-  logic                           done_valid;
-  logic                           done_ready;
-  record_t                        done_record;
-  logic         [   FILTER_W-1:0] done_slot;
-  logic                           compact;
-  logic                           scan_run;
-  logic                           scan_req_valid;
-  level_req_t                     scan_req;
-  logic                           scan_rsp_valid;
-  logic                           scan_outstanding;
-  logic                           head_valid;
-  scan_entry_t                    head;
-  logic                           head_pop;
-  logic                           worker_idle;
-  logic                           worker_lvl_valid;
-  level_req_t                     worker_lvl_req;
-  logic                           worker_rsp_valid;
-  logic                           worker_rec_valid;
-  logic                           worker_rec_ready;
-  rec_beat_t                      worker_rec_beat;
-  logic                           done_owns;
-  logic                           done_present;
-  logic                           worker_present;
-  logic         [ HOLE_PORTS-1:0] hole_valid;
-  instr_t       [ HOLE_PORTS-1:0] hole_instrument;
-  logic                           turn_done;
-  logic         [INSTR_COUNT-1:0] may_merge;
-  logic                           head_may_merge;
+  filter_mask_t                                     joined;
+  filter_mask_t                                     retire;
+  filter_mask_t                                     finished;
+  filter_age_t                                      older;
+  filter_mask_t                                     recovery;
+  filter_mask_t                                     cleaning;
+  filter_mask_t                                     cleaned;
+  logic         [FILTER_COUNT-1:0][INSTR_COUNT-1:0] masks;
+  level_t                                           scan_position;
+  logic                                             level_done;
+  level_t                                           level_done_index;
+  filter_mask_t                                     level_done_mask;
+  logic                                             done_valid;
+  logic                                             done_ready;
+  record_t                                          done_record;
+  logic         [    FILTER_W-1:0]                  done_slot;
+  logic                                             compact;
+  logic                                             scan_run;
+  logic                                             worker_quiet;
+  logic                                             level_quiet;
+  logic                                             level_closed;
+  logic                                             scan_req_valid;
+  level_req_t                                       scan_req;
+  logic                                             scan_rsp_valid;
+  logic                                             scan_outstanding;
+  logic                                             head_valid;
+  scan_entry_t                                      head;
+  logic                                             head_pop;
+  logic                                             worker_idle;
+  logic                                             worker_lvl_valid;
+  level_req_t                                       worker_lvl_req;
+  logic                                             worker_rsp_valid;
+  logic                                             worker_rec_valid;
+  logic                                             worker_rec_ready;
+  rec_beat_t                                        worker_rec_beat;
+  logic                                             done_owns;
+  logic                                             done_present;
+  logic                                             worker_present;
+  logic         [  HOLE_PORTS-1:0]                  hole_valid;
+  instr_t       [  HOLE_PORTS-1:0]                  hole_instrument;
+  logic                                             turn_done;
+  logic         [ INSTR_COUNT-1:0]                  may_merge;
+  logic                                             head_may_merge;
 
   ldw_purge_filters #(
+      .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(LEVEL_COUNT),
       .SEEN_LANES (SEEN_LANES)
   ) u_filters (
@@ -98,6 +112,11 @@ module ldw_purge
       .open_filter      (hazard.open_filter),
       .oldest_valid     (hazard.oldest_valid),
       .oldest_generation(hazard.oldest_generation),
+      .fault_halt_mask  (fault_halt_mask),
+      .masks            (masks),
+      .recovery         (recovery),
+      .cleaning         (cleaning),
+      .cleaned          (cleaned),
       .filters          (filters),
       .joined           (joined),
       .older            (older),
@@ -113,6 +132,23 @@ module ldw_purge
       .done_record      (done_record),
       .done_slot        (done_slot),
       .finished         (finished)
+  );
+
+  assign recovery_open = recovery != '0;
+
+  ldw_purge_cleanup #(
+      .INSTR_COUNT(INSTR_COUNT)
+  ) u_cleanup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .level_quiet (level_quiet),
+      .level_closed(level_closed),
+      .cleaning    (cleaning),
+      .older       (older),
+      .masks       (masks),
+      .cleaned     (cleaned),
+      .oid_sweep   (oid_sweep),
+      .level_sweep (level_sweep)
   );
 
   // Compaction below the low-water mark
@@ -163,9 +199,11 @@ module ldw_purge
   assign may_merge_by_code = (1 << INSTR_W)'(may_merge);
   assign head_may_merge = may_merge_by_code[head.record.instrument];
 
-  assign scan_run = (joined != '0 || (compact && may_merge != '0)) && worker_idle;
+  // The scan stops while a recovery waits for or runs its cleanup
+  assign scan_run = (joined != '0 || (compact && may_merge != '0)) && worker_idle && cleaning == '0;
 
   ldw_purge_scan #(
+      .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(LEVEL_COUNT),
       .SCAN_DEPTH (SCAN_DEPTH)
   ) u_scan (
@@ -175,8 +213,10 @@ module ldw_purge
       .joined     (joined),
       .retire     (retire),
       .position   (scan_position),
+      .filters    (filters),
+      .masks      (masks),
       .req_valid  (scan_req_valid),
-      .req_ready  (lvl.req_ready),
+      .req_ready  (lvl.req_ready && !level_closed),
       .req        (scan_req),
       .rsp_valid  (scan_rsp_valid),
       .rsp        (lvl.rsp),
@@ -188,7 +228,8 @@ module ldw_purge
 
   // Level port. The worker issues only while no scan read is waiting, and
   // scan answers come back ahead of every worker answer.
-  assign lvl.req_valid = scan_req_valid || worker_lvl_valid;
+  assign lvl.req_valid = (scan_req_valid || worker_lvl_valid) && !level_closed;
+  assign level_quiet = !scan_req_valid && !scan_outstanding && worker_quiet;
   assign lvl.req = scan_req_valid ? scan_req : worker_lvl_req;
   assign lvl.rsp_ready = 1'b1;
   assign scan_rsp_valid = lvl.rsp_valid && scan_outstanding;
@@ -203,10 +244,12 @@ module ldw_purge
       .filters         (filters),
       .joined          (joined),
       .older           (older),
+      .recovery        (recovery),
       .compact         (compact),
       .may_merge       (head_may_merge),
       .active_epoch    (active_epoch),
       .idle            (worker_idle),
+      .level_quiet     (worker_quiet),
       .level_done      (level_done),
       .level_done_index(level_done_index),
       .level_done_mask (level_done_mask),
@@ -215,7 +258,7 @@ module ldw_purge
       .grant           (hazard.grant),
       .release_valid   (hazard.release_valid),
       .lvl_req_valid   (worker_lvl_valid),
-      .lvl_req_ready   (lvl.req_ready && !scan_req_valid),
+      .lvl_req_ready   (lvl.req_ready && !scan_req_valid && !level_closed),
       .lvl_req         (worker_lvl_req),
       .lvl_rsp_valid   (worker_rsp_valid),
       .lvl_rsp         (lvl.rsp),

@@ -91,6 +91,9 @@ module ldw_top
   ldw_ecc_if bucket_ecc ();
   ldw_ecc_if dispatch_ecc ();
 
+  ldw_sweep_if oid_sweep ();
+  ldw_sweep_if level_sweep ();
+
   // Side signals
   filter_t                                 filters            [FILTER_COUNT];
   logic                                    oid_clear_done;
@@ -132,6 +135,19 @@ module ldw_top
   // Recovery
   logic  [  INSTR_COUNT-1:0] fault_halt_mask;
   logic                      recovery_open;
+
+  // Recovery
+  logic [  INSTR_COUNT-1:0] fault_halt_mask;
+  logic                     recovery_open;
+
+  // Stand-ins until the fault-halt mask, its recovery input and the sweep
+  // servers are connected. No filter opens as a recovery before then.
+  logic                     unused_recovery;
+  assign fault_halt_mask = '0;
+  assign unused_recovery = ^{recovery_open, oid_sweep.active, oid_sweep.mask,
+      level_sweep.active, level_sweep.mask};
+  assign oid_sweep.done = 1'b0;
+  assign level_sweep.done = 1'b0;
 
   // Message front
   ldw_ingress #(
@@ -287,6 +303,10 @@ module ldw_top
       .del              (oid_prg_del),
       .rec              (purge_rec),
       .dlt              (purge_dlt),
+      .fault_halt_mask  (fault_halt_mask),
+      .recovery_open    (recovery_open),
+      .oid_sweep        (oid_sweep),
+      .level_sweep      (level_sweep),
       .seen_valid       (mc_seen_valid),
       .seen_generation  (mc_seen_generation),
       .free_count       (free_count),
