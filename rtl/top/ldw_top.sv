@@ -72,8 +72,8 @@ module ldw_top
   ldw_level_if level_upd ();
   ldw_level_if level_walk ();
   ldw_level_if level_prg ();
-  ldw_sweep_if level_sweep ();
   ldw_bucket_if bucket_upd ();
+
   ldw_bucket_if bucket_prg ();
   ldw_bucket_walk_if bucket_walk0 ();
   ldw_bucket_walk_if bucket_walk1 ();
@@ -98,8 +98,6 @@ module ldw_top
   filter_t                                 filters            [FILTER_COUNT];
   logic                                    oid_clear_done;
   logic                                    level_clear_done;
-  logic                                    level_loss_valid;
-  loss_t                                   level_loss;
   logic                                    bucket_clear_done;
   logic                                    clear_done;
   logic                                    oid_lost;
@@ -136,18 +134,6 @@ module ldw_top
   logic  [  INSTR_COUNT-1:0] fault_halt_mask;
   logic                      recovery_open;
 
-  // Recovery
-  logic [  INSTR_COUNT-1:0] fault_halt_mask;
-  logic                     recovery_open;
-
-  // Stand-ins until the fault-halt mask, its recovery input and the sweep
-  // servers are connected. No filter opens as a recovery before then.
-  logic                     unused_recovery;
-  assign fault_halt_mask = '0;
-  assign unused_recovery = ^{recovery_open, oid_sweep.active, oid_sweep.mask,
-      level_sweep.active, level_sweep.mask};
-  assign oid_sweep.done = 1'b0;
-  assign level_sweep.done = 1'b0;
 
   // Message front
   ldw_ingress #(
@@ -358,12 +344,6 @@ module ldw_top
       .level_loss_valid(level_loss_valid),
       .level_loss      (level_loss)
   );
-
-  // Stand-ins until cfg takes the level losses and purge drives the sweep
-  logic unused_level_loss;
-  assign unused_level_loss  = ^{level_loss_valid, level_loss, level_sweep.done};
-  assign level_sweep.active = 1'b0;
-  assign level_sweep.mask   = '0;
 
   ldw_bucket #(
       .BUCKET_COUNT(BUCKET_COUNT)
