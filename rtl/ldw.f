@@ -58,6 +58,7 @@ rtl/oid/ldw_oid_decide.sv
 rtl/oid/ldw_oid_events.sv
 rtl/oid/ldw_oid_issue.sv
 rtl/oid/ldw_oid_compare.sv
+rtl/oid/ldw_oid_sweep.sv
 rtl/oid/ldw_oid_status.sv
 rtl/oid/ldw_oid.sv
 rtl/purge/ldw_purge_pkg.sv

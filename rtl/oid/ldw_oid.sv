@@ -2,7 +2,9 @@
 // of four-entry rows, an eight-entry stash and the kick victim register. Every
 // operation takes one slot of a four-stage pipeline (issue, RAM, compare,
 // decide and write), and a later operation whose rows are still between read
-// and write stalls at issue, so the decide stage always sees current rows.
+// and write stalls at issue, so the decide stage always sees current rows. A
+// recovery sweep removes every entry of its masked instruments through the
+// same pipeline while other instruments trade.
 module ldw_oid
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
@@ -19,6 +21,7 @@ module ldw_oid
            ldw_oid_if.server     prg,
            ldw_oid_del_if.server walk_del,
            ldw_oid_del_if.server prg_del,
+           ldw_sweep_if.server   sweep,
            ldw_ecc_if.source     ecc,
     output logic                 clear_done,
     output logic                 oid_lost,
@@ -100,6 +103,23 @@ module ldw_oid
   logic                                                         kick_end_valid;
   logic                                                         kick_handle_valid;
 
+  // Recovery sweep
+  logic                                                         sweep_masked_pending;
+  logic                                                         sweep_pipeline_empty;
+  logic                                                         sweep_row_in_flight;
+  logic                                                         sweep_masking;
+  // Read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                         sweep_running;
+  oid_sweep_state_e                                             sweep_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                         sweep_hold;
+  logic                                                         sweep_row_valid;
+  logic                                                         sweep_row_urgent;
+  oid_row_t                                                     sweep_row;
+  logic                                                         sweep_issue;
+  logic              [      OID_STASH-1:0]                      sweep_stash_drop;
+
   // Entry RAMs
   logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_write_en;
   oid_entry_t        [       OID_WAYS-1:0][    OID_ENTRIES-1:0] ram_write_data;
@@ -123,6 +143,8 @@ module ldw_oid
   logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] d_hit_row;
   logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] d_corrected;
   logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] d_uncorrectable;
+  logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] d_masked;
+  logic                                                         d_key_masked;
   logic              [      OID_STASH-1:0]                      d_hit_stash;
   logic                                                         d_hit_victim;
   logic                                                         d_found;
@@ -239,6 +261,7 @@ module ldw_oid
       .freed_rows (d_work.rows),
       .move_valid (stash_move_valid),
       .move_index (stash_move_index),
+      .drop       (sweep_stash_drop),
       .free_count (stash_free_count),
       .first_free (stash_first_free)
   );
@@ -316,10 +339,15 @@ module ldw_oid
       .kick_request_from_way(kick_request_from_way),
       .kick_request_kicks   (kick_request_kicks),
       .victim               (victim),
+      .sweep_hold           (sweep_hold),
+      .sweep_row_valid      (sweep_row_valid),
+      .sweep_row_urgent     (sweep_row_urgent),
+      .sweep_row            (sweep_row),
       .upd_issue            (upd_issue),
       .prg_issue            (prg_issue),
       .delq_issue           (delq_issue),
       .kick_issue           (kick_issue),
+      .sweep_issue          (sweep_issue),
       .issue_valid          (issue_valid),
       .issue_work           (issue_work),
       .r_valid              (r_valid),
@@ -344,9 +372,13 @@ module ldw_oid
       .stash_entries    (stash_entries),
       .victim_hit       (victim_hit),
       .victim           (victim),
+      .masking          (sweep_masking),
+      .mask             (sweep.mask),
       .d_hit_row        (d_hit_row),
       .d_corrected      (d_corrected),
       .d_uncorrectable  (d_uncorrectable),
+      .d_masked         (d_masked),
+      .d_key_masked     (d_key_masked),
       .d_hit_stash      (d_hit_stash),
       .d_hit_victim     (d_hit_victim),
       .d_found          (d_found),
@@ -368,6 +400,8 @@ module ldw_oid
       .work              (d_work),
       .hit_row           (d_hit_row),
       .uncorrectable     (d_uncorrectable),
+      .masked            (d_masked),
+      .key_masked        (d_key_masked),
       .hit_stash         (d_hit_stash),
       .hit_victim        (d_hit_victim),
       .found             (d_found),
@@ -421,6 +455,49 @@ module ldw_oid
 
   assign pending_done_valid = d_valid &&
       (d_work.source == WORK_UPD || d_work.source == WORK_PRG || d_work.source == WORK_DELQ);
+
+  // ---------------------------------------------------------------------------
+  // Recovery sweep
+
+  // Masked deletes still queued or waiting at a delete port
+  always_comb begin
+    sweep_masked_pending = 1'b0;
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      if (busy[i] && sweep.mask[i]) sweep_masked_pending = 1'b1;
+    end
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if ((walk_del.valid && walk_del.row[s].valid && sweep.mask[walk_del.row[s].instrument]) ||
+          (prg_del.valid && prg_del.row[s].valid && sweep.mask[prg_del.row[s].instrument])) begin
+        sweep_masked_pending = 1'b1;
+      end
+    end
+  end
+
+  assign sweep_pipeline_empty = !r_valid && !c_valid && !d_valid;
+  assign sweep_row_in_flight = (r_valid && r_work.source == WORK_SWEEP) ||
+      (c_valid && c_work.source == WORK_SWEEP) || (d_valid && d_work.source == WORK_SWEEP);
+
+  ldw_oid_sweep #(
+      .OID_ROWS(OID_ROWS)
+  ) u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sweep         (sweep),
+      .masked_pending(sweep_masked_pending),
+      .pipeline_empty(sweep_pipeline_empty),
+      .row_in_flight (sweep_row_in_flight),
+      .victim        (victim),
+      .stash_entries (stash_entries),
+      .masking       (sweep_masking),
+      .running       (sweep_running),
+      .issue_hold    (sweep_hold),
+      .row_valid     (sweep_row_valid),
+      .row_urgent    (sweep_row_urgent),
+      .row_index     (sweep_row),
+      .row_issue     (sweep_issue),
+      .stash_drop    (sweep_stash_drop),
+      .state         (sweep_state)
+  );
 
   // ---------------------------------------------------------------------------
   // Loss flags and ECC events

@@ -1,47 +1,56 @@
 // Compare stage of the order-ID pipeline. It matches the key of one operation
 // against the eight entries read from its two rows, the stash and the kick
 // victim, picks the free entry for a placement and the entry a full row would
-// evict, and registers all of it for the decide stage.
+// evict, and registers all of it for the decide stage. While a recovery sweep
+// is masking, entries of masked instruments count as free.
 module ldw_oid_compare
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
     // The stage reads the key, the source and the kick direction
     /* verilator lint_off UNUSEDSIGNAL */
-    input  oid_work_t                                       c_work,
+    input  oid_work_t                                        c_work,
     /* verilator lint_on UNUSEDSIGNAL */
     // Entry RAM reads
-    input  oid_entry_t [     OID_WAYS-1:0][OID_ENTRIES-1:0] ram_read_data,
-    input  logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] ram_corrected,
-    input  logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] ram_uncorrectable,
+    input  oid_entry_t [      OID_WAYS-1:0][OID_ENTRIES-1:0] ram_read_data,
+    input  logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] ram_corrected,
+    input  logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] ram_uncorrectable,
     // Stash and victim, of which only the handles are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [    OID_STASH-1:0]                  stash_hit,
-    input  oid_entry_t [    OID_STASH-1:0]                  stash_entries,
-    input  logic                                            victim_hit,
-    input  oid_entry_t                                      victim,
+    input  logic       [     OID_STASH-1:0]                  stash_hit,
+    input  oid_entry_t [     OID_STASH-1:0]                  stash_entries,
+    input  logic                                             victim_hit,
+    input  oid_entry_t                                       victim,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Recovery sweep
+    input  logic                                             masking,
+    input  logic       [(1 << INSTR_W)-1:0]                  mask,
     // Registered results for the decide stage
-    output logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] d_hit_row,
-    output logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] d_corrected,
-    output logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] d_uncorrectable,
-    output logic       [    OID_STASH-1:0]                  d_hit_stash,
-    output logic                                            d_hit_victim,
-    output logic                                            d_found,
-    output handle_t                                         d_found_handle,
-    output logic                                            d_place_ok,
-    output logic                                            d_place_way,
-    output logic       [ENTRY_INDEX_W-1:0]                  d_place_entry,
-    output logic                                            d_evict_way,
-    output logic       [ENTRY_INDEX_W-1:0]                  d_evict_entry,
-    output oid_entry_t                                      d_evict_data,
-    output logic                                            d_writes
+    output logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] d_hit_row,
+    output logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] d_corrected,
+    output logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] d_uncorrectable,
+    output logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] d_masked,
+    output logic                                             d_key_masked,
+    output logic       [     OID_STASH-1:0]                  d_hit_stash,
+    output logic                                             d_hit_victim,
+    output logic                                             d_found,
+    output handle_t                                          d_found_handle,
+    output logic                                             d_place_ok,
+    output logic                                             d_place_way,
+    output logic       [ ENTRY_INDEX_W-1:0]                  d_place_entry,
+    output logic                                             d_evict_way,
+    output logic       [ ENTRY_INDEX_W-1:0]                  d_evict_entry,
+    output oid_entry_t                                       d_evict_data,
+    output logic                                             d_writes
 );
 
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_hit_row;
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_free;
+  logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_masked;
+  logic                                            c_key_masked;
+  logic                                            c_sweep;
   logic       [    OID_STASH-1:0]                  c_hit_stash;
   logic                                            c_hit_victim;
   logic                                            c_found;
@@ -54,20 +63,26 @@ module ldw_oid_compare
   logic                                            c_writes;
   logic       [              2:0]                  evict_counter;
 
-  // Key match
+  assign c_sweep = c_work.source == WORK_SWEEP;
+  assign c_key_masked = masking && mask[c_work.key.instrument];
+
+  // Key match. A sweep row has no key.
   always_comb begin
     for (int w = 0; w < OID_WAYS; w++) begin
       for (int e = 0; e < OID_ENTRIES; e++) begin
-        c_hit_row[w][e] = ram_read_data[w][e].valid && !ram_uncorrectable[w][e] &&
+        c_masked[w][e] = masking && ram_read_data[w][e].valid && !ram_uncorrectable[w][e] &&
+            mask[ram_read_data[w][e].key.instrument];
+        c_hit_row[w][e] = !c_sweep && ram_read_data[w][e].valid && !ram_uncorrectable[w][e] &&
             ram_read_data[w][e].key == c_work.key;
-        c_free[w][e] = !ram_read_data[w][e].valid || ram_uncorrectable[w][e];
+        c_free[w][e] = !ram_read_data[w][e].valid || ram_uncorrectable[w][e] || c_masked[w][e];
       end
     end
   end
 
   // The moving entry and the victim are the key itself, not a second copy
-  assign c_hit_stash  = (c_work.source == WORK_MOVE || c_work.source == WORK_KICK) ? '0 : stash_hit;
-  assign c_hit_victim = c_work.source != WORK_KICK && victim_hit;
+  assign c_hit_stash = (c_work.source == WORK_MOVE || c_work.source == WORK_KICK || c_sweep) ?
+      '0 : stash_hit;
+  assign c_hit_victim = c_work.source != WORK_KICK && !c_sweep && victim_hit;
 
   always_comb begin
     c_found = c_hit_victim || c_hit_stash != '0 || c_hit_row != '0;
@@ -143,7 +158,8 @@ module ldw_oid_compare
       end
       WORK_DELQ: c_writes = any_unc || (row_hit && c_found_handle == c_work.handle);
       WORK_KICK: c_writes = 1'b1;
-      default:   c_writes = c_place_ok || any_unc;
+      WORK_SWEEP: c_writes = any_unc || c_masked != '0;
+      default: c_writes = c_place_ok || any_unc;
     endcase
   end
 
@@ -152,6 +168,8 @@ module ldw_oid_compare
     d_hit_row <= c_hit_row;
     d_corrected <= ram_corrected;
     d_uncorrectable <= ram_uncorrectable;
+    d_masked <= c_masked;
+    d_key_masked <= c_key_masked;
     d_hit_stash <= c_hit_stash;
     d_hit_victim <= c_hit_victim;
     d_found <= c_found;

@@ -1,6 +1,8 @@
 // Decide stage of the order-ID pipeline. From the compare results of one
 // operation and the current stash and victim it picks the result, the entry
 // RAM writes and the stash and kick updates, all applied in the same cycle.
+// During a recovery sweep a kick step or stash move of a masked key drops the
+// key, and a sweep row is written back without its masked entries.
 module ldw_oid_decide
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
@@ -12,6 +14,8 @@ module ldw_oid_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] hit_row,
     input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] uncorrectable,
+    input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] masked,
+    input  logic                                             key_masked,
     input  logic        [    OID_STASH-1:0]                  hit_stash,
     input  logic                                             hit_victim,
     input  logic                                             found,
@@ -210,7 +214,9 @@ module ldw_oid_decide
 
           WORK_KICK: begin
             kick_step_done = 1'b1;
-            if (place_ok) begin
+            if (key_masked) begin
+              kick_end_valid = 1'b1;
+            end else if (place_ok) begin
               ram_write_en[place_way][place_entry] = 1'b1;
               ram_write_data[place_way][place_entry] = own_entry;
               kick_end_valid = 1'b1;
@@ -227,8 +233,23 @@ module ldw_oid_decide
             end
           end
 
+          WORK_SWEEP: begin
+            for (int w = 0; w < OID_WAYS; w++) begin
+              for (int e = 0; e < OID_ENTRIES; e++) begin
+                if (masked[w][e]) begin
+                  ram_write_en[w][e] = 1'b1;
+                  freed_valid[w] = 1'b1;
+                end
+              end
+            end
+          end
+
           default: begin
-            if (place_ok) begin
+            if (key_masked) begin
+              stash_write_valid = 1'b1;
+              stash_write_index = work.stash_index;
+              stash_write_rows  = stash_rows[work.stash_index];
+            end else if (place_ok) begin
               ram_write_en[place_way][place_entry] = 1'b1;
               ram_write_data[place_way][place_entry] = own_entry;
               stash_write_valid = 1'b1;

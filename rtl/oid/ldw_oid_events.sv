@@ -127,7 +127,7 @@ module ldw_oid_events
       word = int'(pick_index) % TABLE_WORDS;
       event_data.uncorrectable = int'(pick_index) < TABLE_WORDS;
       event_data.ram_id = RAM_OID_ENTRY;
-      event_data.instrument_valid = 1'b1;
+      event_data.instrument_valid = table_head.instrument_valid;
       event_data.instrument = table_head.instrument;
       event_data.address = RAM_ADDR_W'({
         ENTRY_INDEX_W'(word % OID_ENTRIES), table_head.rows[word/OID_ENTRIES]

@@ -1,8 +1,10 @@
 // Issue stage of the order-ID pipeline and its stage registers. A kick step
 // goes first, then the port heads, the delete queue and the stash moves take
 // turns, and a candidate is held back while its rows are between read and
-// write. The chosen operation then moves through the read, compare and decide
-// registers one stage per cycle.
+// write. A recovery sweep row takes a slot when nothing else is ready and
+// goes ahead of everything when it has waited three cycles. The chosen
+// operation then moves through the read, compare and decide registers one
+// stage per cycle.
 module ldw_oid_issue
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
@@ -45,11 +47,17 @@ module ldw_oid_issue
     input  logic       [ KICK_COUNT_W-1:0] kick_request_kicks,
     input  oid_entry_t                     victim,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Recovery sweep
+    input  logic                           sweep_hold,
+    input  logic                           sweep_row_valid,
+    input  logic                           sweep_row_urgent,
+    input  oid_row_t                       sweep_row,
     // Grants
     output logic                           upd_issue,
     output logic                           prg_issue,
     output logic                           delq_issue,
     output logic                           kick_issue,
+    output logic                           sweep_issue,
     output logic                           issue_valid,
     output oid_work_t                      issue_work,
     // Stage registers
@@ -68,13 +76,16 @@ module ldw_oid_issue
   localparam int CAND_MOVE = 3;
   localparam int CANDIDATES = 4;
 
-  logic [        CANDIDATES-1:0] candidate_ready;
-  logic [        CANDIDATES-1:0] grant;
-  logic [$clog2(CANDIDATES)-1:0] rr_pointer;
-  logic                          event_room;
-  logic                          issue_open;
-  logic                          upd_waits;
-  logic                          prg_waits;
+  logic      [        CANDIDATES-1:0] candidate_ready;
+  logic      [        CANDIDATES-1:0] grant;
+  logic      [$clog2(CANDIDATES)-1:0] rr_pointer;
+  logic                               event_room;
+  logic                               issue_open;
+  logic                               upd_waits;
+  logic                               prg_waits;
+  oid_rows_t                          sweep_rows;
+  logic                               sweep_ready;
+  logic                               sweep_first;
 
   function automatic logic rows_conflict(oid_rows_t rows, logic r_busy, oid_rows_t r_rows,
                                          logic c_busy, oid_rows_t c_rows, logic d_busy,
@@ -102,7 +113,7 @@ module ldw_oid_issue
   // while the operations in flight could fill the event buffer.
   assign event_room = 32'(table_event_count) + 32'(r_valid) + 32'(c_valid) + 32'(d_valid) <
       EVENT_DEPTH;
-  assign issue_open = clear_done && event_room && !(d_valid && d_writes);
+  assign issue_open = clear_done && event_room && !(d_valid && d_writes) && !sweep_hold;
 
   assign upd_waits = waits_for_instrument(upd_head_req.op, upd_head_req.instrument, busy);
   assign prg_waits = waits_for_instrument(prg_head_req.op, prg_head_req.instrument, busy);
@@ -122,7 +133,19 @@ module ldw_oid_issue
       stash_rows[stash_move_index], r_valid, r_work.rows, c_valid, c_work.rows, d_valid, d_work.rows
   );
 
-  assign kick_issue = issue_open && kick_request_valid && !rows_conflict(
+  // Sweep rows, the same row index in both ways
+  always_comb begin
+    for (int w = 0; w < OID_WAYS; w++) begin
+      sweep_rows[w] = sweep_row;
+    end
+  end
+
+  assign sweep_ready = sweep_row_valid && !rows_conflict(
+      sweep_rows, r_valid, r_work.rows, c_valid, c_work.rows, d_valid, d_work.rows
+  );
+  assign sweep_first = sweep_ready && sweep_row_urgent;
+
+  assign kick_issue = issue_open && !sweep_first && kick_request_valid && !rows_conflict(
       kick_request_rows, r_valid, r_work.rows, c_valid, c_work.rows, d_valid, d_work.rows
   );
 
@@ -131,7 +154,7 @@ module ldw_oid_issue
     logic [$clog2(CANDIDATES)-1:0] index;
     grant = '0;
     index = '0;
-    if (issue_open && !kick_issue) begin
+    if (issue_open && !kick_issue && !sweep_first) begin
       for (int k = CANDIDATES - 1; k >= 0; k--) begin
         index = rr_pointer + $clog2(CANDIDATES)'(k);
         if (candidate_ready[index]) begin
@@ -157,11 +180,15 @@ module ldw_oid_issue
   assign upd_issue   = grant[CAND_UPD];
   assign prg_issue   = grant[CAND_PRG];
   assign delq_issue  = grant[CAND_DELQ];
-  assign issue_valid = kick_issue || grant != '0;
+  assign sweep_issue = issue_open && sweep_ready && !kick_issue && grant == '0;
+  assign issue_valid = kick_issue || sweep_issue || grant != '0;
 
   always_comb begin
     issue_work = '0;
-    if (kick_issue) begin
+    if (sweep_issue) begin
+      issue_work.source = WORK_SWEEP;
+      issue_work.rows   = sweep_rows;
+    end else if (kick_issue) begin
       issue_work.source = WORK_KICK;
       issue_work.key = victim.key;
       issue_work.handle = victim.handle;

@@ -25,11 +25,12 @@ package ldw_oid_pkg;
   localparam int OID_ENTRY_W = $bits(oid_entry_t);
 
   typedef enum logic [2:0] {
-    WORK_UPD  = 3'd0,
-    WORK_PRG  = 3'd1,
-    WORK_DELQ = 3'd2,
-    WORK_KICK = 3'd3,
-    WORK_MOVE = 3'd4
+    WORK_UPD   = 3'd0,
+    WORK_PRG   = 3'd1,
+    WORK_DELQ  = 3'd2,
+    WORK_KICK  = 3'd3,
+    WORK_MOVE  = 3'd4,
+    WORK_SWEEP = 3'd5
   } oid_work_source_e;
 
   // One operation in the table pipeline
@@ -45,8 +46,9 @@ package ldw_oid_pkg;
     logic [KICK_COUNT_W-1:0]  kicks;
   } oid_work_t;
 
-  // Damaged words of one table operation
+  // Damaged words of one table operation. A sweep row has no instrument.
   typedef struct packed {
+    logic                                 instrument_valid;
     instr_t                               instrument;
     oid_rows_t                            rows;
     logic [OID_WAYS-1:0][OID_ENTRIES-1:0] corrected;
@@ -60,6 +62,16 @@ package ldw_oid_pkg;
     logic [SLOT_COUNT-1:0]   corrected;
     logic [SLOT_COUNT-1:0]   uncorrectable;
   } oid_queue_damage_t;
+
+  // Recovery sweep
+  typedef enum logic [2:0] {
+    SWEEP_IDLE  = 3'd0,
+    SWEEP_WAIT  = 3'd1,
+    SWEEP_DRAIN = 3'd2,
+    SWEEP_ROWS  = 3'd3,
+    SWEEP_FLUSH = 3'd4,
+    SWEEP_DONE  = 3'd5
+  } oid_sweep_state_e;
 
   // Mask of key bits folded into one row bit of one way. The masks are a fixed
   // pseudo-random matrix, so each row bit is a single XOR tree over about half

@@ -24,6 +24,8 @@ module ldw_oid_stash
     input  oid_rows_t                      freed_rows,
     output logic                           move_valid,
     output logic       [STASH_INDEX_W-1:0] move_index,
+    // Entries dropped by the recovery sweep, in a cycle with no write
+    input  logic       [    OID_STASH-1:0] drop,
     // Free entries
     output logic       [  STASH_INDEX_W:0] free_count,
     output logic       [STASH_INDEX_W-1:0] first_free
@@ -67,6 +69,8 @@ module ldw_oid_stash
       end else begin
         if (written) begin
           entries[s].valid <= write_entry.valid;
+        end else if (drop[s]) begin
+          entries[s].valid <= 1'b0;
         end
         if (written) begin
           retry[s] <= write_entry.valid;

@@ -58,6 +58,7 @@ module ldw_oid_status
   // ECC events
   assign table_event_valid = d_valid && (d_corrected != '0 || d_uncorrectable != '0);
   assign table_event = '{
+          instrument_valid: d_work.source != WORK_SWEEP,
           instrument: d_work.key.instrument,
           rows: d_work.rows,
           corrected: d_corrected,

@@ -69,6 +69,7 @@ module ldw_top
   ldw_oid_if oid_prg ();
   ldw_oid_del_if oid_walk_del ();
   ldw_oid_del_if oid_prg_del ();
+  ldw_sweep_if oid_sweep ();
   ldw_level_if level_upd ();
   ldw_level_if level_walk ();
   ldw_level_if level_prg ();
@@ -297,6 +298,7 @@ module ldw_top
       .prg                (oid_prg),
       .walk_del           (oid_walk_del),
       .prg_del            (oid_prg_del),
+      .sweep              (oid_sweep),
       .ecc                (oid_ecc),
       .clear_done         (oid_clear_done),
       .oid_lost           (oid_lost),

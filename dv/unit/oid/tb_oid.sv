@@ -37,6 +37,7 @@ module tb_oid;
       && !u_dut.u_delq.queue_ready;
   assign held_port_row = (walk_del.valid && !walk_del.ready) ? walk_del.row : prg_del.row;
   ldw_ecc_if ecc ();
+  ldw_sweep_if sweep ();
 
   assign upd.req_valid = bus.req_valid[PORT_UPD];
   assign upd.req = bus.req[PORT_UPD];
@@ -70,6 +71,7 @@ module tb_oid;
       .prg                (prg),
       .walk_del           (walk_del),
       .prg_del            (prg_del),
+      .sweep              (sweep),
       .ecc                (ecc),
       .clear_done         (bus.clear_done),
       .oid_lost           (bus.oid_lost),
@@ -1804,6 +1806,8 @@ module tb_oid;
     queue_watch = $test$plusargs("watch");
     env = new(bus);
     env.drive_idle();
+    sweep.active = 1'b0;
+    sweep.mask = '0;
     bus.rst_n = 1'b0;
     cycles_wait(4);
     @(negedge clk);

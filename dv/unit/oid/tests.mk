@@ -8,6 +8,7 @@ OID_RTL_FILES := \
   rtl/common/ldw_oid_if.sv \
   rtl/common/ldw_oid_del_if.sv \
   rtl/common/ldw_ecc_if.sv \
+  rtl/common/ldw_sweep_if.sv \
   $(COMMON_RTL_FILES) \
   rtl/oid/ldw_oid_pkg.sv \
   rtl/oid/ldw_oid_hash.sv \
@@ -21,6 +22,7 @@ OID_RTL_FILES := \
   rtl/oid/ldw_oid_events.sv \
   rtl/oid/ldw_oid_issue.sv \
   rtl/oid/ldw_oid_compare.sv \
+  rtl/oid/ldw_oid_sweep.sv \
   rtl/oid/ldw_oid_status.sv \
   rtl/oid/ldw_oid.sv \
   rtl/oid/ldw_oid_checker.sv
