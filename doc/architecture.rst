@@ -466,6 +466,30 @@ matches its key against the eight entries, the stash and the victim,
 ``ldw_oid_decide`` picks the answer and the writes, and ``ldw_oid_status``
 keeps the loss flags and turns the damaged words into ECC events.
 
+The recovery cleanup removes every order-ID entry of a set of instruments
+through ``ldw_oid_sweep``, the server side of the ``oid_sweep`` handshake.
+When ``active`` rises, entries of the masked instruments start to count as
+empty in the compare stage, so an insert of another instrument may take their
+place and a kick step or stash move that carries one drops it in the decide
+stage. The sweep then waits until no delete of a masked instrument is queued,
+waiting at a delete port or in flight, and holds issue for the few cycles the
+pipeline needs to empty. In the cycle the pipeline is empty it clears the
+masked stash entries, and from then on one operation per row index reads the
+row of both ways and writes back the masked entries as invalid. A row takes an
+issue slot whenever nothing else is ready, and goes ahead of everything once
+it has waited three cycles, so other instruments keep at least three slots in
+four. ``done`` rises after the last row has been written and no masked key
+is left in the victim register.
+
+Removals by the sweep raise no event and no loss flag. A word that does not
+decode is handled as in any other background read (one event with no
+instrument, the word written back invalid, the background loss flag). With no
+other work the sweep takes one cycle per row, plus one for each row it writes,
+so 123 cycles at the 64-row unit test size with about a third of the entries
+masked. Under inserts on both ports every cycle the 64 rows took 315 cycles,
+about five per row. At the full 16,384 rows that is about 16,400 to 33,000
+cycles when idle and about 80,000 under full load.
+
 The level server keeps a bitmap word of 64 prices per (instrument, side, word)
 and a 32-bit summary of non-empty words. Bit positions are price modulo 2,048,
 so a re-anchor moves no bits and searches run on a circular window from the

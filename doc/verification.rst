@@ -57,7 +57,10 @@ cheap directed and random tests.
      - Random operations from all ports with response backpressure, forced
        same-row collisions (racing inserts, a kick against a delete, a
        delete that hits the victim), stash full, a full-size fill to 65,536
-       keys with churn, ECC in foreground and background work, reset
+       keys with churn, ECC in foreground and background work, reset, the
+       recovery sweep over rows and stash, started against a kick chain with
+       a masked victim under inserts every cycle, behind queued masked
+       deletes, and over damaged words
    * - ``ldw_level``
      - ``level_*``
      - Random operations from three ports, two creates in one hash set,

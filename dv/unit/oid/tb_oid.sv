@@ -1788,6 +1788,375 @@ module tb_oid;
   endtask
 
   // -------------------------------------------------------------------------
+  // Recovery sweep
+
+  typedef logic [(1 << INSTR_W)-1:0] sweep_mask_t;
+
+  longint sweep_first_row;
+  longint sweep_last_masked_delete;
+  bit     sweep_watch;
+
+  // Issue order of sweep rows and queued deletes of masked instruments
+  always @(posedge clk) begin
+    if (sweep_watch && u_dut.issue_valid) begin
+      if (u_dut.issue_work.source == WORK_SWEEP && sweep_first_row < 0) begin
+        sweep_first_row = cycle;
+      end
+      if (u_dut.issue_work.source == WORK_DELQ && sweep.mask[u_dut.issue_work.key.instrument]) begin
+        sweep_last_masked_delete = cycle;
+      end
+    end
+  end
+
+  function automatic bit masked_key(sweep_mask_t mask, oid_key_t key);
+    return mask[key.instrument];
+  endfunction
+
+  // Raise active, wait for done, hold active a while longer and end the
+  // handshake. Masked keys then leave the model.
+  task automatic run_sweep(sweep_mask_t mask, output longint cycles);
+    longint start;
+    key_bits_t gone[$];
+    @(negedge clk);
+    sweep.mask = mask;
+    sweep.active = 1'b1;
+    start = cycle;
+    @(posedge clk);
+    while (!sweep.done) begin
+      @(posedge clk);
+      if (cycle - start > 100000) $fatal(1, "FAIL %s: sweep never done", test_name);
+    end
+    cycles = cycle - start;
+    repeat (8) begin
+      @(negedge clk);
+      if (!sweep.done) env.error("done dropped while active was high");
+    end
+    sweep.active = 1'b0;
+    cycles_wait(2);
+    @(negedge clk);
+    if (sweep.done) env.error("done still high two cycles after active fell");
+    foreach (env.model.table_[k]) begin
+      if (masked_key(mask, oid_key_t'(k))) gone.push_back(k);
+    end
+    foreach (gone[i]) env.model.table_.delete(gone[i]);
+  endtask
+
+  // Backdoor scan of both ways, the stash and the victim for masked keys
+  function automatic int masked_left(sweep_mask_t mask);
+    int count;
+    count = 0;
+    for (int w = 0; w < OID_WAYS; w++) begin
+      for (int e = 0; e < OID_ENTRIES; e++) begin
+        for (int r = 0; r < OID_ROWS; r++) begin
+          oid_entry_t stored;
+          stored = stored_entry(w, e, r);
+          if (stored.valid && masked_key(mask, stored.key)) count++;
+        end
+      end
+    end
+    for (int s = 0; s < OID_STASH; s++) begin
+      if (u_dut.stash_entries[s].valid && masked_key(mask, u_dut.stash_entries[s].key)) count++;
+    end
+    if (u_dut.victim.valid && masked_key(mask, u_dut.victim.key)) count++;
+    return count;
+  endfunction
+
+  function automatic int stash_masked(sweep_mask_t mask, bit want_masked);
+    int count;
+    count = 0;
+    for (int s = 0; s < OID_STASH; s++) begin
+      if (u_dut.stash_entries[s].valid && masked_key(
+              mask, u_dut.stash_entries[s].key
+          ) == want_masked) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Looks up every key, present or not, against the model
+  task automatic check_keys(oid_key_t keys[$]);
+    foreach (keys[i]) env.send(i % 2, OID_LOOKUP, keys[i], '0);
+    wait_idle();
+  endtask
+
+  task automatic expect_clean(sweep_mask_t mask, string what);
+    int left;
+    left = masked_left(mask);
+    if (left != 0) env.error($sformatf("%s: %0d masked entries left", what, left));
+    if (env.events.size() != 0) env.error($sformatf("%s: %0d ECC events", what, env.events.size()));
+    if (bus.oid_lost || bus.oid_lost_background) env.error($sformatf("%s: loss flagged", what));
+  endtask
+
+  // Rows of mixed instruments and a stash holding masked and other keys
+  task automatic test_sweep();
+    oid_key_t keys[$];
+    oid_key_t d[5];
+    oid_key_t base;
+    sweep_mask_t mask;
+    longint cycles;
+
+    mask = '0;
+    mask[1] = 1'b1;
+    mask[3] = 1'b1;
+    mask[6] = 1'b1;
+
+    // One row pair overfilled, so the stash takes the rest
+    base = random_key(INSTR_COUNT);
+    foreach (d[i]) d[i] = kernel_vector();
+    for (int m = 0; m < 18; m++) begin
+      oid_key_t key;
+      key = base;
+      for (int i = 0; i < 5; i++) begin
+        if (m[i]) key = key ^ d[i];
+      end
+      keys.push_back(key);
+      env.send(PORT_UPD, OID_INSERT, key, '0);
+    end
+    env.full_floor = 2 * OID_ENTRIES + OID_STASH;
+    wait_idle();
+    insert_random(200, 1'b1, keys);
+    wait_idle();
+    $display("sweep: %0d keys live, stash %0d masked and %0d other", env.model.size(),
+             stash_masked(mask, 1'b1), stash_masked(mask, 1'b0));
+    if (stash_masked(mask, 1'b1) == 0 || stash_masked(mask, 1'b0) == 0) begin
+      env.error("the stash does not hold both masked and other keys");
+    end
+
+    sweep_watch = 1'b1;
+    run_sweep(mask, cycles);
+    $display("sweep: %0d cycles from active to done with no other work, %0d rows", cycles,
+             OID_ROWS);
+    wait_idle();
+    expect_clean(mask, "sweep");
+    check_keys(keys);
+
+    // The table takes masked keys again once the sweep is over
+    for (int i = 0; i < 8; i++) begin
+      oid_key_t key;
+      key = random_key(INSTR_COUNT);
+      key.instrument = 3;
+      keys.push_back(key);
+      env.send(PORT_PRG, OID_INSERT, key, '0);
+    end
+    wait_idle();
+    check_keys(keys);
+    $display("sweep: %0d keys live at the end", env.model.size());
+  endtask
+
+  // The sweep starts while a kick chain carries a masked victim, and inserts
+  // of other instruments go on every cycle
+  task automatic test_sweep_kick();
+    oid_key_t keys[$];
+    oid_key_t victim_key;
+    sweep_mask_t mask;
+    longint cycles;
+    int waited;
+
+    mask = '0;
+    mask[0] = 1'b1;
+    mask[1] = 1'b1;
+
+    // Masked keys on instruments 0 and 1 fill most of the table
+    for (int i = 0; i < 300; i++) begin
+      oid_key_t key;
+      key = random_key(2);
+      keys.push_back(key);
+      env.send(i % 2, OID_INSERT, key, '0);
+    end
+    wait_idle();
+
+    // Traffic of instruments 2 to 7, mostly inserts, on both ports
+    env.make_pool(300, INSTR_COUNT - 2, 2);
+    env.full_floor = 400;
+    env.w_insert = 80;
+    env.w_lookup = 10;
+    env.w_set_handle = 5;
+    env.p_req[PORT_UPD] = 100;
+    env.p_req[PORT_PRG] = 100;
+    env.random_on = 1'b1;
+
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(u_dut.victim.valid && masked_key(
+        mask, u_dut.victim.key
+    )) && waited < 50000);
+    if (!(u_dut.victim.valid && masked_key(mask, u_dut.victim.key))) begin
+      env.error("no kick chain with a masked victim");
+    end
+    victim_key = u_dut.victim.key;
+    $display("sweep_kick: victim %0d/%016h held after %0d cycles, %0d kicks",
+             victim_key.instrument, victim_key.order_id, waited, u_dut.kick_request_kicks);
+
+    // The sweep is raised in the same cycle
+    sweep.mask   = mask;
+    sweep.active = 1'b1;
+    sweep_watch  = 1'b1;
+    begin
+      longint start;
+      start = cycle;
+      while (!sweep.done) begin
+        @(posedge clk);
+        if (cycle - start > 100000) $fatal(1, "FAIL %s: sweep never done", test_name);
+      end
+      cycles = cycle - start;
+    end
+    $display("sweep_kick: %0d cycles from active to done under traffic, %0d requests taken",
+             cycles, env.accepted);
+    env.random_on = 1'b0;
+    wait_idle();
+    // Ends the handshake and drops the masked keys from the model
+    run_sweep(mask, cycles);
+    expect_clean(mask, "sweep_kick");
+    if (env.model.present(victim_key)) env.error("victim still in the model");
+    keys.push_back(victim_key);
+    check_all_keys(keys);
+    $display("sweep_kick: %0d keys live at the end", env.model.size());
+  endtask
+
+  // Deletes of a masked instrument are still queued when the sweep is raised
+  task automatic test_sweep_queued();
+    oid_key_t masked[$];
+    oid_key_t other[$];
+    oid_key_t all[$];
+    sweep_mask_t mask;
+    longint cycles;
+    bit pending_seen;
+
+    mask = '0;
+    mask[2] = 1'b1;
+    for (int i = 0; i < 160; i++) begin
+      oid_key_t key;
+      key = random_key(INSTR_COUNT);
+      if (key.instrument == 2) key.instrument = 5;
+      other.push_back(key);
+      key = random_key(INSTR_COUNT);
+      key.instrument = 2;
+      masked.push_back(key);
+      env.send(i % 2, OID_INSERT, masked[$], '0);
+      env.send(i % 2, OID_INSERT, other[$], '0);
+    end
+    wait_idle();
+
+    // 40 rows of masked deletes on the walk port, other deletes behind them
+    // on the purge port
+    for (int r = 0; r < 40; r++) env.send_delete_row(0, delete_row(masked, 4 * r));
+    for (int r = 0; r < 20; r++) env.send_delete_row(1, delete_row(other, 4 * r));
+    sweep_first_row = -1;
+    sweep_last_masked_delete = -1;
+    sweep_watch = 1'b1;
+    cycles_wait(6);
+    @(negedge clk);
+    sweep.mask   = mask;
+    pending_seen = (u_dut.busy & mask[INSTR_COUNT-1:0]) != '0;
+    run_sweep(mask, cycles);
+    if (!pending_seen) env.error("no masked delete queued when the sweep was raised");
+    $display("sweep_queued: last masked delete issued at %0d, first sweep row at %0d",
+             sweep_last_masked_delete, sweep_first_row);
+    if (sweep_first_row < 0 || sweep_last_masked_delete < 0) begin
+      env.error("sweep rows or masked deletes not seen");
+    end else if (sweep_last_masked_delete >= sweep_first_row) begin
+      env.error("a masked delete was issued after the sweep had started");
+    end
+    wait_idle();
+    expect_clean(mask, "sweep_queued");
+    all = masked;
+    foreach (other[i]) all.push_back(other[i]);
+    check_keys(all);
+    $display("sweep_queued: %0d cycles, %0d keys live at the end", cycles, env.model.size());
+  endtask
+
+  // Damaged words met by the sweep: uncorrectable ones are logged and
+  // rewritten empty, a corrected one is reported and kept
+  task automatic test_sweep_ecc();
+    oid_key_t keys[$];
+    oid_key_t picked[$];
+    sweep_mask_t mask;
+    longint cycles;
+    int way[3];
+    int entry[3];
+    int row_index[3];
+    logic [RAM_ADDR_W-1:0] address[3];
+    bit uncorrectable[3];
+    bit matched[3];
+
+    mask = '0;
+    mask[4] = 1'b1;
+    insert_random(120, 1'b1, keys);
+    wait_idle();
+
+    // An unmasked key and a masked key each with a double flip, an unmasked
+    // key with a single flip, all in distinct rows
+    foreach (keys[i]) begin
+      int w;
+      int e;
+      int r;
+      bit want_masked;
+      want_masked = picked.size() == 1;
+      if (picked.size() < 3 && masked_key(
+              mask, keys[i]
+          ) == want_masked && locate(
+              keys[i], w, e, r
+          )) begin
+        bit apart;
+        apart = 1'b1;
+        foreach (picked[p]) if (row_index[p] == r) apart = 1'b0;
+        if (apart) begin
+          way[picked.size()] = w;
+          entry[picked.size()] = e;
+          row_index[picked.size()] = r;
+          picked.push_back(keys[i]);
+        end
+      end
+    end
+    if (picked.size() != 3) $fatal(1, "FAIL %s: no keys to damage", test_name);
+    for (int p = 0; p < 3; p++) begin
+      uncorrectable[p] = p < 2;
+      address[p] = RAM_ADDR_W'({ENTRY_INDEX_W'(entry[p]), oid_row_t'(row_index[p])});
+      flip_bit(way[p], entry[p], row_index[p], 5);
+      if (uncorrectable[p]) flip_bit(way[p], entry[p], row_index[p], 30);
+    end
+
+    run_sweep(mask, cycles);
+    wait_idle();
+
+    // One event per damaged word, with no instrument
+    foreach (env.events[i]) begin
+      bit found;
+      found = 1'b0;
+      for (int p = 0; p < 3; p++) begin
+        if (!matched[p] && env.events[i].ram_id == RAM_OID_ENTRY &&
+            env.events[i].address == address[p] &&
+            env.events[i].uncorrectable == uncorrectable[p] && !env.events[i].instrument_valid) begin
+          matched[p] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      if (!found) env.error($sformatf("unexpected ECC event %p", env.events[i]));
+    end
+    for (int p = 0; p < 3; p++) begin
+      if (!matched[p]) env.error($sformatf("no ECC event for damaged word %0d", p));
+    end
+    env.events.delete();
+    if (!bus.oid_lost || !bus.oid_lost_background)
+      env.error("sweep loss not flagged as background");
+    for (int p = 0; p < 2; p++) begin
+      if (stored_entry(way[p], entry[p], row_index[p]) != '0) begin
+        env.error($sformatf("damaged word %0d not rewritten empty", p));
+      end
+    end
+
+    // The unmasked double flip is lost, the single flip is kept
+    env.model.table_.delete(picked[0]);
+    flip_bit(way[2], entry[2], row_index[2], 5);
+    if (masked_left(mask) != 0) env.error("masked entries left");
+    check_keys(keys);
+    if (env.events.size() != 0) env.error("ECC events after the sweep rewrote the rows");
+  endtask
+
+  // -------------------------------------------------------------------------
 
   initial begin
     int seed;
@@ -1808,6 +2177,9 @@ module tb_oid;
     env.drive_idle();
     sweep.active = 1'b0;
     sweep.mask = '0;
+    sweep_watch = 1'b0;
+    sweep_first_row = -1;
+    sweep_last_masked_delete = -1;
     bus.rst_n = 1'b0;
     cycles_wait(4);
     @(negedge clk);
@@ -1879,6 +2251,10 @@ module tb_oid;
         queue_watch = 1'b1;
         test_queue_address_reset();
       end
+      "sweep": test_sweep();
+      "sweep_kick": test_sweep_kick();
+      "sweep_queued": test_sweep_queued();
+      "sweep_ecc": test_sweep_ecc();
       default: $fatal(1, "FAIL unknown test %s", scenario);
     endcase
     finish();

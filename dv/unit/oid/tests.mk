@@ -60,3 +60,8 @@ $(call add_test,oid_reset_watch,tb_oid,+seed=1 +test=reset +watch)
 $(call add_test,oid_queue_ecc_watch,tb_oid,+seed=1 +test=queue_ecc +watch)
 $(call add_test,oid_queue_burst_watch,tb_oid,+seed=1 +test=queue_burst +watch)
 $(call add_test,oid_random_tiny_watch,tb_oid_tiny,+seed=1 +test=random_tiny +watch)
+
+# Recovery sweep
+OID_SWEEP_TESTS := sweep sweep_kick sweep_queued sweep_ecc
+
+$(call add_tests,oid,tb_oid,$(OID_SWEEP_TESTS))
