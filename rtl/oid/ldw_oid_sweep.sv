@@ -19,8 +19,11 @@ module ldw_oid_sweep
     input  logic                               masked_pending,
     input  logic                               pipeline_empty,
     input  logic                               row_in_flight,
+    // Only the valid bits and instruments are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  oid_entry_t                         victim,
     input  oid_entry_t         [OID_STASH-1:0] stash_entries,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Table pipeline
     output logic                               masking,
     output logic                               running,
