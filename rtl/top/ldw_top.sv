@@ -69,7 +69,6 @@ module ldw_top
   ldw_oid_if oid_prg ();
   ldw_oid_del_if oid_walk_del ();
   ldw_oid_del_if oid_prg_del ();
-  ldw_sweep_if oid_sweep ();
   ldw_level_if level_upd ();
   ldw_level_if level_walk ();
   ldw_level_if level_prg ();
@@ -90,6 +89,14 @@ module ldw_top
   ldw_ecc_if level_ecc ();
   ldw_ecc_if bucket_ecc ();
   ldw_ecc_if dispatch_ecc ();
+
+  ldw_sweep_if oid_sweep ();
+
+  // Stand-in until the purge drives the order-ID sweep
+  logic unused_sweep_done;
+  assign oid_sweep.active  = 1'b0;
+  assign oid_sweep.mask    = '0;
+  assign unused_sweep_done = oid_sweep.done;
 
   // Side signals
   filter_t                                 filters            [FILTER_COUNT];
