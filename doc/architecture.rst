@@ -469,9 +469,12 @@ keeps the loss flags and turns the damaged words into ECC events.
 The recovery cleanup removes every order-ID entry of a set of instruments
 through ``ldw_oid_sweep``, the server side of the ``oid_sweep`` handshake.
 When ``active`` rises, entries of the masked instruments start to count as
-empty in the compare stage, so an insert of another instrument may take their
-place and a kick step or stash move that carries one drops it in the decide
-stage. The sweep then waits until no delete of a masked instrument is queued,
+empty, so an insert of another instrument may take their place and a kick
+step or stash move that carries one drops it. A masked entry picked for
+eviction is overwritten and never reaches the victim register. The compare
+stage looks up the mask for the read entries, the key and the entry to evict,
+and the decide stage applies the masking flag of its own cycle, so an
+operation compared just before the sweep rose follows the rule as well. The sweep then waits until no delete of a masked instrument is queued,
 waiting at a delete port or in flight, and holds issue for the few cycles the
 pipeline needs to empty. In the cycle the pipeline is empty it clears the
 masked stash entries, and from then on one operation per row index reads the

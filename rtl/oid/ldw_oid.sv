@@ -108,11 +108,6 @@ module ldw_oid
   logic                                                         sweep_pipeline_empty;
   logic                                                         sweep_row_in_flight;
   logic                                                         sweep_masking;
-  // Read by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                         sweep_running;
-  oid_sweep_state_e                                             sweep_state;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                         sweep_hold;
   logic                                                         sweep_row_valid;
   logic                                                         sweep_row_urgent;
@@ -144,7 +139,10 @@ module ldw_oid
   logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] d_corrected;
   logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] d_uncorrectable;
   logic              [       OID_WAYS-1:0][    OID_ENTRIES-1:0] d_masked;
+  logic                                                         d_key_in_mask;
+  logic                                                         d_evict_in_mask;
   logic                                                         d_key_masked;
+  logic                                                         d_evict_masked;
   logic              [      OID_STASH-1:0]                      d_hit_stash;
   logic                                                         d_hit_victim;
   logic                                                         d_found;
@@ -378,7 +376,8 @@ module ldw_oid
       .d_corrected      (d_corrected),
       .d_uncorrectable  (d_uncorrectable),
       .d_masked         (d_masked),
-      .d_key_masked     (d_key_masked),
+      .d_key_in_mask    (d_key_in_mask),
+      .d_evict_in_mask  (d_evict_in_mask),
       .d_hit_stash      (d_hit_stash),
       .d_hit_victim     (d_hit_victim),
       .d_found          (d_found),
@@ -395,6 +394,11 @@ module ldw_oid
   // ---------------------------------------------------------------------------
   // Decide and write
 
+  // The masking flag is taken in the decide cycle, so an operation compared
+  // before the sweep rose still drops or overwrites masked keys
+  assign d_key_masked   = sweep_masking && d_key_in_mask;
+  assign d_evict_masked = sweep_masking && d_evict_in_mask;
+
   ldw_oid_decide u_decide (
       .valid             (d_valid),
       .work              (d_work),
@@ -402,6 +406,7 @@ module ldw_oid
       .uncorrectable     (d_uncorrectable),
       .masked            (d_masked),
       .key_masked        (d_key_masked),
+      .evict_masked      (d_evict_masked),
       .hit_stash         (d_hit_stash),
       .hit_victim        (d_hit_victim),
       .found             (d_found),
@@ -489,14 +494,12 @@ module ldw_oid
       .victim        (victim),
       .stash_entries (stash_entries),
       .masking       (sweep_masking),
-      .running       (sweep_running),
       .issue_hold    (sweep_hold),
       .row_valid     (sweep_row_valid),
       .row_urgent    (sweep_row_urgent),
       .row_index     (sweep_row),
       .row_issue     (sweep_issue),
-      .stash_drop    (sweep_stash_drop),
-      .state         (sweep_state)
+      .stash_drop    (sweep_stash_drop)
   );
 
   // ---------------------------------------------------------------------------

@@ -64,7 +64,7 @@ module ldw_oid_checker
     input logic                                                  sweep_active,
     input logic            [(1 << INSTR_W)-1:0]                  sweep_mask,
     input logic                                                  sweep_done,
-    input logic                                                  sweep_running,
+    input logic                                                  sweep_masking,
     input logic            [     OID_STASH-1:0]                  sweep_stash_drop,
     input oid_entry_t      [      OID_WAYS-1:0][OID_ENTRIES-1:0] ram_write_data,
     input logic                                                  stash_write_valid,
@@ -241,24 +241,24 @@ module ldw_oid_checker
   a_sweep_done_lowered :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_done && !sweep_active |=> !sweep_done);
 
-  // Nothing places a masked key once the sweep runs
+  // Nothing places a masked key while the sweep masks
   for (genvar w = 0; w < OID_WAYS; w++) begin : g_sweep_way
     for (genvar e = 0; e < OID_ENTRIES; e++) begin : g_sweep_entry
       a_sweep_no_masked_row_write :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sweep_running && ram_write_en[w][e] && ram_write_data[w][e].valid |->
+          sweep_masking && ram_write_en[w][e] && ram_write_data[w][e].valid |->
               !sweep_mask[ram_write_data[w][e].key.instrument]);
     end
   end
 
   a_sweep_no_masked_stash_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_running && stash_write_valid && stash_write_entry.valid |->
+      sweep_masking && stash_write_valid && stash_write_entry.valid |->
           !sweep_mask[stash_write_entry.key.instrument]);
 
   a_sweep_no_masked_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_running && kick_capture_valid |-> !sweep_mask[kick_capture_entry.key.instrument]);
+      sweep_masking && kick_capture_valid |-> !sweep_mask[kick_capture_entry.key.instrument]);
 
   a_sweep_drop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -338,7 +338,7 @@ bind ldw_oid ldw_oid_checker #(
     .sweep_active      (sweep.active),
     .sweep_mask        (sweep.mask),
     .sweep_done        (sweep.done),
-    .sweep_running     (sweep_running),
+    .sweep_masking     (sweep_masking),
     .sweep_stash_drop  (sweep_stash_drop),
     .ram_write_data    (ram_write_data),
     .stash_write_valid (stash_write_valid),

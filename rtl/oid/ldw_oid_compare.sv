@@ -2,7 +2,9 @@
 // against the eight entries read from its two rows, the stash and the kick
 // victim, picks the free entry for a placement and the entry a full row would
 // evict, and registers all of it for the decide stage. While a recovery sweep
-// is masking, entries of masked instruments count as free.
+// is masking, entries of masked instruments count as free. The mask lookups
+// of the key and the evicted entry are registered without the masking flag,
+// which the decide stage applies itself.
 module ldw_oid_compare
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
@@ -32,7 +34,8 @@ module ldw_oid_compare
     output logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] d_corrected,
     output logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] d_uncorrectable,
     output logic       [      OID_WAYS-1:0][OID_ENTRIES-1:0] d_masked,
-    output logic                                             d_key_masked,
+    output logic                                             d_key_in_mask,
+    output logic                                             d_evict_in_mask,
     output logic       [     OID_STASH-1:0]                  d_hit_stash,
     output logic                                             d_hit_victim,
     output logic                                             d_found,
@@ -49,7 +52,8 @@ module ldw_oid_compare
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_hit_row;
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_free;
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_masked;
-  logic                                            c_key_masked;
+  logic                                            c_key_in_mask;
+  logic                                            c_evict_in_mask;
   logic                                            c_sweep;
   logic       [    OID_STASH-1:0]                  c_hit_stash;
   logic                                            c_hit_victim;
@@ -64,7 +68,7 @@ module ldw_oid_compare
   logic       [              2:0]                  evict_counter;
 
   assign c_sweep = c_work.source == WORK_SWEEP;
-  assign c_key_masked = masking && mask[c_work.key.instrument];
+  assign c_key_in_mask = mask[c_work.key.instrument];
 
   // Key match. A sweep row has no key.
   always_comb begin
@@ -125,8 +129,9 @@ module ldw_oid_compare
   end
 
   // Eviction
-  assign c_evict_way  = (c_work.source == WORK_KICK) ? !c_work.from_way : evict_counter[2];
+  assign c_evict_way = (c_work.source == WORK_KICK) ? !c_work.from_way : evict_counter[2];
   assign c_evict_data = ram_read_data[c_evict_way][evict_counter[ENTRY_INDEX_W-1:0]];
+  assign c_evict_in_mask = c_evict_data.valid && mask[c_evict_data.key.instrument];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,7 +174,8 @@ module ldw_oid_compare
     d_corrected <= ram_corrected;
     d_uncorrectable <= ram_uncorrectable;
     d_masked <= c_masked;
-    d_key_masked <= c_key_masked;
+    d_key_in_mask <= c_key_in_mask;
+    d_evict_in_mask <= c_evict_in_mask;
     d_hit_stash <= c_hit_stash;
     d_hit_victim <= c_hit_victim;
     d_found <= c_found;

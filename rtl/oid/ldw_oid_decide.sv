@@ -2,7 +2,8 @@
 // operation and the current stash and victim it picks the result, the entry
 // RAM writes and the stash and kick updates, all applied in the same cycle.
 // During a recovery sweep a kick step or stash move of a masked key drops the
-// key, and a sweep row is written back without its masked entries.
+// key, a masked entry chosen for eviction is overwritten rather than carried,
+// and a sweep row is written back without its masked entries.
 module ldw_oid_decide
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
@@ -16,6 +17,7 @@ module ldw_oid_decide
     input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] uncorrectable,
     input  logic        [     OID_WAYS-1:0][OID_ENTRIES-1:0] masked,
     input  logic                                             key_masked,
+    input  logic                                             evict_masked,
     input  logic        [    OID_STASH-1:0]                  hit_stash,
     input  logic                                             hit_victim,
     input  logic                                             found,
@@ -138,6 +140,10 @@ module ldw_oid_decide
                   ram_write_en[place_way][place_entry] = 1'b1;
                   ram_write_data[place_way][place_entry] = pending_entry;
                   rsp_handle = pending_entry.handle;
+                end else if (evict_masked) begin
+                  ram_write_en[evict_way][evict_entry] = 1'b1;
+                  ram_write_data[evict_way][evict_entry] = pending_entry;
+                  rsp_handle = pending_entry.handle;
                 end else if (!victim_active && stash_free_count != '0) begin
                   ram_write_en[evict_way][evict_entry] = 1'b1;
                   ram_write_data[evict_way][evict_entry] = pending_entry;
@@ -219,6 +225,10 @@ module ldw_oid_decide
             end else if (place_ok) begin
               ram_write_en[place_way][place_entry] = 1'b1;
               ram_write_data[place_way][place_entry] = own_entry;
+              kick_end_valid = 1'b1;
+            end else if (evict_masked) begin
+              ram_write_en[evict_way][evict_entry] = 1'b1;
+              ram_write_data[evict_way][evict_entry] = own_entry;
               kick_end_valid = 1'b1;
             end else if (32'(work.kicks) < OID_KICK_LIMIT) begin
               ram_write_en[evict_way][evict_entry] = 1'b1;

@@ -26,25 +26,23 @@ module ldw_oid_sweep
     /* verilator lint_on UNUSEDSIGNAL */
     // Table pipeline
     output logic                               masking,
-    output logic                               running,
     output logic                               issue_hold,
     output logic                               row_valid,
     output logic                               row_urgent,
     output oid_row_t                           row_index,
     input  logic                               row_issue,
-    output logic               [OID_STASH-1:0] stash_drop,
-    // State, read by the checker
-    output oid_sweep_state_e                   state
+    output logic               [OID_STASH-1:0] stash_drop
 );
 
   localparam int SHARE = 4;
   localparam int SHARE_W = $clog2(SHARE);
   localparam oid_row_t LAST_ROW = oid_row_t'(OID_ROWS - 1);
 
-  logic                   pending_q;
-  logic                   victim_masked;
-  logic     [SHARE_W-1:0] share_count;
-  oid_row_t               row_pointer;
+  oid_sweep_state_e               state;
+  logic                           pending_q;
+  logic                           victim_masked;
+  logic             [SHARE_W-1:0] share_count;
+  oid_row_t                       row_pointer;
 
   // Registered because the mask lookups span every instrument
   always_ff @(posedge clk) begin
@@ -116,7 +114,6 @@ module ldw_oid_sweep
   end
 
   assign masking = state != SWEEP_IDLE;
-  assign running = state == SWEEP_ROWS || state == SWEEP_FLUSH || state == SWEEP_DONE;
   assign issue_hold = state == SWEEP_DRAIN;
   assign row_valid = state == SWEEP_ROWS;
   assign row_urgent = share_count == SHARE_W'(SHARE - 1);

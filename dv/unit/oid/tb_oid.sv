@@ -1795,6 +1795,7 @@ module tb_oid;
   longint sweep_first_row;
   longint sweep_last_masked_delete;
   bit     sweep_watch;
+  int     sweep_victim_drops;
 
   // Issue order of sweep rows and queued deletes of masked instruments
   always @(posedge clk) begin
@@ -1805,6 +1806,10 @@ module tb_oid;
       if (u_dut.issue_work.source == WORK_DELQ && sweep.mask[u_dut.issue_work.key.instrument]) begin
         sweep_last_masked_delete = cycle;
       end
+    end
+    if (sweep_watch && u_dut.d_valid && u_dut.d_work.source == WORK_KICK &&
+        u_dut.d_key_masked) begin
+      sweep_victim_drops++;
     end
   end
 
@@ -1991,9 +1996,10 @@ module tb_oid;
              victim_key.instrument, victim_key.order_id, waited, u_dut.kick_request_kicks);
 
     // The sweep is raised in the same cycle
-    sweep.mask   = mask;
+    sweep.mask = mask;
     sweep.active = 1'b1;
-    sweep_watch  = 1'b1;
+    sweep_watch = 1'b1;
+    sweep_victim_drops = 0;
     begin
       longint start;
       start = cycle;
@@ -2005,6 +2011,7 @@ module tb_oid;
     end
     $display("sweep_kick: %0d cycles from active to done under traffic, %0d requests taken",
              cycles, env.accepted);
+    if (sweep_victim_drops == 0) env.error("no kick step dropped a masked victim");
     env.random_on = 1'b0;
     wait_idle();
     // Ends the handshake and drops the masked keys from the model
