@@ -474,7 +474,9 @@ step or stash move that carries one drops it. A masked entry picked for
 eviction is overwritten and never reaches the victim register. The compare
 stage looks up the mask for the read entries, the key and the entry to evict,
 and the decide stage applies the masking flag of its own cycle, so an
-operation compared just before the sweep rose follows the rule as well. The sweep then waits until no delete of a masked instrument is queued,
+operation compared just before the sweep rose follows the rule as well.
+
+The sweep then waits until no delete of a masked instrument is queued,
 waiting at a delete port or in flight, and holds issue for the few cycles the
 pipeline needs to empty. In the cycle the pipeline is empty it clears the
 masked stash entries, and from then on one operation per row index reads the
@@ -490,8 +492,9 @@ instrument, the word written back invalid, the background loss flag). With no
 other work the sweep takes one cycle per row, plus one for each row it writes,
 so 123 cycles at the 64-row unit test size with about a third of the entries
 masked. Under inserts on both ports every cycle the 64 rows took 315 cycles,
-about five per row. At the full 16,384 rows that is about 16,400 to 33,000
-cycles when idle and about 80,000 under full load.
+about five per row. Scaled by rows, the full 16,384 rows take about 16,400 to
+33,000 cycles when idle and about 80,000 under full load, not counting the
+wait for queued masked deletes.
 
 The level server keeps a bitmap word of 64 prices per (instrument, side, word)
 and a 32-bit summary of non-empty words. Bit positions are price modulo 2,048,
