@@ -322,6 +322,7 @@ module ldw_top
       .prg                (oid_prg),
       .walk_del           (oid_walk_del),
       .prg_del            (oid_prg_del),
+      .sweep              (oid_sweep),
       .ecc                (oid_ecc),
       .clear_done         (oid_clear_done),
       .oid_lost           (oid_lost),

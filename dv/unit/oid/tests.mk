@@ -8,6 +8,7 @@ OID_RTL_FILES := \
   rtl/common/ldw_oid_if.sv \
   rtl/common/ldw_oid_del_if.sv \
   rtl/common/ldw_ecc_if.sv \
+  rtl/common/ldw_sweep_if.sv \
   $(COMMON_RTL_FILES) \
   rtl/oid/ldw_oid_pkg.sv \
   rtl/oid/ldw_oid_hash.sv \
@@ -21,6 +22,7 @@ OID_RTL_FILES := \
   rtl/oid/ldw_oid_events.sv \
   rtl/oid/ldw_oid_issue.sv \
   rtl/oid/ldw_oid_compare.sv \
+  rtl/oid/ldw_oid_sweep.sv \
   rtl/oid/ldw_oid_status.sv \
   rtl/oid/ldw_oid.sv \
   rtl/oid/ldw_oid_checker.sv
@@ -58,3 +60,8 @@ $(call add_test,oid_reset_watch,tb_oid,+seed=1 +test=reset +watch)
 $(call add_test,oid_queue_ecc_watch,tb_oid,+seed=1 +test=queue_ecc +watch)
 $(call add_test,oid_queue_burst_watch,tb_oid,+seed=1 +test=queue_burst +watch)
 $(call add_test,oid_random_tiny_watch,tb_oid_tiny,+seed=1 +test=random_tiny +watch)
+
+# Recovery sweep
+OID_SWEEP_TESTS := sweep sweep_kick sweep_queued sweep_ecc
+
+$(call add_tests,oid,tb_oid,$(OID_SWEEP_TESTS))
