@@ -591,6 +591,27 @@ or on any valid in the same cycle.
        in flight let the scan pass three levels every seven cycles, which
        only slows a scan over levels with nothing to remove
 
+A level record is one pool row of two SECDED words. The identity word holds
+the valid bit, a lost bit, the instrument, side and price, and copies of the
+order and bucket counts. The body word holds a copy of the valid and lost bits,
+the chain (head, tail, the free slots of the tail), the counts and the total.
+A read whose identity does not decode answers a fault with no identity, logs
+RAM 13 and writes nothing, because the reader cannot tell whose record it is.
+A read whose body does not decode answers a fault with the identity and the
+counts from the identity word, and logs RAM 4. Only ``LVL_HOLD`` from a
+recovery writes the lost mark, after reading the row again, and then reports
+the record, its orders and its buckets to cfg once.
+
+Any operation that reads a hash set that does not decode writes it back
+empty. A lookup has no write slot, so its damaged set goes into a small queue,
+and no new operation issues until the set has been written. The level sweep of
+a recovery sends its own operations through the purge's port: it removes the
+entries of the masked instruments from every set of both banks and then
+writes each masked instrument's side rows empty, keeping an anchor that
+decoded. It leaves the bitmap words, because a bitmap word counts only while
+its summary bit is set. At full size it took 11,262 cycles in the level unit
+test, limited by the three answer slots of the purge port.
+
 The ECC event port has no ready, so issue stops while any event queue holds
 two or more events. The operations already issued then push at most one event
 a cycle into a queue until they pass the last stage that reads its RAM, and
@@ -868,6 +889,44 @@ epoch register in cfg (``tables.epoch``) in the totals step, the cycle before
 it offers the delta, and holds it while the delta port stalls. A commit that
 lands while the worker holds the level is therefore seen in the delta. For example, a compaction pass that starts in epoch 7 and meets a
 commit before its totals step sends its delta with epoch 8.
+
+Recovery
+~~~~~~~~
+
+A recovery is a filter whose ``recovery`` flag dispatch set when it opened it
+(scope 4, or instrument scope on an instrument fault-halted in its snapshot).
+Each filter slot latches a mask of instruments at open, from cfg's
+``fault_halt_mask``: the whole vector for scope 4, the one bit for instrument
+scope. ``fault_halt_mask`` is the next value of the fault-halt register, so a
+clear written in the cycle of the open already leaves its instrument out, and
+from the next cycle ``recovery_open`` makes cfg refuse every clear. Which
+filters can cover a level is looked up in the masks as the scan answer
+arrives, so the 256-to-1 lookup stays off the head decision.
+
+In a recovery pass the worker handles the records that do not decode. A read
+answered with a fault and an identity (the body did not decode) is taken under
+its instrument's hazard, read again and deleted by its key. The chain is never
+freed, and the counts that the level server took from the identity word go on
+the lost bus once the delete is answered OK. A read answered with a fault and
+no identity gets ``LVL_HOLD``, which marks the record lost in both words and
+makes the level server report the loss itself, once. A delete that faults is
+sent once more, because its first attempt wrote the damaged bitmap word or
+side row back.
+
+When a recovery's pass is done, ``ldw_purge_cleanup`` holds its filter and
+runs the two sweeps with its mask, four-phase, one recovery at a time and
+oldest first: ``oid_sweep`` removes the order-ID entries and ``level_sweep``
+the hash entries and side summaries of the masked instruments. The level
+server runs its sweep through the purge's own level port, so the cleanup
+starts only when that port is idle and keeps the scan and worker stopped until
+it ends. The filter then retires and ``MASS_DONE`` follows as for any filter.
+
+Dispatch keeps two more header bits per slot: fault-halted in its snapshot,
+and opened a recovery. A slot with the first bit waits while a recovery filter
+whose generation is not newer than its own is open, unless it opened that
+filter itself, on the same two-cycle path that a re-anchor uses to wait for
+older filters. The later slots of its instrument wait behind it, so the order
+per instrument holds.
 
 Server latencies
 ----------------

@@ -1154,14 +1154,16 @@ map.
      - ``LOST_BUCKETS``
      - RO
      - 0
-     - Buckets cut off a level's chain behind a link word that does not
-       decode. Saturates at 0xFFFFFFFF and is cleared only by reset
+     - Buckets cut off a level's chain or the free list behind a link word
+       that does not decode, and buckets of a level record that a recovery
+       could not follow. Saturates at 0xFFFFFFFF and is cleared only by reset
    * - 0x0054
      - ``LOST_ORDERS``
      - RO
      - 0
-     - Orders that left the book without a record during mass-cancel removal
-       or compaction. Saturates at 0xFFFFFFFF and is cleared only by reset
+     - Orders that left the book without a record during mass-cancel removal,
+       compaction or a recovery. Saturates at 0xFFFFFFFF and is cleared only
+       by reset
    * - 0x0058
      - ``LOST_OID_ENTRIES``
      - RO
@@ -1283,7 +1285,8 @@ RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
 2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
 free list, 7 bucket link, 8 bucket attribute, 9 bucket status, 10 reserved
 (the report FIFOs are flops, so nothing reports it), 11 level side state
-(summary, best and worst price, anchor) and 12 dispatch payload. The dispatch
+(summary, best and worst price, anchor), 12 dispatch payload and 13 level
+record identity (RAM 4 then names the record's body). The dispatch
 payload store logs one event per slot read, kind 2 when either of the slot's
 two words is uncorrectable and kind 1 otherwise, counted once. The address
 is the RAM row, except for the order-ID entry RAMs, where bits 15:14 give the

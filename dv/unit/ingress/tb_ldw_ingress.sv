@@ -164,7 +164,7 @@ module tb_ldw_ingress;
     p.side = side_e'(side[0]);
     p.policy = policy_e'(policy[2:0]);
     p.instrument = instrument;
-    p.mc_scope = mc_scope_e'(mc_scope[1:0]);
+    p.mc_scope = mc_scope_e'(mc_scope[2:0]);
     p.seq_num = seq_num;
     p.order_id = m[191:128];
     p.price = m[223:192];
@@ -184,7 +184,7 @@ module tb_ldw_ingress;
     else if (is_modify && order_type != 0 && order_type != 4) p.reject = RJ_ORDER_TYPE;
     else if ((is_add || is_modify) && policy > 5) p.reject = RJ_POLICY;
     else if ((is_add || is_modify) && quantity == 0) p.reject = RJ_QUANTITY;
-    else if (msg_type == 4 && mc_scope > 3) p.reject = RJ_SCOPE;
+    else if (msg_type == 4 && mc_scope > 4) p.reject = RJ_SCOPE;
     else p.reject = RJ_NONE;
     if (msg_type >= 1 && msg_type <= 4) expected_type_count[msg_type-1]++;
     if (!stale) begin
