@@ -969,15 +969,16 @@ instrument does, with these additions:
 
 * A level whose delete faults on a bitmap word or a side row is deleted once
   more. The first delete wrote those words back, so the second succeeds.
-* A record whose body does not decode is deleted by its identity. Its order
-  and bucket counts, taken from the identity word, are added to
-  ``LOST_ORDERS`` and ``LOST_BUCKETS``, and the buckets of its chain stay out
-  of use until a block reset.
+* A record whose body does not decode is deleted by its identity, and its
+  delta carries total and count 0. Its order and bucket counts, taken from
+  the identity word, are added to ``LOST_ORDERS`` and ``LOST_BUCKETS``, and
+  the buckets of its chain stay out of use until a block reset.
 * A record whose identity does not decode is marked lost in both words and
   added to ``LOST_LEVELS``, with its order and bucket counts from the body
   word when that decodes. A recovery marks every such record it meets,
   whatever its mask. A record marked lost is never used or counted again
-  before a block reset.
+  before a block reset. When the body decodes and says the record is free,
+  the record stays free and is not counted, and a later create can use it.
 
 When the pass is done and the order-ID delete queue holds no delete of a
 masked instrument, the recovery removes everything else of its masked
@@ -1004,7 +1005,7 @@ Software recovers in these steps:
    during the recovery, and the steps start again.
 
 A block reset returns every lost record and bucket and clears the loss
-counters. Two limits remain. A record with both of its words damaged can be
+counters. Two limits remain. A free record with both of its words damaged is
 counted lost while it is still on the free stack, and a later create then
 uses it. A record marked lost by a recovery that did not cover its owner is
 written whole again by the owner's next write, so it is counted lost although
