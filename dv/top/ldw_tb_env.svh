@@ -551,6 +551,56 @@ class ldw_env;
       expect_reg(REG_CNT_STP + 16'(4 * p), model.cnt_stp[p], $sformatf("CNT_STP[%0d]", p));
   endtask
 
+  // Fault halts and loss counters against the model
+
+  task expect_fault_halts(string what = "");
+    bit [31:0] expected;
+    for (int k = 0; k < 8; k++) begin
+      expected = 0;
+      for (int j = 0; j < 32; j++) expected[j] = model.fault_halt[32*k+j];
+      expect_reg(REG_FAULT_HALT + 16'(4 * k), expected, $sformatf("FAULT_HALT[%0d] %s", k, what));
+    end
+  endtask
+
+  // Writes ones over every bit the model holds set. A write refused while a
+  // recovery is open changes nothing, in the block and in the model.
+  task clear_fault_halts(bit [1:0] expected_resp = RESP_OKAY);
+    bit [31:0] bits;
+    for (int k = 0; k < 8; k++) begin
+      bits = 0;
+      for (int j = 0; j < 32; j++) bits[j] = model.fault_halt[32*k+j];
+      if (bits == 0) continue;
+      write_reg(REG_FAULT_HALT + 16'(4 * k), bits, expected_resp);
+      if (expected_resp == RESP_OKAY) for (int j = 0; j < 32; j++) model.fault_halt[32*k+j] = 1'b0;
+    end
+  endtask
+
+  task check_losses();
+    expect_reg(REG_LOST_BUCKETS, model.lost_buckets, "LOST_BUCKETS");
+    expect_reg(REG_LOST_ORDERS, model.lost_orders, "LOST_ORDERS");
+    expect_reg(REG_LOST_OID_ENTRIES, model.lost_oid_entries, "LOST_OID_ENTRIES");
+    expect_reg(REG_LOST_LEVELS, model.lost_levels, "LOST_LEVELS");
+  endtask
+
+  // STATUS.SHARED_FAULT is sticky. INT_STATUS.SHARED_FAULT is checked set
+  // after a shared fault and then cleared, because software clears it.
+  task check_shared_fault();
+    bit [31:0] data;
+    if (loopback) return;
+    read_reg(REG_STATUS, data);
+    if (data[STATUS_SHARED_FAULT] != model.shared_fault_seen)
+      error($sformatf("STATUS.SHARED_FAULT %0d, expected %0d", data[STATUS_SHARED_FAULT],
+                      model.shared_fault_seen));
+    read_reg(REG_INT_STATUS, data);
+    if (model.shared_fault_seen && !data[INT_SHARED_FAULT])
+      error("INT_STATUS.SHARED_FAULT not set after a shared fault");
+    if (model.shared_fault_seen && !data[INT_ECC_UNCORRECTABLE])
+      error("INT_STATUS.ECC_UNCORRECTABLE not set after a shared fault");
+    if (!model.shared_fault_seen && data[INT_SHARED_FAULT])
+      error("INT_STATUS.SHARED_FAULT set with no shared fault");
+    write_reg(REG_INT_STATUS, 32'h7f);
+  endtask
+
   // Backdoor bit flips, served by the harness on the falling edge. A restore
   // flips back only the words that the block has not written since the flip.
   task flip(int ram, int copy, int first, int count, int bit_index, int second_bit = -1,

@@ -141,10 +141,26 @@ class ldw_model;
   bit                   payload_fault[bit             [63:0]];
   bit                   reanchor_fault[int];
 
+  // Adds whose level lookup or create will meet a word that does not decode,
+  // by instrument, and whether that word is shared
+  bit                   add_fault[int];
+
+  // Levels whose identity or body word will not decode when a recovery
+  // reaches them, with the buckets of their chain. Their orders leave without
+  // a record and their last delta is not compared.
+  int                   lost_identity[bit             [40:0]];
+  int                   lost_body[bit                 [40:0]];
+  bit                   forgiven_levels[bit           [40:0]];
+
+  // Instruments covered by the mass cancel being modelled
+  bit                   mask_now               [256];
+  bit                   shared_fault_seen;
+
   // Saturating counters of LOST_BUCKETS, LOST_ORDERS and LOST_OID_ENTRIES
   int unsigned          lost_buckets;
   int unsigned          lost_orders;
   int unsigned          lost_oid_entries;
+  int unsigned          lost_levels;
 
   // Counters as the registers should show them
   int unsigned          cnt_msg                [  5];
@@ -218,6 +234,12 @@ class ldw_model;
     stale_levels.delete();
     payload_fault.delete();
     reanchor_fault.delete();
+    add_fault.delete();
+    lost_identity.delete();
+    lost_body.delete();
+    forgiven_levels.delete();
+    shared_fault_seen = 1'b0;
+    lost_levels      = 0;
     level_faulted    = 1'b0;
     lost_buckets     = 0;
     lost_orders      = 0;
@@ -410,7 +432,42 @@ class ldw_model;
     oid_fault.delete(msg.instrument);
     fault(8'h00);
     lose_order_id(msg.instrument, msg.order_id);
+    shared_fault();
     return 1'b1;
+  endfunction
+
+  // A word that can hold state of several instruments did not decode, so
+  // every instrument is fault-halted. Tests call this only while traffic is
+  // quiet, because the halt takes effect when the error is found.
+  function void shared_fault();
+    for (int i = 0; i < int'(instr_count); i++) fault_halt[i] = 1'b1;
+    shared_fault_seen = 1'b1;
+  endfunction
+
+  // The next add on the instrument meets a hash set (shared) or a bitmap
+  // word or side row (its own) that does not decode when it looks up or
+  // creates its level. It is not carried out and ends with FAULT.
+  function void expect_add_fault(int instrument, bit shared);
+    add_fault[instrument] = shared;
+  endfunction
+
+  // A record word of this level will not decode when the next recovery
+  // reaches it. A lost identity is counted in LOST_LEVELS by any recovery,
+  // a lost body only by one that covers the level's instrument.
+  function void lose_level(bit [7:0] instrument, bit side, bit [31:0] price, bit identity,
+                           int buckets);
+    bit [40:0] k = level_key(instrument, side, price);
+    if (identity) lost_identity[k] = buckets;
+    else lost_body[k] = buckets;
+  endfunction
+
+  // Free storage cut off a free list, counted when found
+  function void lose_free_level();
+    lost_levels = saturate(lost_levels, 1);
+  endfunction
+
+  function void lose_free_buckets(int buckets);
+    lost_buckets = saturate(lost_buckets, buckets);
   endfunction
 
   // The next level delete on this side of the instrument reads a bitmap word
@@ -848,7 +905,7 @@ class ldw_model;
       if (m.policy > 5) return RJ_POLICY;
       if (m.quantity == 0) return RJ_QUANTITY;
     end
-    if (m.msg_type == MSG_MASS_CANCEL && m.mc_scope > 3) return RJ_SCOPE;
+    if (m.msg_type == MSG_MASS_CANCEL && m.mc_scope > SCOPE_FAULT_HALTED) return RJ_SCOPE;
     return 0;
   endfunction
 
@@ -898,6 +955,14 @@ class ldw_model;
     if (payload_fault.exists(m.seq_num) && m.msg_type != MSG_MASS_CANCEL) begin
       payload_fault.delete(m.seq_num);
       fault(m.msg_type == MSG_ADD ? FLAG_TERMINAL : 8'h00);
+      return out;
+    end
+
+    if (m.msg_type == MSG_ADD && add_fault.exists(m.instrument)) begin
+      bit shared = add_fault[m.instrument];
+      add_fault.delete(m.instrument);
+      fault(FLAG_TERMINAL);
+      if (shared) shared_fault();
       return out;
     end
 
@@ -1128,6 +1193,7 @@ class ldw_model;
       SCOPE_PARTICIPANT: return o.participant == value;
       SCOPE_FIRM: return o.firm == value;
       SCOPE_STP_GROUP: return o.stp_key == value;
+      SCOPE_FAULT_HALTED: return mask_now[o.instrument];
       default: return o.instrument == instrument;
     endcase
   endfunction
@@ -1139,7 +1205,17 @@ class ldw_model;
     ldw_covered        c;
     bit                reached     [bit [40:0]];
     bit         [40:0] stale       [$];
+    bit         [40:0] gone        [$];
     int                removed = 0;
+    bit                recovery;
+
+    // A recovery covers the instruments fault-halted when it is sequenced:
+    // all of them for scope 4, or the one instrument it names
+    recovery = msg.mc_scope == SCOPE_FAULT_HALTED ||
+        (msg.mc_scope == SCOPE_INSTRUMENT && fault_halt[msg.instrument]);
+    foreach (mask_now[i])
+    mask_now[i] = recovery && i < int'(instr_count) && fault_halt[i] &&
+        (msg.mc_scope == SCOPE_FAULT_HALTED || i == int'(msg.instrument));
 
     generation++;
     if (payload_fault.exists(msg.seq_num)) begin
@@ -1168,7 +1244,7 @@ class ldw_model;
       if (covered_by(o, msg.mc_scope, msg.mc_value, msg.instrument)) victims.push_back(o);
       else if ((o.damaged || o.cut_off) && reached.exists(level_key(o.instrument, o.side, o.price)))
         victims.push_back(o);
-      else if ((o.damaged || o.cut_off) && msg.mc_scope != SCOPE_INSTRUMENT)
+      else if ((o.damaged || o.cut_off) && !recovery && msg.mc_scope != SCOPE_INSTRUMENT)
         open_cases.push_back($sformatf(
                              "damaged order %0d outside the mass cancel may leave with it: %s",
                              o.order_id,
@@ -1187,7 +1263,9 @@ class ldw_model;
     // A level whose delete faulted is deleted by the pass over its
     // instrument, which sends one more delta with total and count 0
     foreach (stale_levels[k]) begin
-      if (msg.mc_scope != SCOPE_INSTRUMENT)
+      if (recovery) begin
+        if (mask_now[k[40:33]]) stale.push_back(k);
+      end else if (msg.mc_scope != SCOPE_INSTRUMENT)
         open_cases.push_back($sformatf(
                              "a mass cancel of scope %0d may delete the level %h: %s",
                              msg.mc_scope,
@@ -1202,6 +1280,37 @@ class ldw_model;
       c.empty_level = 1'b1;
       out.covered.push_back(c);
       stale_levels.delete(stale[i]);
+    end
+
+    // A recovery marks every record whose identity does not decode, and
+    // deletes by its identity a level of its own whose body does not decode.
+    // Their orders leave without a record and are counted from the word that
+    // still decodes.
+    if (recovery) begin
+      foreach (lost_identity[k]) gone.push_back(k);
+      foreach (lost_body[k]) if (mask_now[k[40:33]]) gone.push_back(k);
+    end
+    foreach (gone[i]) begin
+      bit [40:0] k = gone[i];
+      ldw_order  left[$];
+      if (lost_identity.exists(k)) begin
+        lost_levels  = saturate(lost_levels, 1);
+        lost_buckets = saturate(lost_buckets, lost_identity[k]);
+        lost_identity.delete(k);
+      end else begin
+        lost_buckets = saturate(lost_buckets, lost_body[k]);
+        lost_body.delete(k);
+      end
+      forgiven_levels[k] = 1'b1;
+      if (!levels.exists(k)) continue;
+      left = levels[k].orders;
+      lost_orders = saturate(lost_orders, left.size());
+      foreach (left[j]) begin
+        silent[left[j].key()] = 1'b1;
+        for (int v = victims.size() - 1; v >= 0; v--) if (victims[v] == left[j]) victims.delete(v);
+        forget(left[j]);
+      end
+      drop_level(levels[k]);
     end
 
     // Covered orders leave the model book now and the block's book later, so

@@ -177,6 +177,11 @@ class ldw_scoreboard;
   longint                  trades_seen;
   int                      capacity_rejects;
   int                      type_seen              [16];
+
+  // Every record in arrival order, for a test that checks the order of
+  // records across instruments or times a mass cancel
+  bit                      keep_log;
+  ldw_record               arrivals               [ $];
   int                      reject_seen            [32];
   int                      policy_seen            [ 8];
 
@@ -277,6 +282,7 @@ class ldw_scoreboard;
     ldw_delta_group g;
     if (by_rule.exists(o.instrument) && o.unordered.size() == 0) begin
       rule_msgs[o.msg.seq_num] = o.msg;
+      add_removals(o, 1'b1);
       return;
     end
     foreach (o.records[i]) begin
@@ -300,8 +306,24 @@ class ldw_scoreboard;
                    o.instrument, o.msg.order_id));
     end
     foreach (o.unordered[i]) unordered.push_back(o.unordered[i]);
+    add_removals(o, 1'b0);
+    if (o.deltas.size() > 0) begin
+      g = new();
+      g.msg_index = o.index;
+      foreach (o.deltas[i]) g.by_level[o.deltas[i].key()] = o.deltas[i];
+      if (!groups.exists(o.instrument)) groups[o.instrument] = new();
+      groups[o.instrument].items.push_back(g);
+    end
+  endfunction
+
+  // Covered orders of a mass cancel. A mass cancel of scope 4 reaches other
+  // instruments than its own, so the removals of instruments checked exactly
+  // are expected even when the mass cancel's own instrument is checked by
+  // rule, and those of instruments checked by rule never are.
+  function void add_removals(ldw_outcome o, bit own_by_rule);
     foreach (o.mass_cancels[i]) begin
       ldw_record r = o.mass_cancels[i];
+      if (by_rule.exists(r.instrument)) continue;
       if (mass_cancels.exists(mass_key(r)))
         error($sformatf(
               "two covered orders share an ID, so their records cannot be told apart: %s",
@@ -312,10 +334,12 @@ class ldw_scoreboard;
       mass_open[r.other[31:0]]++;
     end
     foreach (o.mass_done[i]) begin
+      if (own_by_rule) continue;
       mass_done[o.mass_done[i].other[31:0]] = o.mass_done[i];
       if (!mass_open.exists(o.mass_done[i].other[31:0])) mass_open[o.mass_done[i].other[31:0]] = 0;
     end
     foreach (o.covered[i]) begin
+      if (by_rule.exists(o.covered[i].level[40:33])) continue;
       if (!covered.exists(o.covered[i].level)) covered[o.covered[i].level] = new();
       if (o.covered[i].empty_level) begin
         covered[o.covered[i].level].empty_by.push_back(o.index);
@@ -324,13 +348,6 @@ class ldw_scoreboard;
       covered_level[o.covered[i].order] = o.covered[i].level;
       covered[o.covered[i].level].items.push_back(o.covered[i].quantity);
       covered[o.covered[i].level].covered_by.push_back(o.index);
-    end
-    if (o.deltas.size() > 0) begin
-      g = new();
-      g.msg_index = o.index;
-      foreach (o.deltas[i]) g.by_level[o.deltas[i].key()] = o.deltas[i];
-      if (!groups.exists(o.instrument)) groups[o.instrument] = new();
-      groups[o.instrument].items.push_back(g);
     end
   endfunction
 
@@ -439,6 +456,7 @@ class ldw_scoreboard;
     ldw_record e;
     string     d;
     records_checked++;
+    if (keep_log) arrivals.push_back(r);
     coverage.sample(r);
     type_seen[r.rec_type[3:0]]++;
     if (r.rec_type == REC_REJECT) reject_seen[r.code[4:0]]++;
@@ -1666,7 +1684,7 @@ class ldw_scoreboard;
               ));
     end
     foreach (last_seen[k]) begin
-      if (by_rule.exists(k[40:33])) continue;
+      if (by_rule.exists(k[40:33]) || model.forgiven_levels.exists(k)) continue;
       if (!model.levels.exists(k) && (last_seen[k].total != 0 || last_seen[k].count != 0))
         error($sformatf("published level is gone in the model: %s", last_seen[k].describe()));
     end

@@ -26,6 +26,7 @@ localparam bit [1:0] SCOPE_PARTICIPANT = 2'd0;
 localparam bit [1:0] SCOPE_FIRM = 2'd1;
 localparam bit [1:0] SCOPE_STP_GROUP = 2'd2;
 localparam bit [1:0] SCOPE_INSTRUMENT = 2'd3;
+localparam bit [7:0] SCOPE_FAULT_HALTED = 8'd4;
 
 localparam bit [1:0] STATE_OPEN = 2'd0;
 localparam bit [1:0] STATE_HALTED = 2'd1;
@@ -94,6 +95,7 @@ localparam bit [15:0] REG_ERRLOG_POP = 16'h004C;
 localparam bit [15:0] REG_LOST_BUCKETS = 16'h0050;
 localparam bit [15:0] REG_LOST_ORDERS = 16'h0054;
 localparam bit [15:0] REG_LOST_OID_ENTRIES = 16'h0058;
+localparam bit [15:0] REG_LOST_LEVELS = 16'h005C;
 localparam bit [15:0] REG_FAULT_HALT = 16'h0100;
 localparam bit [15:0] REG_CNT_MSG_ADD = 16'h0200;
 localparam bit [15:0] REG_CNT_MSG_CANCEL = 16'h0204;
@@ -115,6 +117,7 @@ localparam bit [31:0] ID_VALUE = 32'h4C44_5701;
 
 // RAM identifiers of the error log and the ECC counters
 localparam int RAM_OID_ENTRY = 1;
+localparam int RAM_OID_DELETE = 2;
 localparam int RAM_LEVEL_HASH = 3;
 localparam int RAM_LEVEL_POOL = 4;
 localparam int RAM_LEVEL_BITMAP = 5;
@@ -123,6 +126,14 @@ localparam int RAM_BUCKET_ATTR = 8;
 localparam int RAM_BUCKET_STATUS = 9;
 localparam int RAM_LEVEL_SIDE = 11;
 localparam int RAM_DISPATCH_PAYLOAD = 12;
+localparam int RAM_LEVEL_IDENTITY = 13;
+
+// Status and interrupt bits
+localparam int STATUS_OID_LOST = 2;
+localparam int STATUS_SHARED_FAULT = 4;
+localparam int INT_ECC_UNCORRECTABLE = 0;
+localparam int INT_OID_LOST = 5;
+localparam int INT_SHARED_FAULT = 6;
 
 typedef struct {
   int ram;
