@@ -33,4 +33,15 @@ interface ldw_tb_ctrl_if (
   logic           audit_oid_lost;
   int             audit_relaxed_instrument;
   int             audit_violations;
+
+  // What the audit found, for the balance against the loss counters and the
+  // model: records and buckets free or in use, and per instrument its live
+  // levels, resting orders and order-ID entries
+  int             audit_free_levels;
+  int             audit_live_levels;
+  int             audit_free_buckets;
+  int             audit_chain_buckets;
+  int             audit_levels_of[256];
+  int             audit_orders_of[256];
+  int             audit_entries_of[256];
 endinterface

@@ -609,6 +609,25 @@ function automatic void audit_storage(int lost_buckets_allowed, bit oid_lost, in
         $sformatf("%0d resting orders have no order-ID entry and STATUS.OID_LOST is clear", unlisted
         ));
 
+  // Totals for the balance checked by the testbench
+  ctrl.audit_free_levels   = 0;
+  ctrl.audit_live_levels   = live_levels;
+  ctrl.audit_free_buckets  = free_buckets;
+  ctrl.audit_chain_buckets = chain_buckets;
+  foreach (audit_level_free[l]) if (audit_level_free[l]) ctrl.audit_free_levels++;
+  for (int i = 0; i < 256; i++) begin
+    ctrl.audit_levels_of[i]  = 0;
+    ctrl.audit_orders_of[i]  = 0;
+    ctrl.audit_entries_of[i] = 0;
+  end
+  for (int l = 0; l < LEVEL_COUNT; l++)
+  if (audit_level_live[l]) ctrl.audit_levels_of[audit_records[l].instrument]++;
+  foreach (audit_slot_state[slot]) begin
+    if (audit_slot_state[slot] != 1 || audit_owner[slot/AuditSlots] < 0) continue;
+    ctrl.audit_orders_of[audit_records[audit_owner[slot/AuditSlots]].instrument]++;
+  end
+  foreach (audit_oid_keys[k]) ctrl.audit_entries_of[k[71:64]]++;
+
   $display(
       "storage audit: %0d live levels, %0d chain buckets, %0d free buckets, %0d leaked, %0d resting orders, %0d order-ID entries, %0d orders without one, %0d planted words, %0d violations",
       live_levels, chain_buckets, free_buckets, leaked, resting, entries, unlisted, audit_planted,
