@@ -262,6 +262,7 @@ module tb_top #(
     if (test == null) test = make_payload_test(test_name, env);
     if (test == null) test = make_level_age_test(test_name, env);
     if (test == null) test = make_commit_order_test(test_name, env);
+    if (test == null) test = make_shared_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

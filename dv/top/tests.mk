@@ -179,3 +179,10 @@ COMMIT_ORDER_TESTS := commit_order_open commit_order_close commit_order_before c
 TESTS += $(COMMIT_ORDER_TESTS:%=top_%)
 $(foreach t,$(COMMIT_ORDER_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(COMMIT_ORDER_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Shared-word faults and the recovery mass cancel
+SHARED_TESTS := shared_hash_two shared_oid_row shared_delete_queue recover_wait recover_clear \
+  recover_cycles
+TESTS += $(SHARED_TESTS:%=top_%)
+$(foreach t,$(SHARED_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(SHARED_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
