@@ -198,8 +198,11 @@ reads, once the block has been quiet for 600 cycles. Every bucket must be free
 or on exactly one live level's chain, every chain must match its level
 record's head, tail, count and totals, level records, hash entries and bitmap
 bits must agree, and every valid order-ID entry must point at a slot on a live
-level of its instrument that holds its order. The only leak allowed is the
-number of buckets ``LOST_BUCKETS`` counts. ``top_delete_fault_cancel`` and
+level of its instrument that holds its order. Free and chained buckets
+plus ``LOST_BUCKETS`` must come to ``BUCKET_COUNT``, and free and live level
+records plus ``LOST_LEVELS`` to ``LEVEL_COUNT``. When the model follows every
+instrument exactly, each instrument's live levels, resting orders and
+order-ID entries must also equal the model book's. ``top_delete_fault_cancel`` and
 ``top_delete_fault_sweep`` fault a level delete after a cancel and after a
 sweep, let another instrument take the buckets a wrong free would have
 released, and recover the instrument with a mass cancel. The ``top_damage_*``
@@ -328,6 +331,17 @@ The top-level tests are listed below. The last group runs only with
        or lost, a burst of order-ID errors, undecodable slots, links, bitmap
        words and side rows, level deletes that fault, and the recovery of the
        instrument by a mass cancel
+   * - Shared faults and recovery
+     - ``top_shared_hash_two``, ``top_shared_oid_row``,
+       ``top_shared_delete_queue`` (known failure), ``top_recover_wait``,
+       ``top_recover_clear``, ``top_recover_cycles``
+     - A double-bit error in a hash set that holds levels of two
+       instruments, in an order-ID entry and in the order-ID delete queue,
+       each halting every instrument and recovered by one mass cancel of
+       scope 4, messages sent at once behind a recovery that must wait for
+       its ``MASS_DONE``, a ``FAULT_HALT`` clear refused while a recovery is
+       open, and the cycles of a scope-4 recovery of a full book against a
+       bound from the architecture's rates
    * - Random and rate
      - ``top_random_mix``, ``top_random_mix_seed2``,
        ``top_random_all_seed1`` to ``3``, ``top_requeue_same_totals``,
