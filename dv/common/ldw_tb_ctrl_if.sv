@@ -41,7 +41,7 @@ interface ldw_tb_ctrl_if (
   int             audit_live_levels;
   int             audit_free_buckets;
   int             audit_chain_buckets;
-  int             audit_levels_of[256];
-  int             audit_orders_of[256];
-  int             audit_entries_of[256];
+  int             audit_levels_of          [256];
+  int             audit_orders_of          [256];
+  int             audit_entries_of         [256];
 endinterface

@@ -63,11 +63,11 @@ endtask
 // book. An instrument that holds an order whose slot or link no longer
 // decodes keeps storage the model cannot place, and is left out.
 function automatic void audit_against_model(ldw_env env);
-  int       levels [256];
-  int       orders [256];
-  int       entries[256];
-  bit       unknown[256];
-  ldw_order list   [$];
+  int       levels       [256];
+  int       orders       [256];
+  int       entries      [256];
+  bit       unknown      [256];
+  ldw_order list         [  $];
   int       compared = 0;
   if (env.sb.by_rule.num() != 0 || env.model.open_cases.size() != 0) begin
     $display("storage audit: book not compared, the model follows some instrument by rule");

@@ -589,8 +589,11 @@ class ldw_env;
     if (loopback) return;
     read_reg(REG_STATUS, data);
     if (data[STATUS_SHARED_FAULT] != model.shared_fault_seen)
-      error($sformatf("STATUS.SHARED_FAULT %0d, expected %0d", data[STATUS_SHARED_FAULT],
-                      model.shared_fault_seen));
+      error($sformatf(
+            "STATUS.SHARED_FAULT %0d, expected %0d",
+            data[STATUS_SHARED_FAULT],
+            model.shared_fault_seen
+            ));
     read_reg(REG_INT_STATUS, data);
     if (model.shared_fault_seen && !data[INT_SHARED_FAULT])
       error("INT_STATUS.SHARED_FAULT not set after a shared fault");

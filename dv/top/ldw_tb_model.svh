@@ -239,11 +239,11 @@ class ldw_model;
     lost_body.delete();
     forgiven_levels.delete();
     shared_fault_seen = 1'b0;
-    lost_levels      = 0;
-    level_faulted    = 1'b0;
-    lost_buckets     = 0;
-    lost_orders      = 0;
-    lost_oid_entries = 0;
+    lost_levels       = 0;
+    level_faulted     = 1'b0;
+    lost_buckets      = 0;
+    lost_orders       = 0;
+    lost_oid_entries  = 0;
     foreach (cnt_msg[i]) cnt_msg[i] = 0;
     foreach (cnt_reject[i]) cnt_reject[i] = 0;
     foreach (cnt_stp[i]) cnt_stp[i] = 0;
@@ -1292,7 +1292,7 @@ class ldw_model;
     end
     foreach (gone[i]) begin
       bit [40:0] k = gone[i];
-      ldw_order  left[$];
+      ldw_order left[$];
       if (lost_identity.exists(k)) begin
         lost_levels  = saturate(lost_levels, 1);
         lost_buckets = saturate(lost_buckets, lost_identity[k]);

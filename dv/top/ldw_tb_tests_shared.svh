@@ -124,22 +124,23 @@ class ldw_test_shared_hash_two extends ldw_shared_test;
   endfunction
 
   task body();
-    ldw_level_pkg::hash_set_t set_word;
-    logic [511:0]             codeword;
-    int                       found_bank = -1;
-    int                       found_set = -1;
-    int                       first = -1;
-    int                       second = -1;
-    bit [31:0]                first_price;
-    longint                   accept_cycle;
-    longint                   done_cycle;
+    ldw_level_pkg::hash_set_t         set_word;
+    logic                     [511:0] codeword;
+    int                               found_bank = -1;
+    int                               found_set = -1;
+    int                               first = -1;
+    int                               second = -1;
+    bit                       [ 31:0] first_price;
+    longint                           accept_cycle;
+    longint                           done_cycle;
 
     env.sb.keep_log = 1'b1;
     env.write_reg(REG_INT_ENABLE, 32'h7f);
     rest_probes();
     for (int i = 0; i < int'(env.instr_count); i++)
       for (int n = 0; n < 8; n++)
-        env.send(builder.add(8'(i), probe_id(i) + 64'(10 + n), SIDE_SELL, spread_price(n), 3, 16'(2 + n % 4)));
+        env.send(builder.add(
+                 8'(i), probe_id(i) + 64'(10 + n), SIDE_SELL, spread_price(n), 3, 16'(2 + n % 4)));
     env.settle();
 
     // A set with levels of two instruments and no probe level
@@ -165,7 +166,8 @@ class ldw_test_shared_hash_two extends ldw_shared_test;
         found_set = set;
         first = a;
         second = b;
-        for (int n = 0; n < 8; n++) if (spread_price(n) % BAND_TICKS == a_band) first_price = spread_price(n);
+        for (int n = 0; n < 8; n++)
+        if (spread_price(n) % BAND_TICKS == a_band) first_price = spread_price(n);
       end
     end
     if (env.loopback) return;
@@ -219,7 +221,8 @@ class ldw_test_shared_oid_row extends ldw_shared_test;
     rest_probes();
     for (int i = 0; i < int'(env.instr_count); i++)
       for (int n = 0; n < 3; n++)
-        env.send(builder.add(8'(i), probe_id(i) + 64'(10 + n), SIDE_SELL, 1200 + 32'(n), 4, 16'(2 + n)));
+        env.send(builder.add(
+                 8'(i), probe_id(i) + 64'(10 + n), SIDE_SELL, 1200 + 32'(n), 4, 16'(2 + n)));
     env.settle();
 
     // Only the cancel reads the table while the words are bad. The model
@@ -314,7 +317,8 @@ virtual class ldw_recover_test extends ldw_shared_test;
     for (int n = 0; n < 3; n++) env.send(builder.add(i, first_id + 64'(n), SIDE_BUY, 30, 2 + n, 2));
     for (int n = 0; n < ask_levels; n++)
       for (int k = 0; k < 4; k++)
-        env.send(builder.add(i, first_id + 64'(100 + 4 * n + k), SIDE_SELL, 1200 + 32'(n), 3, 16'(3 + k)));
+        env.send(builder.add(
+                 i, first_id + 64'(100 + 4 * n + k), SIDE_SELL, 1200 + 32'(n), 3, 16'(3 + k)));
   endtask
 endclass
 
@@ -506,8 +510,18 @@ class ldw_test_recover_cycles extends ldw_shared_test;
     // the last message modelled on its instrument
     for (int n = 0; n < levels_per_instrument * orders_per_level; n++) begin
       for (int i = 0; i < int'(env.instr_count); i++)
-        env.send(builder.add(8'(i), order_id(i, n), n / orders_per_level % 2 == 0 ? SIDE_BUY : SIDE_SELL,
-                             level_price(n / orders_per_level), 2, 16'(1 + n % 8)));
+      env.send(builder.add(
+               8'(i),
+               order_id(
+                   i, n
+               ),
+               n / orders_per_level % 2 == 0 ? SIDE_BUY : SIDE_SELL,
+               level_price(
+                   n / orders_per_level
+               ),
+               2,
+               16'(1 + n % 8)
+               ));
       env.settle();
     end
     resting = env.model.resting_count();
@@ -524,8 +538,14 @@ class ldw_test_recover_cycles extends ldw_shared_test;
     env.write_reg(REG_ERRLOG_POP, 0);
 
     recover_all(8'(faulted), accept_cycle, done_cycle);
-    limit = bound(env.model.level_count, env.model.bucket_count, resting, env.model.oid_rows,
-                  env.level_sets, env.instr_count);
+    limit = bound(
+        env.model.level_count,
+        env.model.bucket_count,
+        resting,
+        env.model.oid_rows,
+        env.level_sets,
+        env.instr_count
+    );
     full_size = bound(16384, 16384, 65536, 16384, 4096, 256);
     $display(
         "recover_cycles: %0d cycles from the mass cancel's last beat to MASS_DONE, bound %0d (full size %0d, %0.2f ms at 320 MHz)",
