@@ -601,7 +601,21 @@ class ldw_env;
       error("INT_STATUS.ECC_UNCORRECTABLE not set after a shared fault");
     if (!model.shared_fault_seen && data[INT_SHARED_FAULT])
       error("INT_STATUS.SHARED_FAULT set with no shared fault");
+
+    // irq_error follows the bit alone when only it is enabled
+    write_reg(REG_INT_STATUS, 32'h3f);
+    write_reg(REG_INT_ENABLE, 32'(1) << INT_SHARED_FAULT);
+    wait_cycles(2);
+    if (ctrl.irq_error != data[INT_SHARED_FAULT])
+      error($sformatf(
+            "irq_error %0d with only INT_STATUS.SHARED_FAULT enabled, expected %0d",
+            ctrl.irq_error,
+            data[INT_SHARED_FAULT]
+            ));
     write_reg(REG_INT_STATUS, 32'h7f);
+    wait_cycles(2);
+    if (ctrl.irq_error) error("irq_error still set after INT_STATUS was cleared");
+    write_reg(REG_INT_ENABLE, 32'h7f);
   endtask
 
   // Backdoor bit flips, served by the harness on the falling edge. A restore
