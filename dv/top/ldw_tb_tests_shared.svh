@@ -393,6 +393,12 @@ class ldw_test_recover_wait extends ldw_recover_test;
     env.write_reg(REG_INT_ENABLE, 32'h7f);
     rest_probes();
     env.settle();
+
+    // With no fault halt a scope-4 mass cancel covers nothing, and scope 5
+    // is refused
+    env.send(builder.mass_cancel(8'(halted), SCOPE_FAULT_HALTED, 16'h0123));
+    env.send(builder.mass_cancel(8'(halted), SCOPE_FAULT_HALTED + 1, 0));
+    env.settle();
     halt_through_bitmap(probe_id(halted));
 
     round(SCOPE_INSTRUMENT, 20_000, "recover_wait instrument scope");
