@@ -583,8 +583,9 @@ class ldw_env;
   endtask
 
   // STATUS.SHARED_FAULT is sticky. INT_STATUS.SHARED_FAULT is checked set
-  // after a shared fault and then cleared, because software clears it.
-  task check_shared_fault();
+  // right after a shared fault, which is_new says, and then cleared, because
+  // software clears it.
+  task check_shared_fault(bit is_new = 1'b1);
     bit [31:0] data;
     if (loopback) return;
     read_reg(REG_STATUS, data);
@@ -595,10 +596,12 @@ class ldw_env;
             model.shared_fault_seen
             ));
     read_reg(REG_INT_STATUS, data);
-    if (model.shared_fault_seen && !data[INT_SHARED_FAULT])
+    if (is_new && model.shared_fault_seen && !data[INT_SHARED_FAULT])
       error("INT_STATUS.SHARED_FAULT not set after a shared fault");
-    if (model.shared_fault_seen && !data[INT_ECC_UNCORRECTABLE])
+    if (is_new && model.shared_fault_seen && !data[INT_ECC_UNCORRECTABLE])
       error("INT_STATUS.ECC_UNCORRECTABLE not set after a shared fault");
+    if (!is_new && data[INT_SHARED_FAULT])
+      error("INT_STATUS.SHARED_FAULT set again with no new shared fault");
     if (!model.shared_fault_seen && data[INT_SHARED_FAULT])
       error("INT_STATUS.SHARED_FAULT set with no shared fault");
 
