@@ -26,4 +26,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_payload.svh"
   `include "dv/top/ldw_tb_tests_level_age.svh"
   `include "dv/top/ldw_tb_tests_commit_order.svh"
+  `include "dv/top/ldw_tb_tests_recovery.svh"
 endpackage

@@ -200,7 +200,15 @@ module tb_top #(
     if (!ctrl.peek_request) begin
       ctrl.peek_done <= 1'b0;
     end else if (!ctrl.peek_done) begin
-      ctrl.peek_word = ram_read(ctrl.flip_ram, ctrl.flip_copy, ctrl.flip_address);
+      if (ctrl.flip_ram == PEEK_BUCKET_FREE_LIST)
+        ctrl.peek_word = 512'({
+          32'(dut.u_bucket.u_freelist.high_water),
+          31'(0),
+          dut.u_bucket.u_freelist.list_valid,
+          32'(dut.u_bucket.u_freelist.list_count),
+          32'(dut.u_bucket.u_freelist.list_head)
+        });
+      else ctrl.peek_word = ram_read(ctrl.flip_ram, ctrl.flip_copy, ctrl.flip_address);
       ctrl.peek_done <= 1'b1;
     end
   end
@@ -262,6 +270,7 @@ module tb_top #(
     if (test == null) test = make_payload_test(test_name, env);
     if (test == null) test = make_level_age_test(test_name, env);
     if (test == null) test = make_commit_order_test(test_name, env);
+    if (test == null) test = make_recovery_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

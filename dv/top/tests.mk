@@ -57,6 +57,13 @@ TESTS += $(STORAGE_TESTS:%=top_%)
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(STORAGE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
 
+# Recovery of level records, free lists and lost orders
+RECOVERY_TESTS := recover_level_free recover_level_live recover_level_body recover_bitmap \
+  recover_side recover_kicks free_list_cut
+TESTS += $(RECOVERY_TESTS:%=top_%)
+$(foreach t,$(RECOVERY_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(RECOVERY_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
 # Full storage sizes, for the sustained-rate target outside CI:
 # make test-top_sustained_rate_full LONG=1
 ifdef LONG
