@@ -6,11 +6,6 @@ localparam int PEEK_BUCKET_FREE_LIST = 256;
 // Faults met by background work while traffic is quiet, then the software
 // recovery steps of the specification with a mass cancel of scope 4
 virtual class ldw_test_recovery extends ldw_test_damage;
-  localparam bit [7:0] ScopeFaulted = 8'd4;
-  localparam bit [15:0] LostLevels = 16'h005C;
-  localparam int StatusSharedFault = 4;
-  localparam int IntSharedFault = 6;
-  localparam int RamLevelIdentity = 13;
   localparam bit [15:0] UnusedParticipant = 16'd63;
 
   int        lost_levels_expected;
@@ -36,7 +31,7 @@ virtual class ldw_test_recovery extends ldw_test_damage;
   task take_base();
     env.read_reg(REG_LOST_BUCKETS, base_lost_buckets);
     env.read_reg(REG_LOST_ORDERS, base_lost_orders);
-    env.read_reg(LostLevels, base_lost_levels);
+    env.read_reg(REG_LOST_LEVELS, base_lost_levels);
     env.read_reg(REG_CNT_MASS_REMOVED, base_removed);
   endtask
 
@@ -96,10 +91,12 @@ virtual class ldw_test_recovery extends ldw_test_damage;
     for (int k = 0; k < halt_words(); k++)
       env.expect_reg(REG_FAULT_HALT + 16'(4 * k), all_halted(k), $sformatf("FAULT_HALT[%0d]", k));
     env.read_reg(REG_STATUS, status);
-    if (!status[StatusSharedFault]) env.error("STATUS.SHARED_FAULT is clear after a shared fault");
+    if (!status[STATUS_SHARED_FAULT])
+      env.error("STATUS.SHARED_FAULT is clear after a shared fault");
     env.read_reg(REG_INT_STATUS, status);
-    if (!status[IntSharedFault]) env.error("INT_STATUS.SHARED_FAULT is clear after a shared fault");
-    for (int i = 0; i < int'(env.instr_count); i++) env.model.fault_halt[i] = 1'b1;
+    if (!status[INT_SHARED_FAULT])
+      env.error("INT_STATUS.SHARED_FAULT is clear after a shared fault");
+    env.model.shared_fault();
   endtask
 
   // Only the target halted, no shared fault
@@ -109,7 +106,7 @@ virtual class ldw_test_recovery extends ldw_test_damage;
       env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == target / 32 ? 32'(1) << (target % 32) : 0,
                      $sformatf("FAULT_HALT[%0d]", k));
     env.read_reg(REG_STATUS, status);
-    if (status[StatusSharedFault])
+    if (status[STATUS_SHARED_FAULT])
       env.error("STATUS.SHARED_FAULT is set by a word of one instrument");
     env.model.fault_halt[target] = 1'b1;
   endtask
@@ -118,7 +115,7 @@ virtual class ldw_test_recovery extends ldw_test_damage;
   task recover_faulted(bit reanchor_bid = 1'b0);
     bit [31:0] halted[8];
     for (int k = 0; k < halt_words(); k++) env.read_reg(REG_FAULT_HALT + 16'(4 * k), halted[k]);
-    mass_cancel(ScopeFaulted, 0);
+    mass_cancel(SCOPE_FAULT_HALTED, 0);
     if (env.sb.mass_done.num() != 0) env.error("a mass cancel is still open after the recovery");
     if (reanchor_bid) env.reanchor(target, 1'b0, env.model.anchor[target][0]);
     for (int k = 0; k < halt_words(); k++) begin
@@ -137,13 +134,16 @@ virtual class ldw_test_recovery extends ldw_test_damage;
     bit [31:0] value;
     env.expect_reg(REG_LOST_BUCKETS, base_lost_buckets + 32'(buckets), "LOST_BUCKETS");
     env.expect_reg(REG_LOST_ORDERS, base_lost_orders + 32'(orders), "LOST_ORDERS");
-    env.expect_reg(LostLevels, base_lost_levels + 32'(levels), "LOST_LEVELS");
+    env.expect_reg(REG_LOST_LEVELS, base_lost_levels + 32'(levels), "LOST_LEVELS");
     env.read_reg(REG_LOST_BUCKETS, value);
     if (value != env.model.lost_buckets)
       env.error($sformatf("LOST_BUCKETS %0d, the model counts %0d", value, env.model.lost_buckets));
     env.read_reg(REG_LOST_ORDERS, value);
     if (value != env.model.lost_orders)
       env.error($sformatf("LOST_ORDERS %0d, the model counts %0d", value, env.model.lost_orders));
+    env.read_reg(REG_LOST_LEVELS, value);
+    if (value != env.model.lost_levels)
+      env.error($sformatf("LOST_LEVELS %0d, the model counts %0d", value, env.model.lost_levels));
   endtask
 
   function int held_orders(int instrument);
@@ -205,10 +205,10 @@ class ldw_test_recover_level_free extends ldw_test_recovery;
 
     take_base();
     clear_log();
-    plant(RamLevelIdentity, 0, row);
+    plant(RAM_LEVEL_IDENTITY, 0, row);
     meet();
     expect_shared_fault();
-    expect_log(RamLevelIdentity, 1'b0, 0, row);
+    expect_log(RAM_LEVEL_IDENTITY, 1'b0, 0, row);
     recover_faulted();
     expect_losses(0, 0, 0);
 
@@ -242,13 +242,13 @@ class ldw_test_recover_level_live extends ldw_test_recovery;
 
     take_base();
     clear_log();
-    plant(RamLevelIdentity, 0, row);
+    plant(RAM_LEVEL_IDENTITY, 0, row);
     meet();
     expect_shared_fault();
-    expect_log(RamLevelIdentity, 1'b0, 0, row);
+    expect_log(RAM_LEVEL_IDENTITY, 1'b0, 0, row);
 
     // The recovery marks the record lost and counts its body
-    env.model.cut_chain(target, 1'b0, 100, 0, 3);
+    env.model.lose_level(target, 1'b0, 100, 1'b1, 3);
     recover_faulted();
     expect_losses(3, 12, 1);
 
@@ -289,7 +289,7 @@ class ldw_test_recover_level_body extends ldw_test_recovery;
     expect_log(RAM_LEVEL_POOL, 1'b1, target, row);
 
     held = held_orders(target);
-    env.model.cut_chain(target, 1'b0, 100, 0, 3);
+    env.model.lose_level(target, 1'b0, 100, 1'b0, 3);
     recover_faulted();
     env.read_reg(REG_CNT_MASS_REMOVED, removed);
     env.read_reg(REG_LOST_ORDERS, lost);
@@ -449,7 +449,7 @@ class ldw_test_recover_kicks extends ldw_test_recovery;
     for (int n = 0; n < 64 && !reused && !env.loopback; n++) begin
       env.send(builder.add(target, 64'(600 + n), SIDE_SELL, 32'(130 + n), 1, 7));
       env.settle();
-      env.peek(RamLevelIdentity, 0, row, word);
+      env.peek(RAM_LEVEL_IDENTITY, 0, row, word);
       reused = word[74];
     end
     if (!reused && !env.loopback) env.error($sformatf("level record %0d was never reused", row));
@@ -560,7 +560,7 @@ class ldw_test_free_list_cut extends ldw_test_recovery;
       env.read_reg(REG_LOST_BUCKETS, value);
       if (value != base_lost_buckets) break;
     end
-    env.model.lost_buckets = env.model.saturate(env.model.lost_buckets, lost);
+    env.model.lose_free_buckets(lost);
     expect_log(RAM_BUCKET_LINK, 1'b0, 0, order.size() > CutPosition ? order[CutPosition] : -1);
     for (int k = 0; k < halt_words(); k++)
       env.expect_reg(REG_FAULT_HALT + 16'(4 * k), 0, $sformatf("FAULT_HALT[%0d]", k));
