@@ -530,9 +530,8 @@ class ldw_test_free_list_cut extends ldw_test_recovery;
     free_list(head, count, valid, high_water);
     $display("%s: free list of %0d buckets from %0d, high water %0d", name, count, head,
              high_water);
-    if (!env.loopback && (!valid || count <= CutPosition + 1 ||
-                          high_water < int'(env.model.bucket_count)))
-      env.error("the free list is too short to cut, or buckets remain above the high-water mark");
+    if (!env.loopback && (!valid || count <= CutPosition + 1))
+      env.error($sformatf("the free list holds %0d buckets, too few to cut", count));
 
     // Walk the list through its link words
     bucket = head;
@@ -560,6 +559,8 @@ class ldw_test_free_list_cut extends ldw_test_recovery;
       env.read_reg(REG_LOST_BUCKETS, value);
       if (value != base_lost_buckets) break;
     end
+    if (value == base_lost_buckets && !env.loopback)
+      env.error("the new levels never reached the cut link word");
     env.model.lose_free_buckets(lost);
     expect_log(RAM_BUCKET_LINK, 1'b0, 0, order.size() > CutPosition ? order[CutPosition] : -1);
     for (int k = 0; k < halt_words(); k++)
