@@ -181,6 +181,30 @@ virtual class ldw_test_recovery extends ldw_test_damage;
     env.settle();
   endtask
 
+  int levels_per_wave = 400;
+
+  // One-order levels take a record and a bucket each, and their cancels free both
+  task wave(int wave_index);
+    for (int n = 0; n < levels_per_wave; n++) begin
+      bit [7:0] i = 8'(n % int'(env.instr_count));
+      env.send(builder.add(
+               i,
+               64'(30000 + wave_index * 1000 + n),
+               SIDE_BUY,
+               32'(1000 + n / int'(env.instr_count)),
+               1,
+               40
+               ));
+      if (n % 64 == 0) while (env.ingress.pending.size() > 48) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+    for (int n = 0; n < levels_per_wave; n++) begin
+      env.send(builder.cancel(8'(n % int'(env.instr_count)), 64'(30000 + wave_index * 1000 + n)));
+      if (n % 64 == 0) while (env.ingress.pending.size() > 48) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+  endtask
+
   function void every_instrument(ref bit [7:0] list[$]);
     list.delete();
     for (int i = 0; i < int'(env.instr_count); i++) list.push_back(8'(i));
@@ -409,6 +433,9 @@ class ldw_test_recover_kicks extends ldw_test_recovery;
     int           done;
     logic [511:0] word;
     bit   [  7:0] list       [$];
+    // Every level record handed out once, so that later creates take freed ones
+    wave(0);
+    wave(1);
     other_books();
     rest_level(21, 12, 100);
     locate_level(22, row);
@@ -469,8 +496,6 @@ endclass
 class ldw_test_free_list_cut extends ldw_test_recovery;
   localparam int CutPosition = 3;
 
-  int levels_per_wave = 400;
-
   function new(ldw_env env);
     super.new(env, "free_list_cut");
   endfunction
@@ -484,27 +509,6 @@ class ldw_test_free_list_cut extends ldw_test_recovery;
     high_water = int'(word[127:96]);
   endtask
 
-  // One-order levels take a bucket each, and their cancels put it on the list
-  task wave(int wave_index);
-    for (int n = 0; n < levels_per_wave; n++) begin
-      bit [7:0] i = 8'(n % int'(env.instr_count));
-      env.send(builder.add(
-               i,
-               64'(30000 + wave_index * 1000 + n),
-               SIDE_BUY,
-               32'(1000 + n / int'(env.instr_count)),
-               1,
-               40
-               ));
-      if (n % 64 == 0) while (env.ingress.pending.size() > 48) @(posedge env.ctrl.clk);
-    end
-    env.settle();
-    for (int n = 0; n < levels_per_wave; n++) begin
-      env.send(builder.cancel(8'(n % int'(env.instr_count)), 64'(30000 + wave_index * 1000 + n)));
-      if (n % 64 == 0) while (env.ingress.pending.size() > 48) @(posedge env.ctrl.clk);
-    end
-    env.settle();
-  endtask
 
   task body();
     int                            head;
@@ -567,12 +571,12 @@ class ldw_test_free_list_cut extends ldw_test_recovery;
       env.expect_reg(REG_FAULT_HALT + 16'(4 * k), 0, $sformatf("FAULT_HALT[%0d]", k));
     expect_losses(lost, 0, 0);
 
-    // Trading goes on with the buckets that are left
+    // Trading goes on with the few buckets that are left
     for (int n = 0; n < 2 * CutPosition + 8; n++)
       env.send(builder.cancel(8'(n % int'(env.instr_count)), 64'(40000 + n)));
+    foreach (others[i]) for (int n = 900; n < 905; n++) env.send(builder.cancel(others[i], n));
     env.settle();
     list.push_back(target);
-    foreach (others[i]) list.push_back(others[i]);
     trade_on(list);
     env.check_counters();
   endtask
