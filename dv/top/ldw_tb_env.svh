@@ -583,8 +583,9 @@ class ldw_env;
   endtask
 
   // STATUS.SHARED_FAULT is sticky. INT_STATUS.SHARED_FAULT is checked set
-  // after a shared fault and then cleared, because software clears it.
-  task check_shared_fault();
+  // right after a shared fault, which is_new says, and then cleared, because
+  // software clears it.
+  task check_shared_fault(bit is_new = 1'b1);
     bit [31:0] data;
     if (loopback) return;
     read_reg(REG_STATUS, data);
@@ -595,13 +596,29 @@ class ldw_env;
             model.shared_fault_seen
             ));
     read_reg(REG_INT_STATUS, data);
-    if (model.shared_fault_seen && !data[INT_SHARED_FAULT])
+    if (is_new && model.shared_fault_seen && !data[INT_SHARED_FAULT])
       error("INT_STATUS.SHARED_FAULT not set after a shared fault");
-    if (model.shared_fault_seen && !data[INT_ECC_UNCORRECTABLE])
+    if (is_new && model.shared_fault_seen && !data[INT_ECC_UNCORRECTABLE])
       error("INT_STATUS.ECC_UNCORRECTABLE not set after a shared fault");
+    if (!is_new && data[INT_SHARED_FAULT])
+      error("INT_STATUS.SHARED_FAULT set again with no new shared fault");
     if (!model.shared_fault_seen && data[INT_SHARED_FAULT])
       error("INT_STATUS.SHARED_FAULT set with no shared fault");
+
+    // irq_error follows the bit alone when only it is enabled
+    write_reg(REG_INT_STATUS, 32'h3f);
+    write_reg(REG_INT_ENABLE, 32'(1) << INT_SHARED_FAULT);
+    wait_cycles(2);
+    if (ctrl.irq_error != data[INT_SHARED_FAULT])
+      error($sformatf(
+            "irq_error %0d with only INT_STATUS.SHARED_FAULT enabled, expected %0d",
+            ctrl.irq_error,
+            data[INT_SHARED_FAULT]
+            ));
     write_reg(REG_INT_STATUS, 32'h7f);
+    wait_cycles(2);
+    if (ctrl.irq_error) error("irq_error still set after INT_STATUS was cleared");
+    write_reg(REG_INT_ENABLE, 32'h7f);
   endtask
 
   // Backdoor bit flips, served by the harness on the falling edge. A restore
