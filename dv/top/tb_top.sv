@@ -107,6 +107,8 @@ module tb_top #(
       21: dut.u_oid.u_ways.g_way[1].g_entry[1].u_ram.flip_bit(address, bit_index);
       22: dut.u_oid.u_ways.g_way[1].g_entry[2].u_ram.flip_bit(address, bit_index);
       23: dut.u_oid.u_ways.g_way[1].g_entry[3].u_ram.flip_bit(address, bit_index);
+      32: dut.u_oid.u_delq.u_queue.g_bank[0].u_ram.flip_bit(address, bit_index);
+      33: dut.u_oid.u_delq.u_queue.g_bank[1].u_ram.flip_bit(address, bit_index);
       48: dut.u_level.g_bank[0].u_hash.flip_bit(address, bit_index);
       49: dut.u_level.g_bank[1].u_hash.flip_bit(address, bit_index);
       64: dut.u_level.u_records.flip_body_bit(address, bit_index);
@@ -137,6 +139,8 @@ module tb_top #(
       21: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[1].u_ram.backdoor_read_codeword(address));
       22: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[2].u_ram.backdoor_read_codeword(address));
       23: return 512'(dut.u_oid.u_ways.g_way[1].g_entry[3].u_ram.backdoor_read_codeword(address));
+      32: return 512'(dut.u_oid.u_delq.u_queue.g_bank[0].u_ram.backdoor_read(address));
+      33: return 512'(dut.u_oid.u_delq.u_queue.g_bank[1].u_ram.backdoor_read(address));
       48: return 512'(dut.u_level.g_bank[0].u_hash.backdoor_read_codeword(address));
       49: return 512'(dut.u_level.g_bank[1].u_hash.backdoor_read_codeword(address));
       64: return 512'(dut.u_level.u_records.backdoor_read_body(address));
