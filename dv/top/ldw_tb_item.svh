@@ -368,7 +368,7 @@ class ldw_msg_item extends ldw_msg;
   }
   constraint c_mass_cancel {
     fault != FAULT_SCOPE -> mc_scope == 8'(mass_scope);
-    fault == FAULT_SCOPE -> mc_scope > SCOPE_FAULTED;
+    fault == FAULT_SCOPE -> mc_scope > SCOPE_FAULT_HALTED;
     mc_scope == SCOPE_PARTICIPANT -> mc_value < participants;
     mc_scope == SCOPE_FIRM -> mc_value < firms;
     mc_scope == SCOPE_STP_GROUP -> mc_value inside {[1 : stp_keys - 1]};
