@@ -893,11 +893,13 @@ commit before its totals step sends its delta with epoch 8.
 Recovery
 ~~~~~~~~
 
-A recovery is a filter whose ``recovery`` flag dispatch set when it opened it
-(scope 4, or instrument scope on an instrument fault-halted in its snapshot).
-Each filter slot latches a mask of instruments at open, from cfg's
-``fault_halt_mask``: the whole vector for scope 4, the one bit for instrument
-scope. ``fault_halt_mask`` is the next value of the fault-halt register, so a
+A recovery is a filter of scope 4, or of instrument scope on an instrument
+that is fault-halted as the filter opens. The purge decides this itself and
+sets the filter's ``recovery`` flag, because the fault-halt bit comes from a
+table lookup in the same cycle and would otherwise pass straight through
+dispatch from port to port. Each filter slot latches a mask of instruments at
+open, from cfg's ``fault_halt_mask``: the whole vector for scope 4, the one
+bit for instrument scope. ``fault_halt_mask`` is the next value of the fault-halt register, so a
 clear written in the cycle of the open already leaves its instrument out, and
 from the next cycle ``recovery_open`` makes cfg refuse every clear. Which
 filters can cover a level is looked up in the masks as the scan answer

@@ -1405,8 +1405,8 @@ Shared-word fault review
 
 One reviewer read the requirements and the rule that a word which can hold
 state of several instruments halts every instrument, with the age rule for the
-level server. These findings are in the plan. The RTL of rows 62 to 66 is not
-built yet, so they stand in the README's known issues.
+level server. These findings are in the plan, and the recovery review below
+worked cases through the rules that build them.
 
 .. list-table::
    :header-rows: 1
@@ -1424,8 +1424,7 @@ built yet, so they stand in the README's known issues.
      - High
      - Any operation that reads a set that does not decode writes it back
        empty, and a delete whose only bad word is its set is carried out.
-     - Not built. A top-level test of a damaged set holding levels of two
-       instruments, met first by a lookup
+     - ``level_hash_set``, ``top_shared_hash_two``
    * - 63
      - A free level record takes a double-bit flip. The scan cannot tell its
        owner or whether it is free, and pushes it onto the free stack twice.
@@ -1433,8 +1432,8 @@ built yet, so they stand in the README's known issues.
      - Valid bit, instrument, side and price form a codeword of their own. A
        record whose identity is lost halts every instrument, is counted and
        stays off the free stack until a block reset.
-     - Not built. A top-level test with a flip in a free record and in a live
-       record's identity, then recovery and a burst of creates
+     - ``level_records``, ``level_free_stack``, ``top_recover_level_free``,
+       ``top_recover_level_live``
    * - 64
      - An order cut off behind a damaged link keeps its order-ID entry, which
        kicks carry past the recovery's search while other instruments trade,
@@ -1442,15 +1441,17 @@ built yet, so they stand in the README's known issues.
      - High
      - The removal of a recovered instrument's order-ID entries also finds
        entries that kicks and stash moves carry behind it.
-     - Not built. ``top_damage_link_cut`` and ``top_damage_attr_valid`` stand
-       in the known failures
+     - ``oid_sweep``, ``oid_sweep_kick``, ``top_damage_link_cut``,
+       ``top_damage_attr_valid``, ``top_recover_kicks``
    * - 65
      - One shared-word error halts all 256 instruments, and 256 mass cancels
        take a pool circle each.
      - High
      - One mass-cancel scope takes every fault-halted instrument in one pass,
        and a cut free list is counted and halts nothing.
-     - Not built
+     - ``purge_recovery``, ``bucket_freelist_cut``, ``top_free_list_cut``,
+       ``top_recover_cycles`` (known failure: 25,640 cycles against the
+       23,507 that the architecture's rates give)
    * - 66
      - A damaged payload of a queued message cannot name its order, and a
        damaged re-anchor never sets ``DONE``.
@@ -1459,3 +1460,126 @@ built yet, so they stand in the README's known issues.
        damaged payload, and a damaged re-anchor ends with result 4.
      - ``dispatch_ecc_*``, ``top_payload_add``, ``top_payload_cancel``,
        ``top_payload_corrected``, ``top_payload_reanchor``
+
+Recovery review
+---------------
+
+A reviewer who had no part in the plan worked cases through the rules for
+shared words and the recovery mass cancel before the RTL was written, reading
+the specification, the architecture and the RTL as it stood. Rows 62 to 65
+above are built by these rules. The reviewer found no deadlock in the wait
+rule, the filter joins or a full dispatch queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 67
+     - The recovery and the messages sequenced right after it have the same
+       generation. Waiting on filters of generation at or below one's own
+       makes the recovery wait for its own filter, so ``MASS_ACK`` follows
+       ``MASS_DONE``. Waiting only on older filters lets an add on the
+       halted instrument rest during the pass, and the cleanup then strands
+       it.
+     - High
+     - A message waits for every open recovery whose generation is not newer
+       than its own, except the mass cancel that opened it.
+     - ``dispatch_recovery_wait``, ``dispatch_recovery_random``,
+       ``top_recover_wait``
+   * - 68
+     - A ``FAULT_HALT`` clear in the cycle the mask is taken leaves an
+       instrument in the mask that is no longer halted. Its messages trade
+       during the pass, and the cleanup deletes their entries.
+     - High
+     - The mask is the next value of the fault-halt bits, so a clear in that
+       cycle leaves the instrument out. Any clear gets ``SLVERR`` while a
+       recovery is open.
+     - ``cfg_halt_race``, ``cfg_recovery_lock``, ``top_recover_clear``
+   * - 69
+     - The recovery's own delete meets a latent damaged bitmap word or side
+       row and faults. The scan has passed the level, so it survives the
+       recovery with its chain.
+     - High
+     - In a recovery pass a faulted delete is issued once more, after the
+       damaged word has been written back.
+     - ``purge_recovery_delete_twice``, ``top_recover_bitmap``,
+       ``top_recover_side``
+   * - 70
+     - A scan ahead of a walk reads a record whose identity has just been
+       damaged, marks it lost and counts its orders, while the walk still
+       trades on it. Orders and buckets are counted twice.
+     - High
+     - A reader that meets an identity that does not decode writes nothing
+       and counts nothing. Only a recovery pass marks and counts, and every
+       instrument is halted by then.
+     - ``level_records``, ``top_recover_level_live``
+   * - 71
+     - The instrument of a damaged delete-queue slot comes from the word that
+       failed, so the wrong instrument is halted and a stale entry survives.
+     - High
+     - The delete queue counts as a shared word and halts every instrument.
+     - ``cfg_shared_fault``, ``top_shared_delete_queue`` (known failure,
+       see the README)
+   * - 72
+     - An ordinary mass cancel cuts a chain and frees the level record. A
+       halted add reuses it, and a cancel of a cut order then acts on the
+       new level through the old entry.
+     - High
+     - Not built. The plan holds such a level until its instrument is
+       recovered (``LVL_HOLD`` with an identity), but the level server cannot
+       yet tell a held record from a lost body in its answer
+     - None. Listed in the README's known issues
+   * - 73
+     - Every instrument halts at a cycle that depends on server timing, so a
+       model cannot tell which messages near that point see the halt.
+     - Medium
+     - The specification says so, and the tests inject shared faults while
+       traffic is quiet.
+     - Specification, Storage errors. Every shared-fault test injects while
+       traffic is quiet
+   * - 74
+     - A body that does not decode loses its order and bucket counts, so the
+       storage audit cannot balance from the registers. A record marked lost
+       could be counted again.
+     - Medium
+     - The identity word keeps copies of both counts, and the lost mark is
+       written into both words.
+     - ``level_records``, ``top_recover_level_body``
+   * - 75
+     - Software cannot see which instruments a recovery covered, and a fault
+       during the recovery halts another instrument that a blanket clear
+       would reopen.
+     - Medium
+     - The recovery steps clear only the bits read at the start and check
+       ``FAULT_HALT`` again.
+     - Specification, Recovery
+   * - 76
+     - The order-ID sweep can miss an entry held in the kick victim register
+       or decided before the sweep began, may wait for an empty delete queue
+       that never comes, and must not count what it removes.
+     - Medium
+     - Masked entries count as empty at the decide stage, victim included.
+       The sweep starts with the pipeline empty and no delete of a masked
+       instrument queued, and counts nothing.
+     - ``oid_sweep``, ``oid_sweep_kick``, ``oid_sweep_queued``,
+       ``oid_sweep_ecc``, ``top_recover_kicks``
+   * - 77
+     - A full-size recovery takes far more cycles than a scan of the pool,
+       and bitmap writes in the cleanup add to it for nothing.
+     - Medium
+     - No bitmap writes, because a bitmap word counts only while its summary
+       bit is set. The cycles are measured per phase.
+     - ``level_full_sweep`` (11,262 cycles at full size),
+       ``top_recover_cycles``
+   * - 78
+     - A record dropped from the free stack and later damaged in both words
+       is counted lost twice.
+     - Low
+     - The lost mark in both words, and the limit stated in the
+       specification.
+     - Specification, Recovery

@@ -946,11 +946,12 @@ Recovery
 
 A fault-halted instrument is recovered by a mass cancel. A mass cancel is a
 recovery when its scope is 4 (every fault-halted instrument), or when its scope
-is instrument and that instrument is fault-halted in its snapshot. Its filter
+is instrument and that instrument is fault-halted when the filter opens, which
+is the cycle it is sequenced unless it waits for a free filter. Its filter
 covers every resting order of the instruments in its mask, which is taken when
 the filter opens: every instrument whose fault halt is set then for scope 4, or
 the one instrument. A fault-halt clear written in that same cycle leaves its
-instrument out of the mask. The instrument field of a scope-4 mass cancel only
+instrument out of the mask, and an error found in that cycle puts it in. The instrument field of a scope-4 mass cancel only
 chooses the instrument of its ``MASS_ACK`` record. A recovery counts against
 the four open filters, gets ``MASS_ACK``, removes covered orders with
 ``MASS_CANCEL`` records and ends with ``MASS_DONE`` like any mass cancel. It

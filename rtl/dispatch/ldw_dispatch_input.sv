@@ -232,13 +232,12 @@ module ldw_dispatch_input
     end
   end
 
-  // Mass-cancel filter opens with the generation step. Scope 4, and an
-  // instrument scope whose instrument was fault-halted, are recoveries.
+  // Mass-cancel filter opens with the generation step. The purge decides
+  // whether it is a recovery, from the fault halts as it opens.
   always_comb begin
     open_valid = in_valid && in_opens_filter && !queue_full;
     open_filter.valid = 1'b1;
-    open_filter.recovery = in_msg.mc_scope == MC_FAULTED
-        || (in_msg.mc_scope == MC_INSTRUMENT && snap_fault_halt);
+    open_filter.recovery = 1'b0;
     open_filter.scope = in_msg.mc_scope;
     open_filter.value = (in_msg.mc_scope == MC_INSTRUMENT) ? 16'(in_msg.instrument)
         : in_msg.mc_value;

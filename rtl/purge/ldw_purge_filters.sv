@@ -137,6 +137,7 @@ module ldw_purge_filters
         if (open_fire && open_slot == FILTER_W'(f)) begin
           slot[f] <= open_filter;
           slot[f].valid <= 1'b1;
+          slot[f].recovery <= open_recovery;
         end else if (done_valid && done_ready && done_slot == FILTER_W'(f)) begin
           slot[f].valid <= 1'b0;
         end
@@ -166,9 +167,20 @@ module ldw_purge_filters
     end
   end
 
-  // Instruments of a recovery, latched as the filter opens. The mask is
-  // the next value of the fault-halt bits, so a clear in the opening cycle
-  // is left out.
+  // A recovery is scope 4, or instrument scope on an instrument that is
+  // fault-halted as the filter opens. We decide it here from the next value
+  // of the fault-halt bits, so a clear in the opening cycle leaves the
+  // instrument out, and no table lookup has to pass through dispatch.
+  logic open_recovery;
+
+  always_comb begin
+    open_recovery = open_filter.scope == MC_FAULTED;
+    if (open_filter.scope == MC_INSTRUMENT && int'(open_filter.instrument) < INSTR_COUNT) begin
+      open_recovery = fault_halt_mask[open_filter.instrument];
+    end
+  end
+
+  // Instruments of a recovery, latched as the filter opens
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       masks <= '0;
@@ -176,9 +188,9 @@ module ldw_purge_filters
       for (int f = 0; f < FILTER_COUNT; f++) begin
         if (open_fire && open_slot == FILTER_W'(f)) begin
           masks[f] <= '0;
-          if (open_filter.recovery && open_filter.scope == MC_FAULTED) begin
+          if (open_filter.scope == MC_FAULTED) begin
             masks[f] <= fault_halt_mask;
-          end else if (open_filter.recovery) begin
+          end else if (open_recovery) begin
             for (int i = 0; i < INSTR_COUNT; i++) begin
               masks[f][i] <= fault_halt_mask[i] && open_filter.instrument == instr_t'(i);
             end

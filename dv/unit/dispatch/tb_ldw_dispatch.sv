@@ -403,21 +403,19 @@ module tb_ldw_dispatch;
       foreach (filters[f]) filters[f] <= '0;
     end else begin
       logic opened;
+      logic recovery;
       opened = 1'b0;
       foreach (filters[f]) begin
         if (!filters[f].valid) begin
           if (hazard_bus.open_valid && hazard_bus.open_ready && !opened) begin
-            if (hazard_bus.open_filter.recovery != (hazard_bus.open_filter.scope == MC_FAULTED
+            // The purge decides a recovery from the fault halts as it opens
+            recovery = hazard_bus.open_filter.scope == MC_FAULTED
                 || (hazard_bus.open_filter.scope == MC_INSTRUMENT
-                && fault[int'(hazard_bus.open_filter.instrument)%INSTRUMENTS]))) begin
-              $display("ERROR filter of generation %0d scope %0d opened with recovery %0d",
-                       hazard_bus.open_filter.generation, hazard_bus.open_filter.scope,
-                       hazard_bus.open_filter.recovery);
-              errors++;
-            end
-            if (hazard_bus.open_filter.recovery) recovery_opens++;
+                && fault[int'(hazard_bus.open_filter.instrument)%INSTRUMENTS]);
+            if (recovery) recovery_opens++;
             filters[f] <= hazard_bus.open_filter;
             filters[f].valid <= 1'b1;
+            filters[f].recovery <= recovery;
             filter_left[f] = $urandom_range(0, filter_hold_max);
             opened = 1'b1;
           end

@@ -36,13 +36,16 @@ for one 320 MHz clock on ASAP7.
 - Shadow participant and instrument tables with epoch commits at a message
   boundary, open, halted and closed instruments, fault halts, and band
   re-anchor ordered with the instrument's messages and with later commits.
-- Mass cancel by participant, firm, STP key or instrument, effective at its
-  sequence point, with background removal and compaction capped at one
-  bucket-port access in four cycles.
+- Mass cancel by participant, firm, STP key, instrument or every fault-halted
+  instrument, effective at its sequence point, with background removal and
+  compaction capped at one bucket-port access in four cycles.
 - Order-ID cuckoo table (2 ways x 16,384 rows x 4 entries, 8-entry stash),
   two-bank level hash with bitmaps and best-price search, and a bucket store
   with a free list. Every RAM carries SECDED, including the dispatch payload
-  store, with error logging, counters and fault halts.
+  store, with error logging, counters and fault halts. An error in a word
+  shared by several instruments halts every instrument, and one recovery mass
+  cancel removes everything of the halted instruments, order-ID entries of
+  lost orders included, while the others keep trading.
 - Execution reports on a 512-bit AXI4-Stream (two 32-byte records per beat),
   level deltas on a 128-bit AXI4-Stream, AXI4-Lite registers and `irq_error`.
 
@@ -134,7 +137,7 @@ standing layout against the current SDC.
 | `level` | FAIL | 7f04256 | -18.8 after global routing | | 74,447 placed | | changed (age hold, split) |
 | `bucket` | not finished | 7e05bef | -171.5 after clock tree synthesis | -205.2 | | | unchanged |
 | `purge` | PASS | d185e9d | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 | changed (split, proven equivalent) |
-| `update_context` | not finished | 3818432 | +176.8 after global routing | +12.3 | | 2,702 | unchanged |
+| `update_context` | PASS | a346909 | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 | mass-cancel scope one bit wider in the package |
 | `update_engine` | PASS | dd1beea | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 | changed (placement decision) |
 | `update_start` | PASS | d004689 | +908.0 / +1,190.3 | +19.1 / +29.5 | 8,879 | 538 | module unchanged, package split |
 | `walk_context` | not laid out | | | | | | |
