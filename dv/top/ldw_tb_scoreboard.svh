@@ -169,6 +169,7 @@ class ldw_scoreboard;
   string                   errors                 [ $];
   int                      max_errors                             = 20;
   int                      subset_limit                           = 1 << 20;
+  int                      state_limit                            = 1024;
   int                      widest_search;
   int                      widened_searches;
   longint                  records_checked;
@@ -907,6 +908,10 @@ class ldw_scoreboard;
         v = 0;
         for (int i = 0; i < n; i++) v[8*i+:8] = 8'(value[i]);
         to.vectors[v] = 1'b1;
+        if (to.vectors.num() > state_limit) begin
+          widened_searches++;
+          return widen(l, starts, d, need_count, need_total, boundary, removal, mass_ok, met_bound);
+        end
       end
     end
     if (to.vectors.num() == 0) return null;
@@ -914,7 +919,7 @@ class ldw_scoreboard;
     return to;
   endfunction
 
-  // Past the step limit the states of a level are widened to one vector that
+  // Past the step or state limit the states of a level are widened to one vector that
   // holds, class by class, the most orders any state leaves. A delta must
   // then be reachable from it, which is searched as (count, total) pairs with
   // the removal rules as flags: some order removed, one by a mass cancel in
@@ -1604,7 +1609,8 @@ class ldw_scoreboard;
              longest_pending);
     if (widened_searches != 0)
       $display(
-          "covered-order states widened after %0d searches past the step limit", widened_searches
+          "covered-order states widened after %0d searches past the step or state limit",
+          widened_searches
       );
   endfunction
 

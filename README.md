@@ -151,22 +151,21 @@ unit through global routing. That run has not been made.
 
 | Item | Reason |
 |---|---|
-| Release 1.0 is not declared | The shared-word fault rules below are not built and the layout is incomplete |
-| Layout is not complete | Only `ingress` passes on the current RTL, and `dispatch` failed its first attempt on it. `oid`, `level` and `bucket` failed or stopped, `update_context` and `walk_context` have no sign-off figure, and the rest passed on older RTL (table above). `make pnr-table` fails |
+| Release 1.0 is not declared | The layout is incomplete and several release figures are from older RTL |
+| Layout is not complete | `ingress` and `update_context` pass on RTL that differs from the current one only by the one-bit wider mass-cancel scope. `dispatch` failed its first attempt on older RTL, and its current RTL is not laid out. `oid`, `level` and `bucket` failed or stopped, `walk_context` has no sign-off figure (its detailed routing was killed for memory), and the rest passed on older RTL (table above). `make pnr-table` fails |
 | Port hold budgets ignore the receiver's clock insertion | Every input register gets hold buffers for its own clock tree, 150 to 350 ps in the partitions with many RAMs, which find no site at crowded RAM pins (`oid`) or no setup room (`bucket`). Timing hold and setup against a reference flop needs another form for the pass-through and bucket limits, because OpenSTA adds the reference insertion to an input delay but not to the required time of a path delay (design review row 60) |
-| A shared-word error halts only the instrument of the request | An uncorrectable order-ID row, stash entry or hash set can hold state of any instrument, and the architecture's rule to halt every instrument and recover all of them in one pass is not built (design review rows 62 to 65) |
-| A damaged hash set can reach another instrument | It is written back empty only by a create or delete, so another instrument's level there is lost to lookups and a second level at that price can be created |
-| A level record that does not decode is passed over by the mass-cancel scan | Its hash entry, bitmap bit and chain stay (design review row 63) |
-| The order-ID entries of orders that leave the book without a record stay in the table | Orders cut off behind a damaged link or attribute word keep their entries, so `top_damage_link_cut` and `top_damage_attr_valid` are known failures (design review row 64) |
-| A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until recovery (`make test-update_fault_deletes`) |
-| A free-list head link that does not decode drops every free bucket behind it | The loss is not counted, and no test cuts a free list |
+| An ordinary mass cancel that cuts a chain frees the level record | A halted add can reuse the record, and a cancel of a cut-off order then reaches the new level through the old order-ID entry until a recovery removes that entry. Holding such a level until the recovery is not built (design review row 72) |
+| A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until the recovery of its instrument (`make test-update_fault_deletes`) |
+| A recovery stops the purge's other work while it cleans | Its cleanup runs through the purge's level port, so the scan and the worker wait, and an instrument that the worker holds waits with them |
+| SCRUB_CYCLES | |
+| A lost mark can be overwritten by its owner | A record marked lost by a recovery that did not cover its owner is written whole by the owner's next write and is counted lost although in use (specification, Recovery) |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark |
 | The walk bound with the level server's age hold is derived, not proven | The walk proof keeps the level window without an age hold (110 cycles), and the wider window gives 206 cycles by summation. The proof at that depth did not finish in 94 minutes |
-| The level answer bound leaves out ECC hold cycles | A burst of level ECC events holds issue for as long as the error log needs, so no fixed bound holds then |
+| The level answer bound leaves out ECC hold cycles | A burst of level ECC events, or a damaged hash set met by a lookup (up to about 10 cycles while it is written back), holds issue, so no fixed bound holds then |
 | The level age test does not reach the starving pattern at the top level | `top_level_age` gives the same latencies with and without the age hold. `make test-level_starve` fails without it |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | The report port takes two records a cycle for both contexts (`make test-walk_skip_rate`) |
 | The book model cannot tell whether a participant, firm or STP-key mass cancel passes over a level where it covers no order | The storage-error tests rest a covered order beside the damaged one to avoid the case |
-| The dispatch payload decoders miss setup | The SECDED decode between the payload RAM and the token port leaves -64.7 ps at the slow corner in the routed `dispatch` partition (its first attempt on this RTL). The partition is 24,422 cells after synthesis against its 25,000 budget |
+| The dispatch recovery wait compares three generations in series in one stage | It reuses the re-anchor's oldest-filter search, which breaks the rule of at most two 32-bit adds per stage |
 | The update glue's part of the bucket ready is checked before placement only | The glue is not laid out on its own (`make pnr-synth PART=update`) |
 | The bucket and walk proofs need long time limits on a loaded machine | Their limits are 2,400 s and 3,600 s, and the level proof's 5,400 s |
 | Verilator 5.052 draws `dist` buckets as hard constraints | Derived stimulus classes set weights instead |
