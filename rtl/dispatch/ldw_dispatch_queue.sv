@@ -157,37 +157,25 @@ module ldw_dispatch_queue
     return index;
   endfunction
 
-  // Oldest open filter, and oldest open recovery filter
+  // Oldest open filter
   logic filter_open_q;
   gen_t filter_oldest_q;
-  logic recovery_open_q;
-  gen_t recovery_oldest_q;
 
   always_ff @(posedge clk) begin
     logic open;
     gen_t oldest;
-    logic recovery;
-    gen_t recovery_oldest;
-    open = 1'b0;
+    open   = 1'b0;
     oldest = '0;
-    recovery = 1'b0;
-    recovery_oldest = '0;
     for (int f = 0; f < FILTER_COUNT; f++) begin
       oldest = older_if(open, oldest, filters[f].valid, filters[f].generation);
-      open = open || filters[f].valid;
-      recovery_oldest = older_if(recovery, recovery_oldest, filters[f].valid && filters[f].recovery,
-                                 filters[f].generation);
-      recovery = recovery || (filters[f].valid && filters[f].recovery);
+      open   = open || filters[f].valid;
     end
     if (!rst_n) begin
-      filter_open_q   <= 1'b0;
-      recovery_open_q <= 1'b0;
+      filter_open_q <= 1'b0;
     end else begin
-      filter_open_q   <= open;
-      recovery_open_q <= recovery;
+      filter_open_q <= open;
     end
-    filter_oldest_q   <= oldest;
-    recovery_oldest_q <= recovery_oldest;
+    filter_oldest_q <= oldest;
   end
 
   // Re-anchor wait. The flag works from the filters two cycles back, so a
@@ -207,24 +195,32 @@ module ldw_dispatch_queue
     end
   end
 
-  // Recovery wait. A slot fault-halted at its snapshot waits while a
-  // recovery filter of its own generation or older is open, apart from the
-  // mass cancel that opened that filter, whose generation it shares. As with
-  // the re-anchor, a slot enters waiting and the flag works from the filters
-  // two cycles back, so a close only frees it late.
-  logic [QUEUE_DEPTH-1:0] slot_halted;
-  logic [QUEUE_DEPTH-1:0] slot_opener;
-  logic [QUEUE_DEPTH-1:0] recovery_hold;
-  logic [QUEUE_DEPTH-1:0] recovery_wait;
-  logic [QUEUE_DEPTH-1:0] same_ahead      [QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] recovery_behind;
+  // Recovery wait. A slot fault-halted at its snapshot waits for every
+  // recovery filter of its own generation or older that is open when it is
+  // written, apart from the one its own mass cancel opened. We note those
+  // filters per slot at the write and drop each as it closes, so no slot
+  // compares generations after that. A filter shows at the purge port the
+  // cycle after it opens, and the slot of the next message is written no
+  // earlier, so a recovery is never missed.
+  // Snapshot flags of each slot, read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ QUEUE_DEPTH-1:0] slot_halted;
+  logic [ QUEUE_DEPTH-1:0] slot_opener;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FILTER_COUNT-1:0] recovery_deps   [QUEUE_DEPTH];
+  logic [FILTER_COUNT-1:0] write_deps;
+  logic [ QUEUE_DEPTH-1:0] recovery_wait;
+  logic [ QUEUE_DEPTH-1:0] same_ahead      [QUEUE_DEPTH];
+  logic [ QUEUE_DEPTH-1:0] recovery_behind;
 
   always_comb begin
-    gen_t distance;
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      write_deps[f] = write_halted && filters[f].valid && filters[f].recovery &&
+          !gen_older(write_generation, filters[f].generation) &&
+          !(write_opener && filters[f].generation == write_generation);
+    end
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      distance = slot_generation[j] - recovery_oldest_q;
-      recovery_hold[j] = slot_halted[j] && recovery_open_q && !distance[GEN_W-1]
-          && !(slot_opener[j] && distance == '0);
+      recovery_wait[j] = recovery_deps[j] != '0;
     end
   end
 
@@ -305,14 +301,18 @@ module ldw_dispatch_queue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      recovery_wait <= '0;
       for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        recovery_deps[j] <= '0;
         same_ahead[j] <= '0;
       end
     end else begin
-      recovery_wait <= recovery_hold;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        for (int f = 0; f < FILTER_COUNT; f++) begin
+          recovery_deps[j][f] <= recovery_deps[j][f] && filters[f].valid;
+        end
+      end
       if (write) begin
-        recovery_wait[insert_index] <= write_halted;
+        recovery_deps[insert_index] <= write_deps;
         for (int k = 0; k < QUEUE_DEPTH; k++) begin
           same_ahead[insert_index][k] <= queued[k] && slot_instrument[k] == write_instrument;
         end
