@@ -201,17 +201,17 @@ module ldw_dispatch_queue
   // filters per slot at the write and drop each as it closes, so no slot
   // compares generations after that. A filter shows at the purge port the
   // cycle after it opens, and the slot of the next message is written no
-  // earlier, so a recovery is never missed.
+  // earlier, so a recovery is never missed. A later slot of the same
+  // instrument waits for the same filters, because no fault halt can be
+  // cleared while a recovery is open.
   // Snapshot flags of each slot, read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ QUEUE_DEPTH-1:0] slot_halted;
   logic [ QUEUE_DEPTH-1:0] slot_opener;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FILTER_COUNT-1:0] recovery_deps   [QUEUE_DEPTH];
+  logic [FILTER_COUNT-1:0] recovery_deps [QUEUE_DEPTH];
   logic [FILTER_COUNT-1:0] write_deps;
   logic [ QUEUE_DEPTH-1:0] recovery_wait;
-  logic [ QUEUE_DEPTH-1:0] same_ahead      [QUEUE_DEPTH];
-  logic [ QUEUE_DEPTH-1:0] recovery_behind;
 
   always_comb begin
     for (int f = 0; f < FILTER_COUNT; f++) begin
@@ -224,15 +224,6 @@ module ldw_dispatch_queue
     end
   end
 
-  // Slots of the same instrument queued ahead, so a later slot never passes
-  // one that waits. The row is taken at the write and a column drops at its
-  // issue.
-  always_comb begin
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      recovery_behind[j] = (same_ahead[j] & recovery_wait & queued) != '0;
-    end
-  end
-
   // Issue choice
   logic [QUEUE_DEPTH-1:0] eligible;
   logic [QUEUE_DEPTH-1:0] issue_pick;
@@ -241,7 +232,7 @@ module ldw_dispatch_queue
   always_comb begin
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
       eligible[j] = queued[j] && !instrument_held(slot_instrument[j]) && !wait_behind[j] &&
-          !recovery_wait[j] && !recovery_behind[j];
+          !recovery_wait[j];
     end
     // We take issue_found from the pick, not from eligible, so an issue never
     // goes to a held instrument even from a state with a broken entry order.
@@ -303,7 +294,6 @@ module ldw_dispatch_queue
     if (!rst_n) begin
       for (int j = 0; j < QUEUE_DEPTH; j++) begin
         recovery_deps[j] <= '0;
-        same_ahead[j] <= '0;
       end
     end else begin
       for (int j = 0; j < QUEUE_DEPTH; j++) begin
@@ -313,14 +303,6 @@ module ldw_dispatch_queue
       end
       if (write) begin
         recovery_deps[insert_index] <= write_deps;
-        for (int k = 0; k < QUEUE_DEPTH; k++) begin
-          same_ahead[insert_index][k] <= queued[k] && slot_instrument[k] == write_instrument;
-        end
-      end
-      if (issue) begin
-        for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          same_ahead[j][issue_index] <= 1'b0;
-        end
       end
     end
   end
