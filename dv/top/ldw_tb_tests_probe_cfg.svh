@@ -27,7 +27,7 @@ virtual class ldw_test_ports extends ldw_test;
     if (address >= 'h0380 && address < 'h0400) return ReadOnly;
     case (address)
       'h0000, 'h0008, 'h000c, 'h0018, 'h001c, 'h0020, 'h0040, 'h0044, 'h0048, 'h0050, 'h0054,
-          'h0058:
+          'h0058, 'h005c:
       return ReadOnly;
       'h0004, 'h0014, 'h0030, 'h0034, 'h0038: return ReadWrite;
       'h0010: return WriteOneClear;
@@ -735,7 +735,7 @@ class ldw_test_unknown_instrument extends ldw_test_ports;
     end
 
     // Mass cancels that are refused: scope out of range, and stale
-    env.send(builder.mass_cancel(last, 4, 7));
+    env.send(builder.mass_cancel(last, 5, 7));
     env.send(builder.mass_cancel(last, 8'hff, 70));
     m = builder.mass_cancel(last, SCOPE_FIRM, 70);
     m.seq_num = 5;
