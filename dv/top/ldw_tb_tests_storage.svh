@@ -146,6 +146,9 @@ class ldw_test_oid_fault_rewrite extends ldw_test;
     $display("oid_fault_rewrite: first FAULT after %0d cancels", order_id - 1);
     if (!env.loopback && env.sb.faults_seen == 0) env.error("no FAULT record from the damaged row");
 
+    // An order-ID row is shared, so its fault halts every instrument
+    env.model.shared_fault();
+
     // Keys of every other instrument, enough that some surely share the row
     env.read_counters(block_base);
     env.model_counters(model_base);
@@ -164,14 +167,14 @@ class ldw_test_oid_fault_rewrite extends ldw_test;
                    "CNT_ECC_UNCORRECTABLE of the order-ID entries");
     env.expect_reg(REG_CNT_ECC_CORRECTED + 16'(4 * RAM_OID_ENTRY), 0,
                    "CNT_ECC_CORRECTED of the order-ID entries");
-    for (int k = 0; k < 8; k++)
-      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == faulted / 32 ? 32'(1) << (faulted % 32) : 0,
-                     $sformatf("FAULT_HALT[%0d]", k));
+    env.expect_fault_halts("after the order-ID fault");
     env.read_reg(REG_STATUS, data);
     if (!env.loopback && !data[2]) env.error("STATUS.OID_LOST not set after a lost entry");
     env.read_reg(REG_INT_STATUS, data);
-    if (!env.loopback && data[5:0] != 6'h21)
-      env.error($sformatf("INT_STATUS 0x%02h, expected ECC_UNCORRECTABLE and OID_LOST", data[5:0]));
+    if (!env.loopback && data[6:0] != 7'h61)
+      env.error(
+          $sformatf(
+          "INT_STATUS 0x%02h, expected ECC_UNCORRECTABLE, OID_LOST and SHARED_FAULT", data[6:0]));
 
     // One log entry, for entry position 0 of the row
     env.expect_reg(REG_ERRLOG_COUNT, 1, "ERRLOG_COUNT");
@@ -182,7 +185,9 @@ class ldw_test_oid_fault_rewrite extends ldw_test;
          (data[24] && data[23:16] != 8'(faulted))))
       env.error($sformatf("error log entry 0x%08h address %0d", data, low));
     env.write_reg(REG_ERRLOG_POP, 0);
-    env.write_reg(REG_INT_STATUS, 32'h3f);
+    env.check_shared_fault();
+    env.clear_fault_halts();
+    env.expect_fault_halts("after the clear");
   endtask
 endclass
 
@@ -219,12 +224,10 @@ class ldw_test_oid_lost_entry extends ldw_test;
     if (!env.loopback && !data[2]) env.error("STATUS.OID_LOST not set after a lost entry");
     env.read_reg(REG_CNT_ECC_UNCORRECTABLE + 16'(4 * RAM_OID_ENTRY), data);
     if (!env.loopback && data == 0) env.error("no uncorrectable order-ID error counted");
-    for (int k = 0; k < 8; k++)
-      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == 0 ? 32'(1) << instrument : 0, $sformatf(
-                     "FAULT_HALT[%0d]", k));
-    env.write_reg(REG_FAULT_HALT, 32'(1) << instrument);
-    env.model.fault_halt[instrument] = 1'b0;
-    env.write_reg(REG_INT_STATUS, 32'h3f);
+    env.expect_fault_halts("after the order-ID fault");
+    env.check_shared_fault();
+    env.clear_fault_halts();
+    env.expect_fault_halts("after the clear");
 
     env.send(builder.cancel(i, 77));
     env.send(builder.modify(i, 77, 100, 3));
@@ -287,8 +290,8 @@ class ldw_test_oid_error_burst extends ldw_test;
     env.read_reg(REG_STATUS, data);
     if (!env.loopback && !data[3]) env.error("STATUS.ERRLOG_OVERFLOW not set");
     env.read_reg(REG_INT_STATUS, data);
-    if (!env.loopback && data[5:0] != status_bits[5:0])
-      env.error($sformatf("INT_STATUS 0x%02h, expected 0x%02h", data[5:0], status_bits[5:0]));
+    if (!env.loopback && data[6:0] != status_bits[6:0])
+      env.error($sformatf("INT_STATUS 0x%02h, expected 0x%02h", data[6:0], status_bits[6:0]));
     for (int i = 0; i < 16; i++) begin
       env.read_reg(REG_ERRLOG_DATA0, data);
       if (!env.loopback && (data[15:8] != RAM_OID_ENTRY || (data[7:0] != ERRLOG_ECC_CORRECTED &&
@@ -296,7 +299,7 @@ class ldw_test_oid_error_burst extends ldw_test;
         env.error($sformatf("error log entry %0d: 0x%08h", i, data));
       env.write_reg(REG_ERRLOG_POP, 0);
     end
-    env.write_reg(REG_INT_STATUS, 32'h3f);
+    env.write_reg(REG_INT_STATUS, 32'h7f);
   endtask
 
   task body();
@@ -327,6 +330,7 @@ class ldw_test_oid_error_burst extends ldw_test;
     burst(0, 4, 7000);
     flip_way(0, -1, 1'b1, kept_corrected);
     flip_way(1, 1, 1'b1, kept_uncorrectable);
+    env.model.shared_fault();
     $display("oid_error_burst: %0d FAULT records", env.sb.faults_seen);
     check_count(REG_CNT_ECC_CORRECTED + 16'(4 * RAM_OID_ENTRY), corrected_base, least_errors(
                 kept_corrected), "corrected");
@@ -337,10 +341,11 @@ class ldw_test_oid_error_burst extends ldw_test;
       env.error($sformatf("%0d FAULT records, expected %0d", env.sb.faults_seen, lookups));
     env.read_reg(REG_STATUS, data);
     if (!env.loopback && !data[2]) env.error("STATUS.OID_LOST not set");
-    check_log(32'h33);
-    for (int k = 0; k < 8; k++)
-      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == 0 ? 32'hf : 0, $sformatf("FAULT_HALT[%0d]", k
-                     ));
+    check_log(32'h73);
+    env.check_shared_fault(1'b0);
+    env.expect_fault_halts("after the uncorrectable burst");
+    env.clear_fault_halts();
+    env.expect_fault_halts("after the clear");
   endtask
 endclass
 
@@ -941,7 +946,8 @@ class ldw_test_lost_id_reuse extends ldw_test_damage;
     env.send(builder.cancel(target, 50));
     env.settle();
     flip_table(1'b1);
-    expect_fault_halt(1'b1);
+    env.expect_fault_halts("after the order-ID fault");
+    env.check_shared_fault();
     expect_lost(0, 0, 8);
 
     // Not crossing, so the halted instrument takes them
@@ -951,9 +957,8 @@ class ldw_test_lost_id_reuse extends ldw_test_damage;
     env.send(builder.add(target, 50, SIDE_SELL, 106, 2, 3));
     env.send(builder.modify(target, 50, 106, 1));
     env.settle();
-    env.write_reg(REG_FAULT_HALT + 16'(4 * (target / 32)), 32'(1) << (target % 32));
-    env.model.fault_halt[target] = 1'b0;
-    env.write_reg(REG_INT_STATUS, 32'h3f);
+    env.clear_fault_halts();
+    env.expect_fault_halts("after the clear");
 
     env.send(builder.add(target, 53, SIDE_BUY, 105, 6, 4, OT_IOC));
     env.send(builder.cancel(target, 50));
