@@ -1292,6 +1292,7 @@ class ldw_model;
     end
     foreach (gone[i]) begin
       bit [40:0] k = gone[i];
+      bit by_identity = 1'b0;
       ldw_order left[$];
       if (lost_identity.exists(k)) begin
         lost_levels  = saturate(lost_levels, 1);
@@ -1300,9 +1301,18 @@ class ldw_model;
       end else begin
         lost_buckets = saturate(lost_buckets, lost_body[k]);
         lost_body.delete(k);
+        by_identity = 1'b1;
       end
       forgiven_levels[k] = 1'b1;
       if (!levels.exists(k)) continue;
+
+      // A level deleted by its identity sends one delta of total and count 0
+      if (by_identity) begin
+        c             = new();
+        c.level       = k;
+        c.empty_level = 1'b1;
+        out.covered.push_back(c);
+      end
       left = levels[k].orders;
       lost_orders = saturate(lost_orders, left.size());
       foreach (left[j]) begin

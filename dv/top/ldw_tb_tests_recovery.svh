@@ -295,12 +295,18 @@ class ldw_test_recover_level_body extends ldw_test_recovery;
     super.new(env, "recover_level_body");
   endfunction
 
+  function int zero_deltas(bit [40:0] level);
+    return env.sb.zero_deltas.exists(level) ? env.sb.zero_deltas[level] : 0;
+  endfunction
+
   task body();
     int        row;
     int        held;
     bit [31:0] removed;
     bit [31:0] lost;
-    bit [ 7:0] list    [$];
+    bit [ 7:0] list                                   [$];
+    bit [40:0] emptied = level_key(target, 1'b0, 100);
+    int        zeros;
     other_books();
     rest_level(21, 12, 100);
     locate_level(21, row);
@@ -312,9 +318,14 @@ class ldw_test_recover_level_body extends ldw_test_recovery;
     expect_owner_fault();
     expect_log(RAM_LEVEL_POOL, 1'b1, target, row);
 
-    held = held_orders(target);
+    held  = held_orders(target);
+    zeros = zero_deltas(emptied);
     env.model.lose_level(target, 1'b0, 100, 1'b0, 3);
     recover_faulted();
+    zeros = zero_deltas(emptied) - zeros;
+    if (zeros != 1)
+      env.error($sformatf(
+                "%0d deltas of total and count 0 for the level deleted by its identity", zeros));
     env.read_reg(REG_CNT_MASS_REMOVED, removed);
     env.read_reg(REG_LOST_ORDERS, lost);
     if ((removed - base_removed) + (lost - base_lost_orders) != 32'(held))
