@@ -259,8 +259,11 @@ class ldw_test_shared_delete_queue extends ldw_shared_test;
   endfunction
 
   task body();
-    longint accept_cycle;
-    longint done_cycle;
+    longint         accept_cycle;
+    longint         done_cycle;
+    logic   [511:0] first_row;
+    logic   [511:0] row_now;
+    bit             stored = 1'b0;
 
     env.sb.keep_log = 1'b1;
     env.write_reg(REG_INT_ENABLE, 32'h7f);
@@ -273,8 +276,17 @@ class ldw_test_shared_delete_queue extends ldw_shared_test;
     // flipped in every word while they wait, and the model cannot tell how
     // many of them were lost, so the sweeping instrument is checked by rule.
     env.sb.by_rule[sweeper] = 1'b1;
+    env.peek(RAM_OID_DELETE, 0, 0, first_row);
     env.send(builder.add(8'(sweeper), 64'(600), SIDE_BUY, 1200, 80, 7));
-    env.wait_cycles(12);
+
+    // Rows that find the queue empty skip the banks, and no delete was
+    // stored before this one, so the flip waits for the write of bank 0, row 0
+    for (int waited = 0; waited < 4000 && !stored && !env.loopback; waited++) begin
+      env.peek(RAM_OID_DELETE, 0, 0, row_now);
+      stored = row_now !== first_row;
+    end
+    if (!env.loopback && !stored)
+      env.error("no delete of the sweep was stored in the queue, so the flip cannot reach one");
     env.flip(RAM_OID_DELETE, 0, 0, 16, 0, 1);
     env.flip(RAM_OID_DELETE, 1, 0, 16, 0, 1);
     env.settle();
