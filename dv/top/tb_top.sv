@@ -174,6 +174,13 @@ module tb_top #(
     if (!ctrl.flip_request) begin
       ctrl.flip_done <= 1'b0;
     end else if (!ctrl.flip_done) begin
+      // The delete queue's FIFO checker compares data bit for bit, so it is
+      // off from a flip of the queue to its restore. The simulator turns off
+      // every assertion, whatever the scope given.
+      if (ctrl.flip_ram == RAM_OID_DELETE && !ctrl.flip_restore)
+        $assertoff(0, dut.u_oid.u_delq.u_queue);
+      if (ctrl.flip_ram == RAM_OID_DELETE && ctrl.flip_restore)
+        $asserton(0, dut.u_oid.u_delq.u_queue);
       mask = '0;
       mask[ctrl.flip_bit] = 1'b1;
       if (ctrl.flip_second_bit >= 0) mask[ctrl.flip_second_bit] = 1'b1;
