@@ -1306,17 +1306,20 @@ class ldw_model;
       forgiven_levels[k] = 1'b1;
       if (!levels.exists(k)) continue;
 
-      // A level deleted by its identity sends one delta of total and count 0
-      if (by_identity) begin
-        c             = new();
-        c.level       = k;
-        c.empty_level = 1'b1;
-        out.covered.push_back(c);
-      end
       left = levels[k].orders;
       lost_orders = saturate(lost_orders, left.size());
       foreach (left[j]) begin
         silent[left[j].key()] = 1'b1;
+
+        // A level deleted by its identity sends one delta of total and count
+        // 0, which takes its orders off the level as last published
+        if (by_identity) begin
+          c          = new();
+          c.level    = k;
+          c.quantity = left[j].remaining;
+          c.order    = left[j].key();
+          out.covered.push_back(c);
+        end
         for (int v = victims.size() - 1; v >= 0; v--) if (victims[v] == left[j]) victims.delete(v);
         forget(left[j]);
       end
