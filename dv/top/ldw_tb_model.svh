@@ -1292,6 +1292,7 @@ class ldw_model;
     end
     foreach (gone[i]) begin
       bit [40:0] k = gone[i];
+      bit by_identity = 1'b0;
       ldw_order left[$];
       if (lost_identity.exists(k)) begin
         lost_levels  = saturate(lost_levels, 1);
@@ -1300,13 +1301,25 @@ class ldw_model;
       end else begin
         lost_buckets = saturate(lost_buckets, lost_body[k]);
         lost_body.delete(k);
+        by_identity = 1'b1;
       end
       forgiven_levels[k] = 1'b1;
       if (!levels.exists(k)) continue;
+
       left = levels[k].orders;
       lost_orders = saturate(lost_orders, left.size());
       foreach (left[j]) begin
         silent[left[j].key()] = 1'b1;
+
+        // A level deleted by its identity sends one delta of total and count
+        // 0, which takes its orders off the level as last published
+        if (by_identity) begin
+          c          = new();
+          c.level    = k;
+          c.quantity = left[j].remaining;
+          c.order    = left[j].key();
+          out.covered.push_back(c);
+        end
         for (int v = victims.size() - 1; v >= 0; v--) if (victims[v] == left[j]) victims.delete(v);
         forget(left[j]);
       end
