@@ -196,14 +196,16 @@ module ldw_dispatch_queue
   end
 
   // Recovery wait. A slot fault-halted at its snapshot waits for every
-  // recovery filter of its own generation or older that is open when it is
-  // written, apart from the one its own mass cancel opened. We note those
-  // filters per slot at the write and drop each as it closes, so no slot
-  // compares generations after that. A filter shows at the purge port the
-  // cycle after it opens, and the slot of the next message is written no
-  // earlier, so a recovery is never missed. A later slot of the same
+  // recovery filter that is open when it is written. We note those filters
+  // per slot at the write and drop each as it closes, so no slot compares
+  // generations. Every filter open at a write was opened by an older mass
+  // cancel, because messages are written in sequence order. A filter shows
+  // at the purge port the cycle after it opens, which is also the cycle after
+  // its own mass cancel is written, so that mass cancel never waits for it
+  // and the next message never misses it. A later slot of the same
   // instrument waits for the same filters, because no fault halt can be
   // cleared while a recovery is open.
+
   // Snapshot flags of each slot, read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ QUEUE_DEPTH-1:0] slot_halted;
@@ -215,9 +217,7 @@ module ldw_dispatch_queue
 
   always_comb begin
     for (int f = 0; f < FILTER_COUNT; f++) begin
-      write_deps[f] = write_halted && filters[f].valid && filters[f].recovery &&
-          !gen_older(write_generation, filters[f].generation) &&
-          !(write_opener && filters[f].generation == write_generation);
+      write_deps[f] = write_halted && filters[f].valid && filters[f].recovery;
     end
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
       recovery_wait[j] = recovery_deps[j] != '0;
