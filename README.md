@@ -129,18 +129,18 @@ standing layout against the current SDC.
 
 | Partition | Result | Layout RTL | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) | Current RTL |
 |---|---|---|---|---|---|---|---|
-| `ingress` | PASS | 3410de9 | +103.2 / +166.4 | +24.0 / +22.5 | 28,757 | 1,697.1 | unchanged |
-| `dispatch` | FAIL, first attempt | 1f43d87 | -64.7 / +163.2 | +73.9 / +6.4 | 66,159 | 4,438.4 | unchanged |
-| `cfg` | PASS | before the re-anchor count | +78.3 / +170.1 | +44.8 / +15.1 | 86,542 | 4,627 | changed (commit order, registered re-anchor command, payload ECC source) |
+| `ingress` | PASS | 3410de9 | +103.2 / +166.4 | +24.0 / +22.5 | 28,757 | 1,697.1 | scope check one value wider |
+| `dispatch` | FAIL, first attempt | 1f43d87 | -64.7 / +163.2 | +73.9 / +6.4 | 66,159 | 4,438.4 | changed (payload decode off the token path, recovery wait): 24,014 cells and +83.0 ps at the slow corner before placement (`make pnr-synth PART=dispatch`) |
+| `cfg` | PASS | before the re-anchor count | +78.3 / +170.1 | +44.8 / +15.1 | 86,542 | 4,627 | changed (commit order, registered re-anchor command, payload ECC source, shared halts, loss counters) |
 | `report` | PASS | 368653d | +94.2 / +162.0 | +21.7 / +22.5 | 34,162 | 2,049 | unit unchanged, older SDC |
-| `oid` | FAIL | dd1beea | hold after clock tree synthesis | -187.3 after repair | | | changed (delete-row register, split) |
-| `level` | FAIL | 7f04256 | -18.8 after global routing | | 74,447 placed | | changed (age hold, split) |
-| `bucket` | not finished | 7e05bef | -171.5 after clock tree synthesis | -205.2 | | | unchanged |
-| `purge` | PASS | d185e9d | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 | changed (split, proven equivalent) |
+| `oid` | FAIL | dd1beea | hold after clock tree synthesis | -187.3 after repair | | | changed (delete-row register, split, recovery sweep) |
+| `level` | FAIL | 7f04256 | -18.8 after global routing | | 74,447 placed | | changed (age hold, split, two-word records, hash write-back, recovery sweep) |
+| `bucket` | not finished | 7e05bef | -171.5 after clock tree synthesis | -205.2 | | | free-list cut count |
+| `purge` | PASS | d185e9d | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 | changed (split, recovery filters and cleanup) |
 | `update_context` | PASS | a346909 | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 | mass-cancel scope one bit wider in the package |
 | `update_engine` | PASS | dd1beea | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 | changed (placement decision) |
 | `update_start` | PASS | d004689 | +908.0 / +1,190.3 | +19.1 / +29.5 | 8,879 | 538 | module unchanged, package split |
-| `walk_context` | not laid out | | | | | | |
+| `walk_context` | not finished | a346909 | detailed routing killed for memory at 14 GB | | | | unchanged |
 
 `ldw_update` as a whole (139,518 cells) is over the 60,000-cell partition
 limit, so its engine, its load step and one of its eight identical context
@@ -157,7 +157,7 @@ unit through global routing. That run has not been made.
 | An ordinary mass cancel that cuts a chain frees the level record | A halted add can reuse the record, and a cancel of a cut-off order then reaches the new level through the old order-ID entry until a recovery removes that entry. Holding such a level until the recovery is not built (design review row 72) |
 | A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until the recovery of its instrument (`make test-update_fault_deletes`) |
 | A recovery stops the purge's other work while it cleans | Its cleanup runs through the purge's level port, so the scan and the worker wait, and an instrument that the worker holds waits with them |
-| SCRUB_CYCLES | |
+| A recovery of a full book takes longer than the architecture's rates give | `make test-top_recover_cycles` measures 25,640 cycles from the mass cancel to `MASS_DONE` at the test sizes (512 levels, 2,560 orders), against 23,507 summed from the rates, so it is a known failure. Scaled by the same ratio, a full-size recovery takes about 615,000 cycles (1.9 ms), an estimate that was not run |
 | A lost mark can be overwritten by its owner | A record marked lost by a recovery that did not cover its owner is written whole by the owner's next write and is counted lost although in use (specification, Recovery) |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark |
 | The walk bound with the level server's age hold is derived, not proven | The walk proof keeps the level window without an age hold (110 cycles), and the wider window gives 206 cycles by summation. The proof at that depth did not finish in 94 minutes |
