@@ -168,7 +168,7 @@ class ldw_scoreboard;
 
   string                   errors                 [ $];
   int                      max_errors                             = 20;
-  int                      subset_limit                           = 1 << 20;
+  int                      subset_limit                           = 1 << 14;
   int                      state_limit                            = 1024;
   int                      widest_search;
   int                      widened_searches;

@@ -158,7 +158,6 @@ unit through global routing. That run has not been made.
 | A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until the recovery of its instrument (`make test-update_fault_deletes`) |
 | A recovery stops the purge's other work while it cleans | Its cleanup runs through the purge's level port, so the scan and the worker wait, and an instrument that the worker holds waits with them |
 | A recovery of a full book takes longer than the architecture's rates give | `make test-top_recover_cycles` measures 25,640 cycles from the mass cancel to `MASS_DONE` at the test sizes (512 levels, 2,560 orders), against 23,507 summed from the rates, so it is a known failure. Scaled by the same ratio, a full-size recovery takes about 615,000 cycles (1.9 ms), an estimate that was not run |
-| `top_recover_level_body` is a known failure of the testbench | The scoreboard reports the recovery's delta of total and count 0 for a level it deletes by its identity as unexpected, although the block sends it as the specification says. The cause in the scoreboard's delta matching is not found |
 | `top_shared_delete_queue` turns every design assertion off while the delete queue holds flipped words | Verilator 5.052 ignores the scope of `$assertoff`, and the queue's data checker would otherwise stop the test at the flip |
 | A lost mark can be overwritten by its owner | A record marked lost by a recovery that did not cover its owner is written whole by the owner's next write and is counted lost although in use (specification, Recovery) |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark |
