@@ -923,12 +923,16 @@ server runs its sweep through the purge's own level port, so the cleanup
 starts only when that port is idle and keeps the scan and worker stopped until
 it ends. The filter then retires and ``MASS_DONE`` follows as for any filter.
 
-Dispatch keeps two more header bits per slot: fault-halted in its snapshot,
-and opened a recovery. A slot with the first bit waits while a recovery filter
-whose generation is not newer than its own is open, unless it opened that
-filter itself, on the same two-cycle path that a re-anchor uses to wait for
-older filters. The later slots of its instrument wait behind it, so the order
-per instrument holds.
+Dispatch notes, when it writes a slot whose instrument is fault-halted in
+its snapshot, which recovery filters are open at that moment (four bits per
+slot), and drops each bit as its filter closes. The slot waits while any bit
+is set. Every filter open at a write was opened by an older mass cancel,
+because slots are written in sequence order, and a filter shows at the purge
+port the cycle after its own mass cancel is written, so that mass cancel never
+waits for it. A later slot of the same instrument notes the same filters,
+because no fault halt can be cleared while a recovery is open, so the order
+per instrument holds without a compare of generations. The checker still
+asserts the rule by generation.
 
 Server latencies
 ----------------
