@@ -122,6 +122,19 @@ module ldw_purge_filters
     end
   end
 
+  // A recovery is scope 4, or instrument scope on an instrument that is
+  // fault-halted as the filter opens. We decide it here from the next value
+  // of the fault-halt bits, so a clear in the opening cycle leaves the
+  // instrument out, and no table lookup has to pass through dispatch.
+  logic open_recovery;
+
+  always_comb begin
+    open_recovery = open_filter.scope == MC_FAULTED;
+    if (open_filter.scope == MC_INSTRUMENT && int'(open_filter.instrument) < INSTR_COUNT) begin
+      open_recovery = fault_halt_mask[open_filter.instrument];
+    end
+  end
+
   // Slot state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -164,19 +177,6 @@ module ldw_purge_filters
           settle[f] <= settle[f] - 1'b1;
         end
       end
-    end
-  end
-
-  // A recovery is scope 4, or instrument scope on an instrument that is
-  // fault-halted as the filter opens. We decide it here from the next value
-  // of the fault-halt bits, so a clear in the opening cycle leaves the
-  // instrument out, and no table lookup has to pass through dispatch.
-  logic open_recovery;
-
-  always_comb begin
-    open_recovery = open_filter.scope == MC_FAULTED;
-    if (open_filter.scope == MC_INSTRUMENT && int'(open_filter.instrument) < INSTR_COUNT) begin
-      open_recovery = fault_halt_mask[open_filter.instrument];
     end
   end
 
