@@ -1890,6 +1890,7 @@ module tb_ldw_update;
     filter_t filter;
     filter = '{
         valid: 1'b1,
+        recovery: 1'b0,
         scope: MC_FIRM,
         value: 16'd1,
         instrument: instrument,

@@ -637,6 +637,7 @@ module tb_ldw_walk;
     filter_t filter;
     filter = '{
         valid: 1'b1,
+        recovery: 1'b0,
         scope: scope,
         value: value,
         instrument: instrument,
