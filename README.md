@@ -165,6 +165,7 @@ unit through global routing. That run has not been made.
 | The level answer bound leaves out ECC hold cycles | A burst of level ECC events, or a damaged hash set met by a lookup (up to about 10 cycles while it is written back), holds issue, so no fixed bound holds then |
 | The level age test does not reach the starving pattern at the top level | `top_level_age` gives the same latencies with and without the age hold. `make test-level_starve` fails without it |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | The report port takes two records a cycle for both contexts (`make test-walk_skip_rate`) |
+| The scoreboard widens a level's covered-order states after 16,384 search steps or 1,024 states | Long stretches of open background deltas are then checked against bounds on the orders that may rest, not against exact states. `top_purge_load_back_to_back` widens 6,721 searches. With the earlier limit of 1,048,576 steps, that test stalled on the current RTL |
 | The book model cannot tell whether a participant, firm or STP-key mass cancel passes over a level where it covers no order | The storage-error tests rest a covered order beside the damaged one to avoid the case |
 | The dispatch recovery wait compares three generations in series in one stage | It reuses the re-anchor's oldest-filter search, which breaks the rule of at most two 32-bit adds per stage |
 | The update glue's part of the bucket ready is checked before placement only | The glue is not laid out on its own (`make pnr-synth PART=update`) |
