@@ -94,15 +94,15 @@ of four slots). `top_sustained_rate_full` uses the full sizes.
 |---|---|---|---|
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
 | 200,000 messages, one per 8 cycles, 256 instruments, full sizes | no ingress backpressure | 0 cycles in 1,617,044 (69ebbcb, not run since) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
-| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,682 | `make test-top_sustained_rate` |
+| 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
 | Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles (the FOK version, with no requirement, 1,076) | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Tests | all pass | 291 passed, 2 known failures | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | line 99.2% (976 of 984), branch 98.9% (1,309 of 1,324) | `make coverage` |
+| Tests | all pass | 330 passed, 1 known failure (`top_recover_cycles`) | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | line 98.5% (1,080 of 1,096), branch 98.8% (1,453 of 1,470) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
-| Formal proofs | all pass | 8 of 8 (walk 1,235 s, level 395 s) | `make formal` |
+| Formal proofs | all pass | 8 of 8 (walk 2,354 s, level 1,457 s, beside the tests on two cores) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | at most 75 minutes | 57 minutes 24 seconds at 52244ae, fresh clone, empty HOME, `CI=true` | `.ci/run` under `taskset -c 0,1` |
+| `.ci/run` on two cores | at most 75 minutes | 76 minutes 54 seconds at 68c2d6d, fresh clone, empty HOME, `CI=true` (missed) | `.ci/run` under `taskset -c 0,1` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb, not run since) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef, not run since) | `make synth` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 (9d2e5ef, not run since) | `make gls` |
@@ -110,7 +110,7 @@ of four slots). `top_sustained_rate_full` uses the full sizes.
 
 The rows that name a commit were measured on that commit and not repeated on
 the current RTL. Every other row comes from the `.ci/run` on a fresh clone
-named in the `.ci/run` row, and the commits after it change only this README.
+named in the `.ci/run` row, and the commits after it change only documents.
 
 ## Layout
 
@@ -151,6 +151,7 @@ unit through global routing. That run has not been made.
 
 | Item | Reason |
 |---|---|
+| `.ci/run` takes 76 minutes 54 seconds on two cores | The limit is 75 minutes. The level proof took 1,457 s beside the tests (395 s before the two-word records), and 37 more tests run. Other jobs ran on the remaining cores during the measurement |
 | Release 1.0 is not declared | The layout is incomplete and several release figures are from older RTL |
 | Layout is not complete | `ingress` and `update_context` pass on RTL that differs from the current one only by the one-bit wider mass-cancel scope. `dispatch` failed its first attempt on older RTL, and its current RTL is not laid out. `oid`, `level` and `bucket` failed or stopped, `walk_context` has no sign-off figure (its detailed routing was killed for memory), and the rest passed on older RTL (table above). `make pnr-table` fails |
 | Port hold budgets ignore the receiver's clock insertion | Every input register gets hold buffers for its own clock tree, 150 to 350 ps in the partitions with many RAMs, which find no site at crowded RAM pins (`oid`) or no setup room (`bucket`). Timing hold and setup against a reference flop needs another form for the pass-through and bucket limits, because OpenSTA adds the reference insertion to an input delay but not to the required time of a path delay (design review row 60) |
