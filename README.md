@@ -151,7 +151,7 @@ unit through global routing. That run has not been made.
 
 | Item | Reason |
 |---|---|
-| `.ci/run` takes 76 minutes 54 seconds on two cores | The limit is 75 minutes. The level proof took 1,457 s beside the tests (395 s before the two-word records), and 37 more tests run. Other jobs ran on the remaining cores during the measurement |
+| `.ci/run` takes 76 minutes 54 seconds on two cores | The limit is 75 minutes. The level proof took 1,457 s beside the tests (395 s before the two-word records), and 38 more tests run. Other jobs ran on the remaining cores during the measurement |
 | Release 1.0 is not declared | The layout is incomplete and several release figures are from older RTL |
 | Layout is not complete | `ingress` and `update_context` pass on RTL that differs from the current one only by the one-bit wider mass-cancel scope. `dispatch` failed its first attempt on older RTL, and its current RTL is not laid out. `oid`, `level` and `bucket` failed or stopped, `walk_context` has no sign-off figure (its detailed routing was killed for memory), and the rest passed on older RTL (table above). `make pnr-table` fails |
 | Port hold budgets ignore the receiver's clock insertion | Every input register gets hold buffers for its own clock tree, 150 to 350 ps in the partitions with many RAMs, which find no site at crowded RAM pins (`oid`) or no setup room (`bucket`). Timing hold and setup against a reference flop needs another form for the pass-through and bucket limits, because OpenSTA adds the reference insertion to an input delay but not to the required time of a path delay (design review row 60) |
