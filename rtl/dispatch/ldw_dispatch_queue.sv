@@ -1,11 +1,11 @@
 // Dispatch slot headers, hazard table and issue choice. Each cycle the oldest
 // queued slot whose instrument is free takes a free tag, chosen on small slot
 // headers (queued, instrument, entry order). A re-anchor waits in its slot
-// until every filter opened before it has closed, and a slot whose instrument
-// was fault-halted at its snapshot waits the same way for recovery filters.
-// Later slots of the instrument wait behind either. We hold one re-anchor at
-// a time. The purge grant and the generation watermark come from the same
-// tables.
+// until every filter opened before it has closed, and the later slots of its
+// instrument wait behind it. A slot whose instrument was fault-halted at its
+// snapshot waits for the recovery filters open at its write. We hold one
+// re-anchor at a time. The purge grant and the generation watermark come from
+// the same tables.
 module ldw_dispatch_queue
   import ldw_pkg::*;
 #(
