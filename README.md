@@ -130,7 +130,7 @@ standing layout against the current SDC.
 | Partition | Result | Layout RTL | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) | Current RTL |
 |---|---|---|---|---|---|---|---|
 | `ingress` | PASS | 3410de9 | +103.2 / +166.4 | +24.0 / +22.5 | 28,757 | 1,697.1 | scope check one value wider |
-| `dispatch` | FAIL, first attempt | 1f43d87 | -64.7 / +163.2 | +73.9 / +6.4 | 66,159 | 4,438.4 | changed (payload decode off the token path, recovery wait): 24,014 cells and +83.0 ps at the slow corner before placement (`make pnr-synth PART=dispatch`) |
+| `dispatch` | FAIL, first attempt on the current RTL | bb9dfb7 | +32.1 / +164.1 | +96.2 / -9.5 | 65,637 | 4,332.0 | current |
 | `cfg` | PASS | before the re-anchor count | +78.3 / +170.1 | +44.8 / +15.1 | 86,542 | 4,627 | changed (commit order, registered re-anchor command, payload ECC source, shared halts, loss counters) |
 | `report` | PASS | 368653d | +94.2 / +162.0 | +21.7 / +22.5 | 34,162 | 2,049 | unit unchanged, older SDC |
 | `oid` | FAIL | dd1beea | hold after clock tree synthesis | -187.3 after repair | | | changed (delete-row register, split, recovery sweep) |
@@ -140,7 +140,7 @@ standing layout against the current SDC.
 | `update_context` | PASS | a346909 | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 | mass-cancel scope one bit wider in the package |
 | `update_engine` | PASS | dd1beea | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 | changed (placement decision) |
 | `update_start` | PASS | d004689 | +908.0 / +1,190.3 | +19.1 / +29.5 | 8,879 | 538 | module unchanged, package split |
-| `walk_context` | not finished | a346909 | detailed routing killed for memory at 14 GB | | | | unchanged |
+| `walk_context` | FAIL, first attempt | bb9dfb7 | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 | current |
 
 `ldw_update` as a whole (139,518 cells) is over the 60,000-cell partition
 limit, so its engine, its load step and one of its eight identical context
@@ -153,7 +153,7 @@ unit through global routing. That run has not been made.
 |---|---|
 | `.ci/run` takes 76 minutes 54 seconds on two cores | The limit is 75 minutes. The level proof took 1,457 s beside the tests (395 s before the two-word records), and 38 more tests run. Other jobs ran on the remaining cores during the measurement |
 | Release 1.0 is not declared | The layout is incomplete and several release figures are from older RTL |
-| Layout is not complete | `ingress` and `update_context` pass on RTL that differs from the current one only by the one-bit wider mass-cancel scope. `dispatch` failed its first attempt on older RTL, and its current RTL is not laid out. `oid`, `level` and `bucket` failed or stopped, `walk_context` has no sign-off figure (its detailed routing was killed for memory), and the rest passed on older RTL (table above). `make pnr-table` fails |
+| Layout is not complete | `ingress` and `update_context` pass on RTL that differs from the current one only by the one-bit wider mass-cancel scope. `dispatch` misses hold by 9.5 ps at the fast corner and `walk_context` misses setup by 1.4 ps at the slow corner, each on its first attempt on the current RTL. `oid`, `level` and `bucket` failed or stopped, and the rest passed on older RTL (table above). `make pnr-table` fails |
 | Port hold budgets ignore the receiver's clock insertion | Every input register gets hold buffers for its own clock tree, 150 to 350 ps in the partitions with many RAMs, which find no site at crowded RAM pins (`oid`) or no setup room (`bucket`). Timing hold and setup against a reference flop needs another form for the pass-through and bucket limits, because OpenSTA adds the reference insertion to an input delay but not to the required time of a path delay (design review row 60) |
 | An ordinary mass cancel that cuts a chain frees the level record | A halted add can reuse the record, and a cancel of a cut-off order then reaches the new level through the old order-ID entry until a recovery removes that entry. Holding such a level until the recovery is not built (design review row 72) |
 | A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until the recovery of its instrument (`make test-update_fault_deletes`) |
