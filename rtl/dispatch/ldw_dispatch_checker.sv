@@ -28,6 +28,10 @@ module ldw_dispatch_checker
     input logic       [                  QUEUE_DEPTH-1:0] slot_halted,
     input logic       [                  QUEUE_DEPTH-1:0] slot_opener,
     input logic                                           reanchor_queued,
+    input logic                                           slot_write,
+    input logic                                           write_reanchor,
+    input gen_t                                           write_generation,
+    input gen_t                                           generation,
     input logic       [          $clog2(QUEUE_DEPTH)-1:0] reanchor_index,
     input filter_t                                        filters         [FILTER_COUNT],
     input logic       [QUEUE_DEPTH*(QUEUE_DEPTH-1)/2-1:0] low_first,
@@ -127,6 +131,12 @@ module ldw_dispatch_checker
       end
     end
   end
+
+  // A re-anchor is written with the current generation, which the re-anchor
+  // wait compares the filters with until the slot is queued
+  a_reanchor_current_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_write && write_reanchor |-> write_generation == generation);
 
   // A slot fault-halted at its snapshot never issues while a recovery filter
   // at or before its generation is open, unless it opened that filter
@@ -236,6 +246,10 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .slot_halted     (u_queue.slot_halted),
     .slot_opener     (u_queue.slot_opener),
     .reanchor_queued (reanchor_queued),
+    .slot_write      (in_to_queue),
+    .write_reanchor  (in_kind == TOKEN_REANCHOR),
+    .write_generation(snap.generation),
+    .generation      (generation),
     .reanchor_index  (u_queue.reanchor_index),
     .filters         (filters),
     .low_first       (u_queue.low_first),

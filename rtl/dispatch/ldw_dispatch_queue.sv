@@ -157,36 +157,34 @@ module ldw_dispatch_queue
     return index;
   endfunction
 
-  // Oldest open filter
-  logic filter_open_q;
-  gen_t filter_oldest_q;
+  // Re-anchor wait. Each filter is compared with the re-anchor's generation
+  // on its own and registered, to keep the chain of generation compares out
+  // of one stage. Until a re-anchor is queued we compare with the current
+  // generation, which is the one a re-anchor written in that cycle takes.
+  // The flag works from the filters two cycles back, so a re-anchor enters
+  // with it set. A filter that opens later has a newer generation and cannot
+  // hold it, and one that closes only frees it late.
+  logic   [     INDEX_W-1:0] reanchor_index;
+  instr_t                    reanchor_instrument;
+  gen_t                      reanchor_generation;
+  gen_t                      reanchor_target;
+  logic   [FILTER_COUNT-1:0] filter_before_q;
+  logic                      reanchor_wait;
+  logic   [ QUEUE_DEPTH-1:0] reanchor_ahead;
+  logic   [ QUEUE_DEPTH-1:0] wait_behind;
+
+  assign reanchor_target = reanchor_queued ? reanchor_generation : generation;
 
   always_ff @(posedge clk) begin
-    logic open;
-    gen_t oldest;
-    open   = 1'b0;
-    oldest = '0;
-    for (int f = 0; f < FILTER_COUNT; f++) begin
-      oldest = older_if(open, oldest, filters[f].valid, filters[f].generation);
-      open   = open || filters[f].valid;
-    end
     if (!rst_n) begin
-      filter_open_q <= 1'b0;
+      filter_before_q <= '0;
     end else begin
-      filter_open_q <= open;
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        filter_before_q[f] <= filters[f].valid &&
+            !gen_older(reanchor_target, filters[f].generation);
+      end
     end
-    filter_oldest_q <= oldest;
   end
-
-  // Re-anchor wait. The flag works from the filters two cycles back, so a
-  // re-anchor enters with it set. A filter that opens later has a newer
-  // generation and cannot hold it, and one that closes only frees it late.
-  logic   [    INDEX_W-1:0] reanchor_index;
-  instr_t                   reanchor_instrument;
-  gen_t                     reanchor_generation;
-  logic                     reanchor_wait;
-  logic   [QUEUE_DEPTH-1:0] reanchor_ahead;
-  logic   [QUEUE_DEPTH-1:0] wait_behind;
 
   always_comb begin
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
@@ -314,9 +312,7 @@ module ldw_dispatch_queue
       reanchor_wait   <= 1'b0;
       reanchor_ahead  <= '0;
     end else begin
-      reanchor_wait <= reanchor_queued && filter_open_q && !gen_older(
-          reanchor_generation, filter_oldest_q
-      );
+      reanchor_wait <= reanchor_queued && filter_before_q != '0;
       if (issue) begin
         reanchor_ahead[issue_index] <= 1'b0;
         if (issue_index == reanchor_index) begin
