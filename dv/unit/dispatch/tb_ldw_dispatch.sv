@@ -7,6 +7,14 @@ module tb_ldw_dispatch;
   localparam int PARTICIPANTS = 8;
   localparam int WATCHDOG_CYCLES = 200000;
 
+  // Cycles from the first cycle that the last filter a wait needs reads
+  // closed to the token of the waiting entry, and from the entry's take to
+  // its token, when nothing else holds it
+  localparam int REANCHOR_AFTER_CLOSE = 3;
+  localparam int REANCHOR_AFTER_TAKE = 4;
+  localparam int HALTED_AFTER_CLOSE = 2;
+  localparam int HALTED_AFTER_TAKE = 3;
+
   logic    clk;
   logic    rst_n;
   gen_t    generation;
@@ -101,16 +109,16 @@ module tb_ldw_dispatch;
     logic          opener;
   } sent_t;
 
-  parsed_msg_t   msg_queue           [           $];
-  sent_t         expected_by_id      [longint];
-  longint        order_by_instrument [ INSTRUMENTS] [$];
-  longint        unordered_expected  [           $];
+  parsed_msg_t   msg_queue             [           $];
+  sent_t         expected_by_id        [longint];
+  longint        order_by_instrument   [ INSTRUMENTS] [$];
+  longint        unordered_expected    [           $];
   gen_t          model_generation;
-  int            held_tags           [           $];
-  int            hold_left           [   TAG_COUNT];
-  int            tag_serial          [   TAG_COUNT];
-  logic          tag_out             [   TAG_COUNT];
-  int            tag_instrument      [   TAG_COUNT];
+  int            held_tags             [           $];
+  int            hold_left             [   TAG_COUNT];
+  int            tag_serial            [   TAG_COUNT];
+  logic          tag_out               [   TAG_COUNT];
+  int            tag_instrument        [   TAG_COUNT];
   int            errors;
   int            cycle;
   int            tokens_seen;
@@ -120,10 +128,10 @@ module tb_ldw_dispatch;
   int            msg_valid_percent;
   logic          open_ready_force;
   logic          open_ready_q;
-  int            filter_left         [FILTER_COUNT];
+  int            filter_left           [FILTER_COUNT];
   int            filter_hold_max;
   logic          filter_hold_forever;
-  int            last_epoch_seen     [ INSTRUMENTS];
+  int            last_epoch_seen       [ INSTRUMENTS];
   longint        reanchor_id;
   logic          reanchor_pending;
   reanchor_cmd_t reanchor_cmd;
@@ -136,10 +144,12 @@ module tb_ldw_dispatch;
   int            purge_hold_min;
   int            purge_hold_max;
   logic          drive_in_reset;
-  longint        token_order         [           $];
+  longint        token_order           [           $];
   int            msg_accepts;
-  int            issue_cycle         [longint];
-  int            recovery_close      [       gen_t];
+  int            issue_cycle           [longint];
+  int            recovery_close        [       gen_t];
+  int            filter_close          [       gen_t];
+  int            reanchor_accept_cycle;
   int            recovery_opens;
   logic          keep_valid;
   gen_t          keep_generation;
@@ -178,6 +188,7 @@ module tb_ldw_dispatch;
         m = '0;
         m.instrument = instr_t'(reanchor_instrument);
         model_accept(m, 1'b1, reanchor_cmd, reanchor_id);
+        reanchor_accept_cycle  <= cycle;
         reanchor_bus.cmd_valid <= 1'b0;
         reanchor_pending = 1'b0;
       end else if (reanchor_pending) begin
@@ -423,6 +434,7 @@ module tb_ldw_dispatch;
             && !(keep_valid && filters[f].generation == keep_generation)) begin
           filters[f].valid <= 1'b0;
           if (filters[f].recovery) recovery_close[filters[f].generation] = cycle;
+          filter_close[filters[f].generation] = cycle + 1;
         end else if (filter_left[f] != 0) begin
           filter_left[f]--;
         end
@@ -642,6 +654,10 @@ module tb_ldw_dispatch;
       end
     end
   endtask
+
+  function automatic int max_of(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
 
   task automatic do_reset();
     @(negedge clk);
@@ -989,6 +1005,72 @@ module tb_ldw_dispatch;
         keep_valid = 1'b0;
         wait_drain();
         expect_after_close("second scope-4 recovery closed", late, late_opener);
+        fault[2] = 1'b0;
+      end
+      "dispatch_wait_release": begin
+        // A re-anchor behind an ordinary filter and a fault-halted add behind
+        // a recovery, each with nothing else to hold it. The filter closes
+        // from the cycle the entry is taken to six cycles later, and the
+        // token must come exactly when the later of the take and the close
+        // allows.
+        int reaches_close[2];
+        token_ready_percent = 100;
+        hold_max = 0;
+        filter_hold_max = 0;
+        fault[2] = 1'b1;
+        reaches_close = '{0, 0};
+        repeat (5) @(posedge clk);
+        for (int delay = 0; delay < 7; delay++) begin
+          for (int kind = 0; kind < 2; kind++) begin
+            logic is_reanchor;
+            longint opener;
+            longint waiter;
+            int taken;
+            int closed;
+            int want;
+            is_reanchor = kind == 0;
+            filter_hold_forever = 1'b1;
+            opener =
+                send(is_reanchor ? mass_cancel(5, MC_PARTICIPANT) : mass_cancel(2, MC_INSTRUMENT));
+            while (!issue_cycle.exists(opener)) @(posedge clk);
+            repeat (10) @(posedge clk);
+
+            @(negedge clk);
+            if (is_reanchor) begin
+              waiter = serial++;
+              reanchor_id = waiter;
+              reanchor_instrument = 3;
+              reanchor_cmd = '{side: SIDE_BUY, anchor: 32'(waiter)};
+              reanchor_pending = 1'b1;
+            end else begin
+              waiter = send(make_msg(2, MSG_ADD));
+            end
+            repeat (delay) @(negedge clk);
+            filter_hold_forever = 1'b0;
+            wait_drain();
+
+            taken  = is_reanchor ? reanchor_accept_cycle : msg_accept_cycle;
+            closed = filter_close[expected_by_id[opener].generation];
+            if (is_reanchor) begin
+              want = max_of(taken + REANCHOR_AFTER_TAKE, closed + REANCHOR_AFTER_CLOSE);
+            end else begin
+              want = max_of(taken + HALTED_AFTER_TAKE, closed + HALTED_AFTER_CLOSE);
+            end
+            if (closed - taken >= 3) reaches_close[kind]++;
+            if (!issue_cycle.exists(waiter) || issue_cycle[waiter] != want) begin
+              $display(
+                  "ERROR %0s taken in cycle %0d, filter closed in %0d: token in %0d, expected %0d",
+                  is_reanchor ? "re-anchor" : "halted add", taken, closed, issue_cycle.exists(
+                  waiter) ? issue_cycle[waiter] : -1, want);
+              errors++;
+            end
+          end
+        end
+        if (reaches_close[0] == 0 || reaches_close[1] == 0) begin
+          $display("ERROR no wait ended by its close (%0d re-anchors, %0d halted adds)",
+                   reaches_close[0], reaches_close[1]);
+          errors++;
+        end
         fault[2] = 1'b0;
       end
       "dispatch_recovery_random": begin
