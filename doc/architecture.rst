@@ -232,6 +232,22 @@ happens while the token is held or waiting for its decode. A message written
 in cycle n is issued in cycle n + 1 at the earliest and shown to update in
 cycle n + 2, as with a shifting queue, or in cycle n + 3 after an error.
 
+A re-anchor waits in its slot while a filter of its own generation or older
+is open. The later slots of its instrument wait behind it, and slots queued
+ahead of it may pass. Every filter's generation is compared with the
+re-anchor's on its own, and the four results are registered before they are
+combined into the wait flag, so this path has one 32-bit compare per stage.
+Until a re-anchor is queued the compare uses the current generation, which is
+the one a re-anchor written in that cycle takes, and the checker asserts that
+the two are equal. The flag is set at the write and then follows the filters
+two cycles back. A re-anchor is therefore issued no earlier than the second
+cycle after its write and no earlier than the second cycle after the last of
+its filters reads closed. For example, a re-anchor taken from cfg in cycle 10
+(written in cycle 11) behind a filter that reads closed from cycle 20 is
+issued in cycle 22 and shown to update in cycle 23, when nothing else holds
+it. A filter that opens after the write has a newer generation and never
+holds it.
+
 A message or re-anchor command first lands in the input register, where it
 takes its snapshot. The input register is backed by two one-entry skids, one
 for a message and one for a re-anchor, and ``msg_in.ready`` and
@@ -932,7 +948,11 @@ port the cycle after its own mass cancel is written, so that mass cancel never
 waits for it. A later slot of the same instrument notes the same filters,
 because no fault halt can be cleared while a recovery is open, so the order
 per instrument holds without a compare of generations. The checker still
-asserts the rule by generation.
+asserts the rule by generation. A bit drops at the end of the first cycle
+in which its filter reads closed, and the slot can be issued in the next
+cycle. For example, a fault-halted add taken in cycle 10 behind a recovery
+that reads closed from cycle 20 is issued in cycle 21 and shown to update in
+cycle 22, one cycle ahead of a re-anchor in the same place.
 
 Server latencies
 ----------------
