@@ -69,7 +69,7 @@ TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk dv/top/tests.mk))
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants clean FORCE
+.PHONY: all lint lint-verilator lint-slang lint-format testbenches test elab formal mutants clean FORCE
 .DEFAULT_GOAL := all
 
 all: lint test elab
@@ -137,6 +137,12 @@ $(foreach tb,$(TBS),$(eval $(call TB_RULES,$(tb))))
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 
 STATUS_FILES := $(TESTS:%=$(RESULTS)/%.status)
+TB_BINARIES := $(foreach tb,$(TBS),$(BUILD)/$(tb)/$(tb))
+
+# Every testbench, without running a test. The top-level testbenches come
+# first in TBS, so their long builds start first.
+testbenches:
+	@$(if $(TB_BINARIES),$(MAKE) --no-print-directory -k -j $(JOBS) $(TB_BINARIES))
 
 test:
 	@rm -rf $(STATUS_FILES) $(COV_DATA)
