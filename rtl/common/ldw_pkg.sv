@@ -431,7 +431,8 @@ package ldw_pkg;
     LVL_NEXT       = 4'd6,
     LVL_RANGE      = 4'd7,
     LVL_SET_ANCHOR = 4'd8,
-    LVL_HOLD       = 4'd9
+    LVL_HOLD       = 4'd9,
+    LVL_RELEASE    = 4'd10
   } level_op_e;
 
   typedef enum logic [1:0] {
@@ -449,6 +450,7 @@ package ldw_pkg;
     price_t     price;
     level_t     level;
     level_rec_t record;
+    logic       hold;
   } level_req_t;
 
   typedef struct packed {
@@ -460,6 +462,7 @@ package ldw_pkg;
     price_t        anchor;
     price_t        low;
     price_t        high;
+    logic          held;
   } level_rsp_t;
 
   // Bucket server operations

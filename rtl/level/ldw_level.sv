@@ -136,6 +136,8 @@ module ldw_level
   stage_op_t issue;
   level_rec_t issue_record;
   level_rec_t record_stages[3:1];
+  logic issue_hold;
+  logic hold_stages[3:1];
   logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_free;
   logic [PORT_COUNT-1:0] rsp_push;
 
@@ -161,7 +163,8 @@ module ldw_level
       .repair_hold   (repair_hold),
       .alloc_take    (alloc_take),
       .issue         (issue),
-      .issue_record  (issue_record)
+      .issue_record  (issue_record),
+      .issue_hold    (issue_hold)
   );
 
   always_comb begin
@@ -185,6 +188,9 @@ module ldw_level
     record_stages[1] <= issue_record;
     record_stages[2] <= record_stages[1];
     record_stages[3] <= record_stages[2];
+    hold_stages[1] <= issue_hold;
+    hold_stages[2] <= hold_stages[1];
+    hold_stages[3] <= hold_stages[2];
     for (int k = 2; k <= LAST_STAGE; k++) begin
       stages[k] <= stages[k-1];
     end
@@ -328,6 +334,7 @@ module ldw_level
       .track5              (track[5]),
       .track8              (track[8]),
       .record3             (record_stages[3]),
+      .hold3               (hold_stages[3]),
       .hash_rdata          (hash_rdata),
       .hash_uncorrectable  (hash_uncorrectable),
       .side_rdata          (side_rdata),
@@ -366,6 +373,8 @@ module ldw_level
   logic row_fault6;
   logic row_lost6;
   logic row_free6;
+  logic row_held6;
+  logic row_refused6;
   level_row_t marked_row6;
   loss_t mark_loss6;
   logic mark_write6;
@@ -383,7 +392,7 @@ module ldw_level
       .pick_found          (pick_found5),
       .pick_bit            (pick_bit5),
       .bitmap_uncorrectable(bitmap_uncorrectable),
-      .row_fault           (row_fault6),
+      .row_fault           (row_fault6 || row_refused6),
       .hash_uncorrectable  (hash_uncorrectable),
       .set_hit             (set_hit),
       .set_hit_level       (set_hit_level),
@@ -470,11 +479,16 @@ module ldw_level
       .fault        (row_fault6),
       .lost         (row_lost6),
       .free         (row_free6),
+      .held         (row_held6),
       .marked       (marked_row6),
       .loss         (mark_loss6)
   );
 
   assign mark_write6 = stages[6].valid && track[6].mark && !row_lost6;
+
+  // A held level still in the book is read only by the purge. Update and walk
+  // get a fault, because a cut-off order can reach it through its old entry.
+  assign row_refused6 = row_held6 && row_record6.valid && stages[6].op.port != PORT_W'(PORT_PRG);
 
   assign pool_en = pool_en4 || mark_write6;
   assign pool_we = mark_write6 || pool_we4;
@@ -508,6 +522,7 @@ module ldw_level
       .short_stage(stages[SHORT_DONE_STAGE]),
       .short_track(track6),
       .pool_record(row_record6),
+      .pool_held  (row_held6),
       .long_stage (stages[LONG_DONE_STAGE]),
       .long_track (track[LONG_DONE_STAGE]),
       .rsp_valid  (rsp_valid),

@@ -22,6 +22,7 @@ module ldw_level_decide
     input  track_t                         track8,
     /* verilator lint_on UNUSEDSIGNAL */
     input  level_rec_t                     record3,
+    input  logic                           hold3,
     input  hash_set_t    [LEVEL_BANKS-1:0] hash_rdata,
     input  logic         [LEVEL_BANKS-1:0] hash_uncorrectable,
     input  side_row_t                      side_rdata,
@@ -172,7 +173,8 @@ module ldw_level_decide
       LVL_LOOKUP: status3 = set_hit ? LVL_OK : LVL_NOT_FOUND;
       LVL_CREATE: status3 = (s3.pool_empty || set_full3) ? LVL_FULL : LVL_OK;
       LVL_BEST, LVL_RANGE: status3 = side_rdata.best_valid ? LVL_OK : LVL_NOT_FOUND;
-      // Only the lost mark is built, a hold that keeps the identity is not
+      // The lost mark names no identity. A level is held by the write or
+      // delete that carries hold, so a mark with an identity is refused.
       LVL_HOLD: status3 = record3.valid ? LVL_FAULT : LVL_OK;
       default: ;
     endcase
@@ -299,6 +301,8 @@ module ldw_level_decide
   level_rec_t created_record3;
 
   level_rec_t faulted_record3;
+  level_rec_t held_record3;
+  logic pool_index_ok3;
 
   always_comb begin
     created_record3 = record3;
@@ -307,7 +311,13 @@ module ldw_level_decide
     faulted_record3.valid = 1'b1;
     faulted_record3.order_count = '0;
     faulted_record3.total_quantity = '0;
+    held_record3 = '0;
+    held_record3.instrument = record3.instrument;
+    held_record3.side = record3.side;
+    held_record3.price = record3.price;
   end
+
+  assign pool_index_ok3 = (POOL_COUNT_W + 1)'(op3.level) < (POOL_COUNT_W + 1)'(LEVEL_COUNT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -330,9 +340,10 @@ module ldw_level_decide
           (create_ok3 || delete_index3 || (op3.op == LVL_DELETE && word_fault3));
       side_write4 <= s3.valid && (create_ok3 || anchor_ok3 || op3.op == LVL_SWEEP_SIDE);
       pool_en4 <= s3.valid && (track3.pool_read || track3.mark || s3.alloc_valid || delete_ok3 ||
-          (op3.op inside {LVL_WRITE, LVL_DELETE} && (POOL_COUNT_W + 1)'(op3.level) <
-          (POOL_COUNT_W + 1)'(LEVEL_COUNT)));
-      push4 <= s3.valid && (delete_ok3 || (s3.alloc_valid && !create_ok3));
+          (op3.op inside {LVL_WRITE, LVL_DELETE, LVL_RELEASE} && pool_index_ok3));
+      // A held delete keeps its record off the free stack until the release
+      push4 <= s3.valid && ((delete_ok3 && !hold3) || (s3.alloc_valid && !create_ok3) ||
+          (op3.op == LVL_RELEASE && pool_index_ok3));
     end
   end
 
@@ -346,19 +357,22 @@ module ldw_level_decide
       end
     end
     word4 <= word_fault3 ? '0 : side_word3;
-    pool_we4 <= op3.op inside {LVL_CREATE, LVL_DELETE, LVL_WRITE};
+    pool_we4 <= op3.op inside {LVL_CREATE, LVL_DELETE, LVL_WRITE, LVL_RELEASE};
     pool_level4 <= track3.level;
     pool_record4 <= '0;
     // A create that fails clears the record it was given, so that a read of
     // the returned index shows it free
     if (create_ok3) begin
-      pool_record4 <= record_row(created_record3);
+      pool_record4 <= record_row(created_record3, 1'b0);
     end else if (op3.op == LVL_WRITE) begin
-      pool_record4 <= record_row(record3);
+      pool_record4 <= record_row(record3, hold3);
     end else if (op3.op == LVL_DELETE && fault3) begin
       // A faulted delete keeps the level, now without orders, so that the
       // recovery pass counts none of the removed orders as lost
-      pool_record4 <= record_row(faulted_record3);
+      pool_record4 <= record_row(faulted_record3, hold3);
+    end else if (op3.op == LVL_DELETE && hold3) begin
+      // The level has left the book, and its identity stays for the recovery
+      pool_record4 <= record_row(held_record3, 1'b1);
     end
     push_level4 <= track3.level;
   end

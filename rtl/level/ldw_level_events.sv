@@ -141,8 +141,9 @@ module ldw_level_events
       );
     end
 
-    // Level records. The identity names the owner of the body, and a record
-    // that is free or lost has none. A damaged identity names nobody.
+    // Level records. The identity names the owner of the body, a held record
+    // included, and a record that is free or lost has none. A damaged
+    // identity names nobody.
     if (pool_stage.valid && pool_track.pool_read) begin
       event_valid[SOURCE_IDENTITY] = pool_corrected[CODE_IDENTITY] ||
           pool_uncorrectable[CODE_IDENTITY];
@@ -161,7 +162,7 @@ module ldw_level_events
         pool_identity.instrument
       );
       event_data[SOURCE_POOL].instrument_valid = !pool_uncorrectable[CODE_IDENTITY] &&
-          pool_identity.valid && !pool_identity.lost;
+          (pool_identity.valid || pool_identity.held) && !pool_identity.lost;
     end
 
     event_valid[SOURCE_FREE] = free_event_valid;

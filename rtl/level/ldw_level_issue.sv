@@ -37,7 +37,8 @@ module ldw_level_issue
     input  logic                                           repair_hold,
     output logic                                           alloc_take,
     output stage_op_t                                      issue,
-    output level_rec_t                                     issue_record
+    output level_rec_t                                     issue_record,
+    output logic                                           issue_hold
 );
 
   localparam int RESERVE_W = LAST_STAGE;
@@ -191,7 +192,8 @@ module ldw_level_issue
   always_comb begin
     returns_pending = refill_pending;
     for (int k = 1; k <= 4; k++) begin
-      if (flights[k].valid && (flights[k].op == LVL_DELETE || flights[k].alloc_valid)) begin
+      if (flights[k].valid && (flights[k].op inside {LVL_DELETE, LVL_RELEASE} ||
+          flights[k].alloc_valid)) begin
         returns_pending = 1'b1;
       end
     end
@@ -337,6 +339,9 @@ module ldw_level_issue
 
   assign chosen = head_op[grant_port];
   assign issue_record = head_req[grant_port].record;
+
+  // Only the purge holds a level, so the bit from any other port is dropped
+  assign issue_hold = head_req[grant_port].hold && grant_port == PORT_W'(PORT_PRG);
   assign chosen_create = grant != '0 && chosen.op == LVL_CREATE;
   assign alloc_take = chosen_create && alloc_ready;
 

@@ -52,10 +52,14 @@ package ldw_level_pkg;
 
   // Level record row, two codewords. The identity names the owner and keeps
   // copies of the counts, so either codeword alone gives what a loss counts.
+  // A held row is off the free stack until a recovery releases it, also when
+  // it is not valid (its level has left the book).
   localparam int CODE_IDENTITY = 0;
   localparam int CODE_BODY = 1;
 
+  // The held bit goes on top so that every other field keeps its position
   typedef struct packed {
+    logic                     held;
     logic                     valid;
     logic                     lost;
     instr_t                   instrument;
@@ -66,6 +70,7 @@ package ldw_level_pkg;
   } level_identity_t;
 
   typedef struct packed {
+    logic                     held;
     logic                     valid;
     logic                     lost;
     bucket_t                  head;
@@ -81,9 +86,10 @@ package ldw_level_pkg;
     level_identity_t identity;
   } level_row_t;
 
-  function automatic level_row_t record_row(level_rec_t record);
+  function automatic level_row_t record_row(level_rec_t record, logic held);
     level_row_t row;
     row.identity = '{
+        held: held,
         valid: record.valid,
         lost: 1'b0,
         instrument: record.instrument,
@@ -93,6 +99,7 @@ package ldw_level_pkg;
         bucket_count: record.bucket_count
     };
     row.body = '{
+        held: held,
         valid: record.valid,
         lost: 1'b0,
         head: record.head,
@@ -114,6 +121,7 @@ package ldw_level_pkg;
     side_e      side;
     price_t     value;
     level_rec_t record;
+    logic       hold;
   } level_in_t;
 
   // Request after the issue stage has picked its key fields. The record
@@ -203,6 +211,7 @@ package ldw_level_pkg;
     price_t        anchor;
     payload_e      kind;
     level_rec_t    payload;
+    logic          held;
   } rsp_entry_t;
 
   // Cleanup operations of the recovery sweep, which never leave the server.
@@ -213,7 +222,7 @@ package ldw_level_pkg;
 
   // Operation classes
   function automatic logic uses_side(level_op_e op);
-    return !(op inside {LVL_READ, LVL_WRITE, LVL_HOLD, LVL_SWEEP_SET});
+    return !(op inside {LVL_READ, LVL_WRITE, LVL_HOLD, LVL_RELEASE, LVL_SWEEP_SET});
   endfunction
 
   function automatic logic writes_side(level_op_e op);
@@ -230,11 +239,13 @@ package ldw_level_pkg;
   endfunction
 
   function automatic logic names_level(level_op_e op);
-    return op inside {LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD};
+    return op inside {LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD, LVL_RELEASE};
   endfunction
 
   function automatic logic uses_pool(level_op_e op);
-    return op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD};
+    return op inside {
+      LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_READ, LVL_WRITE, LVL_HOLD, LVL_RELEASE
+    };
   endfunction
 
   function automatic level_in_t queue_request(level_req_t req);
@@ -245,6 +256,7 @@ package ldw_level_pkg;
     queued.side = req.side;
     queued.value = names_level(req.op) ? price_t'(req.level) : req.price;
     queued.record = req.record;
+    queued.hold = req.hold;
     return queued;
   endfunction
 
@@ -278,6 +290,7 @@ package ldw_level_pkg;
     entry.level = rsp.level;
     entry.anchor = rsp.anchor;
     entry.kind = payload_kind(op);
+    entry.held = rsp.held;
     case (entry.kind)
       PAYLOAD_RECORD: entry.payload = rsp.record;
       PAYLOAD_PRICE: entry.payload = $bits(level_rec_t)'(rsp.price);
@@ -297,6 +310,7 @@ package ldw_level_pkg;
     level_status_e status;
     payload_e      kind;
     level_rec_t    payload;
+    logic          held;
   } rsp_compact_t;
 
   // The anchor is left behind
@@ -307,6 +321,7 @@ package ldw_level_pkg;
     compact.status = entry.status;
     compact.kind = entry.kind;
     compact.payload = entry.payload;
+    compact.held = entry.held;
     if (entry.kind != PAYLOAD_RECORD) begin
       compact.payload[PAYLOAD_LEVEL_LSB+:LEVEL_W] = entry.level;
     end
@@ -322,6 +337,7 @@ package ldw_level_pkg;
     entry.anchor = '0;
     entry.kind = compact.kind;
     entry.payload = compact.payload;
+    entry.held = compact.held;
     if (compact.kind != PAYLOAD_RECORD) begin
       entry.level = compact.payload[PAYLOAD_LEVEL_LSB+:LEVEL_W];
       entry.payload[PAYLOAD_LEVEL_LSB+:LEVEL_W] = '0;
@@ -336,6 +352,7 @@ package ldw_level_pkg;
     rsp.status = entry.status;
     rsp.level = entry.level;
     rsp.anchor = entry.anchor;
+    rsp.held = entry.held;
     case (entry.kind)
       PAYLOAD_RECORD: rsp.record = entry.payload;
       PAYLOAD_PRICE: rsp.price = entry.payload[PRICE_W-1:0];

@@ -24,6 +24,7 @@ module ldw_level_respond
     input  stage_op_t                                short_stage,
     input  track_t                                   short_track,
     input  level_rec_t                               pool_record,
+    input  logic                                     pool_held,
     input  stage_op_t                                long_stage,
     input  track_t                                   long_track,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -59,6 +60,7 @@ module ldw_level_respond
     short_rsp.status = short_track.status;
     short_rsp.level = short_track.level;
     short_rsp.anchor = short_track.row.anchor;
+    short_rsp.held = short_track.pool_read && pool_held;
     case (short_op.op)
       LVL_LOOKUP: begin
         if (short_track.status == LVL_OK && !lookup_match) begin

@@ -3,7 +3,7 @@
 // a fault with no record. One whose body alone does not decode answers a
 // fault with its identity and the counts kept there. We also build the row
 // that marks a record lost and the loss it reports. A free record is never
-// marked, because it is still on the free stack.
+// marked, because it is still on the free stack. A held record is not free.
 module ldw_level_row
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -14,6 +14,7 @@ module ldw_level_row
     output logic             fault,
     output logic             lost,
     output logic             free,
+    output logic             held,
     output level_row_t       marked,
     output loss_t            loss
 );
@@ -27,8 +28,12 @@ module ldw_level_row
   assign body_ok = !uncorrectable[CODE_BODY];
   assign lost = (identity_ok && row.identity.lost) || (body_ok && row.body.lost);
   assign fault = !identity_ok || !body_ok || lost;
-  assign free = identity_ok ? !row.identity.valid && !row.identity.lost :
-      body_ok && !row.body.valid && !row.body.lost;
+  assign free = identity_ok ? !row.identity.valid && !row.identity.lost && !row.identity.held :
+      body_ok && !row.body.valid && !row.body.lost && !row.body.held;
+
+  // Held is answered only under an identity that decodes, so that a held
+  // record whose identity is lost is marked like any other
+  assign held = identity_ok && !lost && row.identity.held;
 
   // Counts of whichever codeword decoded, the body first
   always_comb begin

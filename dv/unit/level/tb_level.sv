@@ -1303,6 +1303,172 @@ module tb_level;
     expect_no_loss("free record");
   endtask
 
+  // Held levels, written and deleted with hold from the purge port
+  task automatic port_check(int port, level_req_t req, string what, level_status_e want,
+                            output level_rsp_t rsp);
+    env.model.test_checks_next = 1'b1;
+    run_op(port, req, rsp);
+    env.model.checks++;
+    if (rsp.status != want) begin
+      env.model.error($sformatf("%s: status %s, expected %s", what, rsp.status.name(), want.name()
+                      ));
+    end
+  endtask
+
+  task automatic expect_held(string what, level_rsp_t rsp, bit want);
+    if (rsp.held != want)
+      env.model.error($sformatf("%s: held %0d, expected %0d", what, rsp.held, want));
+  endtask
+
+  task automatic test_held();
+    level_rsp_t rsp;
+    level_req_t req;
+    level_t level;
+    level_rec_t live;
+    level_rec_t want;
+    int kept;
+    int emptied;
+    int plain;
+    int damaged;
+    int domain;
+    int free_before;
+
+    domain = level_model::domain_of(2, SIDE_BUY);
+    create(2, SIDE_BUY, 300, level);
+    create(2, SIDE_BUY, 301, level);
+    create(2, SIDE_BUY, 302, level);
+    kept = env.model.level_of(domain, 300);
+    emptied = env.model.level_of(domain, 301);
+    plain = env.model.level_of(domain, 302);
+    env.ecc_events.delete();
+    losses_seen.delete();
+
+    // A level that keeps orders: only the purge still reads it
+    live = env.model.pool[kept];
+    live.order_count = 17'd6;
+    live.total_quantity = 48'd600;
+    req = level_env::make_req(LVL_WRITE, 2, SIDE_BUY, '0, level_t'(kept));
+    req.record = live;
+    req.hold = 1'b1;
+    port_check(ldw_level_pkg::PORT_PRG, req, "held write", LVL_OK, rsp);
+    env.model.pool[kept] = live;
+    read_record(kept, "update read of a held level", LVL_FAULT, rsp);
+    port_check(ldw_level_pkg::PORT_WALK, level_env::make_req(
+               LVL_READ, '0, SIDE_BUY, '0, level_t'(kept)), "walk read of a held level", LVL_FAULT,
+               rsp);
+    own_check(level_env::make_req(LVL_LOOKUP, 2, SIDE_BUY, 300), "lookup of a held level",
+              LVL_FAULT, rsp);
+    port_check(ldw_level_pkg::PORT_PRG, level_env::make_req(
+               LVL_READ, '0, SIDE_BUY, '0, level_t'(kept)), "purge read of a held level", LVL_OK,
+               rsp);
+    expect_record("purge read of a held level", rsp.record, live);
+    expect_held("purge read of a held level", rsp, 1'b1);
+    simple_op(LVL_BEST, 2, SIDE_BUY, 0, rsp);
+    expect_price("best bid with a held level", rsp, 302);
+    expect_no_event("reads of a held level");
+    expect_no_loss("reads of a held level");
+
+    // The update port cannot hold a level
+    req = level_env::make_req(LVL_WRITE, 2, SIDE_BUY, '0, level_t'(plain));
+    req.record = env.model.pool[plain];
+    req.hold = 1'b1;
+    run_op(0, req, rsp);
+    read_record(plain, "update read after a write with hold from the update port", LVL_OK, rsp);
+    expect_held("update read after a write with hold from the update port", rsp, 1'b0);
+
+    // A held level that is emptied leaves the book but keeps its record
+    free_before = free_levels();
+    req = live_delete(emptied);
+    req.hold = 1'b1;
+    port_check(ldw_level_pkg::PORT_PRG, req, "held delete", LVL_OK, rsp);
+    want = '0;
+    want.instrument = 8'd2;
+    want.side = SIDE_BUY;
+    want.price = 16'd301;
+    env.model.remove(emptied);
+    env.model.lost_records++;
+    expect_free("held delete", free_before);
+    simple_op(LVL_LOOKUP, 2, SIDE_BUY, 301, rsp);
+    read_record(emptied, "update read of a held record out of the book", LVL_OK, rsp);
+    expect_record("update read of a held record out of the book", rsp.record, want);
+    port_check(ldw_level_pkg::PORT_PRG, level_env::make_req(
+               LVL_READ, '0, SIDE_BUY, '0, level_t'(emptied)),
+               "purge read of a held record out of the book", LVL_OK, rsp);
+    expect_record("purge read of a held record out of the book", rsp.record, want);
+    expect_held("purge read of a held record out of the book", rsp, 1'b1);
+    create(2, SIDE_BUY, 301, level);
+    if (int'(level) == emptied) env.model.error("a held record was created again");
+    simple_op(LVL_BEST, 2, SIDE_BUY, 0, rsp);
+    expect_price("best bid after the held delete", rsp, 302);
+
+    // A held record is off the free stack, so a lost identity is counted
+    create(2, SIDE_BUY, 303, level);
+    damaged = env.model.level_of(domain, 303);
+    req = live_delete(damaged);
+    req.hold = 1'b1;
+    port_check(ldw_level_pkg::PORT_PRG, req, "held delete of the record to damage", LVL_OK, rsp);
+    env.model.remove(damaged);
+    env.model.lost_records++;
+    flip(13, 0, damaged, 20);
+    flip(13, 0, damaged, 50);
+    read_record(damaged, "held record, identity double", LVL_FAULT, rsp);
+    expect_event_owner("held record, identity double", 1, 13, damaged, 0, 0);
+    mark_lost(damaged, "mark of a held record");
+    expect_loss("mark of a held record", 0, 0);
+
+    // The recovery returns the record to the free stack
+    free_before = free_levels();
+    port_check(ldw_level_pkg::PORT_PRG, level_env::make_req(
+               LVL_RELEASE, '0, SIDE_BUY, '0, level_t'(emptied)), "release", LVL_OK, rsp);
+    env.model.lost_records--;
+    expect_free("release", free_before + 1);
+    read_record(emptied, "read after the release", LVL_OK, rsp);
+    expect_record("read after the release", rsp.record, '0);
+    expect_held("read after the release", rsp, 1'b0);
+
+    // A held record out of the book with a damaged body still names its
+    // instrument, and the release writes both words fresh
+    create(2, SIDE_BUY, 304, level);
+    damaged = env.model.level_of(domain, 304);
+    req = live_delete(damaged);
+    req.hold = 1'b1;
+    port_check(ldw_level_pkg::PORT_PRG, req, "held delete of the record with a damaged body",
+               LVL_OK, rsp);
+    env.model.remove(damaged);
+    env.model.lost_records++;
+    flip(4, 0, damaged, 3);
+    flip(4, 0, damaged, 100);
+    want = '0;
+    want.instrument = 8'd2;
+    want.side = SIDE_BUY;
+    want.price = 16'd304;
+    port_check(ldw_level_pkg::PORT_PRG, level_env::make_req(
+               LVL_READ, '0, SIDE_BUY, '0, level_t'(damaged)),
+               "purge read of a held record with a damaged body", LVL_FAULT, rsp);
+    expect_record("purge read of a held record with a damaged body", rsp.record, want);
+    expect_held("purge read of a held record with a damaged body", rsp, 1'b1);
+    expect_event_owner("purge read of a held record with a damaged body", 1, 4, damaged, 1, 2);
+    free_before = free_levels();
+    port_check(ldw_level_pkg::PORT_PRG, level_env::make_req(
+               LVL_RELEASE, '0, SIDE_BUY, '0, level_t'(damaged)),
+               "release of a record with a damaged body", LVL_OK, rsp);
+    env.model.lost_records--;
+    expect_free("release of a record with a damaged body", free_before + 1);
+    read_record(damaged, "read after the release of a damaged record", LVL_OK, rsp);
+    expect_record("read after the release of a damaged record", rsp.record, '0);
+    expect_no_event("read after the release of a damaged record");
+
+    // The recovery deletes a held level with hold clear, which frees it
+    free_before = free_levels();
+    port_check(ldw_level_pkg::PORT_PRG, live_delete(kept), "delete of a held level", LVL_OK, rsp);
+    env.model.remove(kept);
+    expect_free("delete of a held level", free_before + 1);
+    simple_op(LVL_LOOKUP, 2, SIDE_BUY, 300, rsp);
+    simple_op(LVL_BEST, 2, SIDE_BUY, 0, rsp);
+    expect_price("best bid after the recovery delete", rsp, 302);
+    expect_no_event("held levels");
+  endtask
+
   // Free stack entry that does not decode: its record is lost, reported once
   // with no orders or buckets, and the pool is one record short
   task automatic fill_pool();
@@ -1832,6 +1998,7 @@ module tb_level;
       "hash_set": test_hash_set();
       "records": test_records();
       "free_stack": test_free_stack();
+      "held": test_held();
       "sweep": test_sweep();
       "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);
