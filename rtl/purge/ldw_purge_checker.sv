@@ -103,12 +103,16 @@ module ldw_purge_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       bkt_valid |-> held && bkt_req.instrument == held_instrument);
   assert property (@(posedge clk) disable iff (!rst_n)
-      lvl_valid && !(lvl_req.op inside {LVL_READ, LVL_HOLD})
+      lvl_valid && !(lvl_req.op inside {LVL_READ, LVL_HOLD, LVL_RELEASE})
       |-> held && lvl_req.instrument == held_instrument);
 
-  // A lost-identity mark names no owner and comes only from a recovery pass
+  // A lost-identity mark or a release names no owner and comes only from a
+  // recovery pass, which never holds a level
   assert property (@(posedge clk) disable iff (!rst_n)
-      lvl_valid && lvl_req.op == LVL_HOLD |-> !lvl_req.record.valid && recovery != '0);
+      lvl_valid && lvl_req.op inside {LVL_HOLD, LVL_RELEASE}
+      |-> !lvl_req.record.valid && recovery != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_valid && lvl_req.hold |-> lvl_req.op inside {LVL_WRITE, LVL_DELETE});
   assert property (@(posedge clk) disable iff (!rst_n)
       oid_valid |-> held && oid_req.op == OID_SET_HANDLE && oid_req.instrument == held_instrument);
   assert property (@(posedge clk) disable iff (!rst_n) del_valid |-> held);

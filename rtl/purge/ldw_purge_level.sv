@@ -5,7 +5,9 @@
 // of a deleted level is freed only once the delete is answered LVL_OK, and on
 // any other answer the level is rewritten to name the buckets it still has.
 // A recovery pass also deletes levels whose body was lost and has the level
-// server mark records whose identity was lost.
+// server mark records whose identity was lost. A level whose chain an
+// ordinary pass cuts is held until the recovery of its instrument, which
+// deletes it as usual or, if it already left the book, releases its record.
 module ldw_purge_level
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -85,6 +87,8 @@ module ldw_purge_level
   logic                                           level_purge;
   logic                                           level_recovery;
   logic                                           level_body;
+  logic                                           level_held;
+  logic                                           level_release;
   filter_mask_t                                   level_hit;
   level_rec_t                                     record;
 
@@ -127,6 +131,7 @@ module ldw_purge_level
   logic                                           compact_need;
   logic                                           body_need;
   logic                                           mark_need;
+  logic                                           release_need;
   logic                                           recovery_need;
   filter_mask_t                                   head_hit;
   filter_mask_t                                   head_mask;
@@ -148,7 +153,9 @@ module ldw_purge_level
   // status words sends no record, so its delta takes the epoch of the oldest
   // filter that brought the level in. A faulted read is acted on only in a
   // recovery pass: a lost body by the recovery that covers its owner, and a
-  // lost identity by any recovery, because the owner is unknown.
+  // lost identity by any recovery, because the owner is unknown. A held
+  // record that has left the book is released by the recovery of its owner,
+  // whether or not its body decodes.
   always_comb begin
     filter_mask_t applies;
     head_mask = head.mask & joined;
@@ -156,7 +163,8 @@ module ldw_purge_level
     recovery_need = (applies & recovery) != '0;
     purge_need = applies != '0 && head.record.valid && !head.fault;
     body_need = recovery_need && head.record.valid && head.fault;
-    mark_need = (head_mask & recovery) != '0 && !head.record.valid && head.fault;
+    mark_need = (head_mask & recovery) != '0 && !head.record.valid && head.fault && !head.held;
+    release_need = recovery_need && head.held && !head.record.valid;
     head_epoch = '0;
     for (int f = FILTER_COUNT - 1; f >= 0; f--) begin
       if (applies[f] && (applies & older[f]) == '0) head_epoch = filters[f].epoch;
@@ -177,7 +185,8 @@ module ldw_purge_level
     level_done = 1'b0;
     level_done_index = level_index;
     level_done_mask = level_mask;
-    if (idle && head_valid && !purge_need && !compact_need && !body_need && !mark_need) begin
+    if (idle && head_valid && !purge_need && !compact_need && !body_need && !mark_need
+        && !release_need) begin
       level_done = 1'b1;
       level_done_index = head.index;
       level_done_mask = head_mask;
@@ -238,7 +247,7 @@ module ldw_purge_level
 
       unique case (state)
         S_IDLE: begin
-          if (head_valid && mark_need) begin
+          if (head_valid && (mark_need || release_need)) begin
             state <= S_MARK;
           end else if (head_valid && (purge_need || compact_need || body_need)) begin
             state <= S_GRANT;
@@ -304,9 +313,11 @@ module ldw_purge_level
       level_recovery <= recovery_need;
       level_hit <= head_hit;
       level_epoch <= head_epoch;
+      level_release <= release_need;
     end
     if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
       level_body <= body_lost;
+      level_held <= lvl_rsp.held;
     end
     if (state == S_WAIT_LEVEL && lvl_rsp_valid) begin
       record  <= lvl_rsp.record;
@@ -440,8 +451,10 @@ module ldw_purge_level
       .rst_n           (rst_n),
       .level_read      (state == S_READ_LEVEL),
       .marking         (state == S_MARK),
+      .releasing       (level_release),
       .retry           (level_recovery),
       .body_lost       (level_body),
+      .held            (level_held),
       .level_wait      (state == S_WAIT_LEVEL),
       .totals          (state == S_TOTALS),
       .finishing       (state == S_LEVEL),

@@ -16,6 +16,7 @@ package ldw_purge_pkg;
     filter_mask_t mask;
     filter_mask_t hit;
     logic         fault;
+    logic         held;
     level_rec_t   record;
   } scan_entry_t;
 

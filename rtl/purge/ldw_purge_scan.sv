@@ -43,6 +43,7 @@ module ldw_purge_scan
   filter_mask_t               entry_mask    [SCAN_DEPTH];
   level_rec_t                 entry_record  [SCAN_DEPTH];
   logic                       entry_fault   [SCAN_DEPTH];
+  logic                       entry_held    [SCAN_DEPTH];
   filter_mask_t               entry_hit     [SCAN_DEPTH];
   filter_mask_t               fill_hit;
   logic         [  PTR_W-1:0] alloc_ptr;
@@ -140,6 +141,7 @@ module ldw_purge_scan
       // reads as a free record
       if (fill && fill_ptr == PTR_W'(e)) begin
         entry_fault[e]  <= rsp.status == LVL_FAULT;
+        entry_held[e]   <= rsp.held;
         entry_hit[e]    <= fill_hit;
         entry_record[e] <= (rsp.status inside {LVL_OK, LVL_FAULT}) ? rsp.record : '0;
       end
@@ -151,6 +153,7 @@ module ldw_purge_scan
   assign head.index  = entry_index[head_ptr];
   assign head.mask   = entry_mask[head_ptr];
   assign head.fault  = entry_fault[head_ptr];
+  assign head.held   = entry_held[head_ptr];
   assign head.hit    = entry_hit[head_ptr];
   assign head.record = entry_record[head_ptr];
 

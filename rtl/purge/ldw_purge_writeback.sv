@@ -3,6 +3,8 @@
 // delta. Orders and buckets the walk could not account for are reported as
 // lost once the level is finished. In a recovery pass a refused delete is
 // sent once more, since the word that failed it has been written back.
+// Outside a recovery a level that was held, or whose chain was cut in this
+// pass, is written or deleted with hold.
 module ldw_purge_writeback
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -12,8 +14,10 @@ module ldw_purge_writeback
 
     input logic level_read,
     input logic marking,
+    input logic releasing,
     input logic retry,
     input logic body_lost,
+    input logic held,
     input logic level_wait,
     input logic totals,
     input logic finishing,
@@ -160,9 +164,9 @@ module ldw_purge_writeback
       lvl_req_valid = 1'b1;
       lvl_req.op = LVL_READ;
     end else if (marking) begin
-      // Lost-identity mark, which has no owner to name
+      // Lost-identity mark or release, neither of which names an owner
       lvl_req_valid = 1'b1;
-      lvl_req.op = LVL_HOLD;
+      lvl_req.op = releasing ? LVL_RELEASE : LVL_HOLD;
       lvl_req.instrument = '0;
       lvl_req.side = SIDE_BUY;
       lvl_req.price = '0;
@@ -170,6 +174,7 @@ module ldw_purge_writeback
     end else if (finishing) begin
       lvl_req_valid = (level_delete || level_write) && !level_sent;
       lvl_req.op = (level_delete && !delete_failed) ? LVL_DELETE : LVL_WRITE;
+      lvl_req.hold = !retry && (held || chain_cut);
       if (lvl_req.op == LVL_WRITE) begin
         lvl_req.record.head = head_new;
         lvl_req.record.tail = tail_new;

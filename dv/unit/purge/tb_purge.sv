@@ -241,6 +241,13 @@ module tb_purge;
   bit             body_bad        [TB_LEVEL_COUNT];
   bit             ident_bad       [TB_LEVEL_COUNT];
   bit             ident_marked    [TB_LEVEL_COUNT];
+
+  // Held levels: in the book with orders, or out of it with the record kept
+  bit             hold_live       [TB_LEVEL_COUNT];
+  bit             hold_out        [TB_LEVEL_COUNT];
+  int             held_writes;
+  int             held_deletes;
+  int             releases;
   int             marks_counted;
   int             marks_sent;
 
@@ -290,9 +297,21 @@ module tb_purge;
               rsp.record.price = level_mem[req.level].price;
               rsp.record.order_count = level_mem[req.level].order_count;
               rsp.record.bucket_count = level_mem[req.level].bucket_count;
+            end else if (body_bad[req.level] && hold_out[req.level]) begin
+              rsp.status = LVL_FAULT;
+              rsp.record = level_mem[req.level];
+              rsp.held   = 1'b1;
             end else begin
               rsp.record = level_mem[req.level];
+              rsp.held   = hold_live[req.level] || hold_out[req.level];
             end
+          end
+          LVL_RELEASE: begin
+            releases++;
+            if (!recovery_open) fail("release outside a recovery");
+            if (!hold_out[req.level]) fail($sformatf("release of level %0d, not held", req.level));
+            hold_out[req.level]  = 0;
+            level_mem[req.level] = '0;
           end
           LVL_HOLD: begin
             marks_sent++;
@@ -311,6 +330,10 @@ module tb_purge;
             end
             if (!req.record.valid || !level_mem[req.level].valid) fail("bad level write");
             level_mem[req.level] = req.record;
+            if (req.hold && !hold_live[req.level]) held_writes++;
+            if (hold_live[req.level] && !req.hold)
+              fail($sformatf("hold of level %0d dropped", req.level));
+            hold_live[req.level] = req.hold;
           end
           LVL_DELETE: begin
             if (!held || req.instrument != held_instrument) fail("level delete outside the hazard");
@@ -326,7 +349,21 @@ module tb_purge;
               fault_armed = fault_extra > 0;
               fault_extra--;
               deletes_faulted++;
+            end else if (req.hold) begin
+              held_deletes++;
+              hold_live[req.level] = 0;
+              hold_out[req.level] = 1;
+              level_mem[req.level].valid = 1'b0;
+              level_mem[req.level].head = '0;
+              level_mem[req.level].tail = '0;
+              level_mem[req.level].tail_free = '0;
+              level_mem[req.level].bucket_count = '0;
+              level_mem[req.level].order_count = '0;
+              level_mem[req.level].total_quantity = '0;
             end else begin
+              if (hold_live[req.level] && !recovery_open)
+                fail("held level freed outside a recovery");
+              hold_live[req.level] = 0;
               level_mem[req.level].valid = 1'b0;
             end
           end
@@ -707,6 +744,7 @@ module tb_purge;
   order_id_t                       dropped           [             $];
   order_id_t                       unknown_owner     [             $];
   bucket_t                         cut_buckets       [             $];
+  bucket_t                         earlier_cut       [             $];
   longint                          want_lost_orders;
   longint                          want_lost_buckets;
   filter_t                         opened            [             $];
@@ -1356,6 +1394,10 @@ module tb_purge;
       if (bucket_free[cut_buckets[k]]) fail($sformatf("cut-off bucket %0d freed", cut_buckets[k]));
       linked[cut_buckets[k]] = 1;
     end
+    foreach (earlier_cut[k]) begin
+      if (bucket_free[earlier_cut[k]]) fail($sformatf("cut-off bucket %0d freed", earlier_cut[k]));
+      linked[earlier_cut[k]] = 1;
+    end
     for (int b = 0; b < TB_BUCKET_COUNT; b++) begin
       if (!linked[b] && !bucket_free[b]) fail($sformatf("bucket %0d leaked", b));
     end
@@ -1393,6 +1435,13 @@ module tb_purge;
     end
     marks_counted = 0;
     marks_sent = 0;
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+      hold_live[l] = 0;
+      hold_out[l]  = 0;
+    end
+    held_writes = 0;
+    held_deletes = 0;
+    releases = 0;
     sweep_masks.delete();
     sweep_start.delete();
     oid_sweep_end.delete();
@@ -1438,6 +1487,35 @@ module tb_purge;
         fail($sformatf("MASS_DONE %0d ahead of its cleanup", opened[want[k]].generation));
       end
     end
+  endtask
+
+  // One more round of purging on the book the last one left
+  task automatic another_round(mc_scope_e scope, logic [15:0] value, instr_t instrument,
+                               gen_t generation);
+    for (int l = 0; l < TB_LEVEL_COUNT; l++) start_orders[l] = left_orders[l];
+    foreach (cut_buckets[k]) earlier_cut.push_back(cut_buckets[k]);
+    sweep_masks.delete();
+    sweep_start.delete();
+    oid_sweep_end.delete();
+    level_sweep_end.delete();
+    cleanup_end.delete();
+    got_records.delete();
+    got_deltas.delete();
+    active_at_delta.delete();
+    opened.delete();
+    opened_mask.delete();
+    opened_at.delete();
+    hazard.oldest_valid = 1'b1;
+    hazard.oldest_generation = generation - 1;
+    open_filter(scope, value, instrument, generation);
+    expect_removals();
+    @(negedge clk);
+    hazard.oldest_valid = 1'b0;
+    released_at = cycle;
+    wait_done(opened.size(), 100000);
+    settle();
+    check_records();
+    check_book();
   endtask
 
   function automatic int valid_levels();
@@ -1488,7 +1566,9 @@ module tb_purge;
     three_level = -1;
     checked_lost_buckets = 0;
     checked_lost_orders = 0;
-    force_three = scenario inside {"delete_fault", "link_cut", "link_cut_empty"};
+    force_three = scenario inside {
+      "delete_fault", "link_cut", "link_cut_empty", "held_keep", "held_empty", "held_damaged"
+    };
     force_two = scenario == "ecc_link";
     inject_valid = 1'b0;
     inject_generation = '0;
@@ -1573,14 +1653,15 @@ module tb_purge;
         fault_armed = 1;
         open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
-      "link_cut", "link_cut_empty": begin
+      "link_cut", "link_cut_empty", "held_keep", "held_empty", "held_damaged": begin
         // The middle bucket of the three has a bad link word, so the last
         // bucket is cut off
         bad_level  = three_level;
         bad_valid  = 1;
         bad_link   = 1;
         bad_bucket = bucket_mem[level_mem[bad_level].head].link.next;
-        if (scenario == "link_cut") open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd15);
+        if (scenario inside {"link_cut", "held_keep"})
+          open_filter(MC_PARTICIPANT, 16'd2, '0, 32'd15);
         else open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
       end
       "attr_bad": begin
@@ -1915,6 +1996,46 @@ module tb_purge;
         end
       end
       if (!gone_delta) fail("no delta for the level deleted by the recovery pass");
+    end
+
+    // The cut level stays held through an ordinary pass, and the recovery of
+    // its instrument frees it
+    if (scenario inside {"held_keep", "held_empty"}) begin
+      bit out;
+      out = scenario == "held_empty";
+      if (level_mem[bad_level].valid == out) begin
+        fail($sformatf("cut level %s the book", out ? "left in" : "gone from"));
+      end
+      if (out ? !hold_out[bad_level] : !hold_live[bad_level]) fail("cut level not held");
+      if (out ? held_deletes != 1 : held_writes != 1) begin
+        fail($sformatf("%0d held writes and %0d held deletes", held_writes, held_deletes));
+      end
+      another_round(MC_PARTICIPANT, 16'd1, '0, 32'd20);
+      if (!hold_live[bad_level] && !hold_out[bad_level]) fail("hold dropped by an ordinary pass");
+      if (releases != 0) fail("release in an ordinary pass");
+      out = hold_out[bad_level];
+      fault_halt_mask = 4'b0001;
+      another_round(MC_INSTRUMENT, 16'd0, 8'd0, 32'd25);
+      if (hold_live[bad_level] || hold_out[bad_level] || level_mem[bad_level].valid) begin
+        fail("held level left after the recovery");
+      end
+      if (releases != int'(out)) fail($sformatf("%0d releases, want %0d", releases, int'(out)));
+    end
+
+    // A held record out of the book whose body does not decode is left alone
+    // by another instrument's recovery and released by its own
+    if (scenario == "held_damaged") begin
+      if (!hold_out[bad_level]) fail("cut level not held out of the book");
+      body_bad[bad_level] = 1;
+      fault_halt_mask = 4'b0010;
+      another_round(MC_INSTRUMENT, 16'd1, 8'd1, 32'd20);
+      if (marks_sent != 0 || releases != 0) begin
+        fail($sformatf("%0d marks and %0d releases by the other recovery", marks_sent, releases));
+      end
+      fault_halt_mask = 4'b0011;
+      another_round(MC_INSTRUMENT, 16'd0, 8'd0, 32'd25);
+      if (releases != 1 || hold_out[bad_level]) fail("damaged held record not released");
+      if (marks_sent != 0) fail("damaged held record marked lost");
     end
 
     buckets_after = 0;
