@@ -602,6 +602,24 @@ counts from the identity word, and logs RAM 4. Only ``LVL_HOLD`` from a
 recovery writes the lost mark, after reading the row again, and then reports
 the record, its orders and its buckets to cfg once.
 
+Both words also carry a held bit, for a level whose chain the purge has cut
+outside a recovery. It sits on top of each word so that the other fields keep
+their bit positions. The purge sets it with ``hold`` on a write or a delete,
+and the issue stage drops that bit from any other port. A held write stores
+the record as given. A held delete takes the key out of the hash set, bitmap
+and side row as any delete does, but writes the record back held and not
+valid, with its identity and no counts, instead of pushing it onto the free
+stack. A held row is never free. A read of a held row that is still valid
+answers the update and walk ports with a fault, because a cut-off order can
+reach it through its old order-ID entry, and answers the purge with the record
+and ``held``. A held row that is not valid answers everybody with its identity,
+valid 0 and ``held``, so a cancel that reaches it is rejected as unknown.
+``held`` is only answered under an identity that decodes, so a held row with a
+lost identity is marked lost like any other. ``LVL_RELEASE`` writes a row free
+and pushes it at stage 4, like a delete's push, and reads no hash set, side
+row or bitmap word. Note that ``LVL_HOLD`` is the lost mark above and sets no
+held bit.
+
 Any operation that reads a hash set that does not decode writes it back
 empty. A lookup has no write slot, so its damaged set goes into a small queue,
 and no new operation issues until the set has been written. The level sweep of
@@ -875,6 +893,16 @@ behind it are reported to cfg as lost (``LOST_BUCKETS``). At the end of the pass
 the worker reports the orders that left without a record (``LOST_ORDERS``): the
 recorded count, less the orders removed with a record, less the orders kept.
 
+Outside a recovery, a level whose chain the pass has cut, or that was already
+held when the worker read it, is written or deleted with ``hold``. The cut-off
+orders keep their order-ID entries, and their buckets still name the level's
+record. The record must not be reused, and a cancel of an order behind the cut
+must not change the totals of the orders in front of it. For example, a
+participant mass cancel that cuts a three-bucket level after its second bucket
+leaves the level in the book, held, with the orders of the first two buckets.
+An instrument mass cancel that does the same empties the level, which then
+leaves the book while its record stays held.
+
 A level left with no order is deleted, and its chain is freed only once the
 delete is answered OK. On any other answer the worker writes the record with the
 head, tail and bucket count it left and no orders, because it may already have
@@ -913,7 +941,13 @@ the lost bus once the delete is answered OK. A read answered with a fault and
 no identity gets ``LVL_HOLD``, which marks the record lost in both words and
 makes the level server report the loss itself, once. A delete that faults is
 sent once more, because its first attempt wrote the damaged bitmap word or
-side row back.
+side row back. A held level still in the book is purged and deleted like any
+other, with ``hold`` clear, so its record goes back to the free stack. A held
+record that has left the book gets ``LVL_RELEASE``, also when its body does
+not decode, and needs no hazard because the instrument's messages wait. Doing
+this in the pass, ahead of the order-ID sweep, is safe because the filter
+joins only once no older message is queued or in flight, and every later
+message of a masked instrument waits until the recovery has ended.
 
 When a recovery's pass is done, ``ldw_purge_cleanup`` holds its filter and
 runs the two sweeps with its mask, four-phase, one recovery at a time and

@@ -1528,12 +1528,17 @@ rule, the filter joins or a full dispatch queue.
    * - 72
      - An ordinary mass cancel cuts a chain and frees the level record. A
        halted add reuses it, and a cancel of a cut order then acts on the
-       new level through the old entry.
+       new level through the old entry. When the level keeps orders in front
+       of the cut, such a cancel takes an order and its quantity off totals
+       that no longer count it, and can delete the level and free a chain
+       that still holds orders.
      - High
-     - Not built. The plan holds such a level until its instrument is
-       recovered (``LVL_HOLD`` with an identity), but the level server cannot
-       yet tell a held record from a lost body in its answer
-     - None. Listed in the README's known issues
+     - A level cut outside a recovery is held until its instrument is
+       recovered. A held level that keeps orders answers the update and walk
+       ports with a fault. One left with no order leaves the book, and its
+       record stays off the free stack and answers as not valid. The recovery
+       deletes or releases it.
+     - ``level_held``, ``purge_held_keep``, ``purge_held_empty``
    * - 73
      - Every instrument halts at a cycle that depends on server timing, so a
        model cannot tell which messages near that point see the halt.
@@ -1583,3 +1588,68 @@ rule, the filter joins or a full dispatch queue.
      - The lost mark in both words, and the limit stated in the
        specification.
      - Specification, Recovery
+
+Held level review
+-----------------
+
+A reviewer worked the plan for held levels and its specification text through
+the RTL before it was changed, with a three-bucket ask level whose middle link
+word does not decode. Rows 79 to 84 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 79
+     - Software clears the fault halt without a recovery. The held level can
+       then neither trade nor be cancelled, and no recovery can cover its
+       instrument any more.
+     - Medium
+     - The specification says that software must recover before it clears,
+       and that only a block reset returns such a level. A clear refused while
+       the instrument holds a level needs cfg and is not built.
+     - Specification, Recovery. Listed in the README's known issues
+   * - 80
+     - Orders in front of the cut can no longer be cancelled, although their
+       data is intact.
+     - Medium
+     - Not built. Moving the front chain to a new record needs a level
+       server operation that moves a key to a new record and a second walk
+       that rewrites the link words, because a delete and a create of the
+       same key can fail between them and strand the orders.
+     - Specification, Storage errors. Listed in the README's known issues
+   * - 81
+     - Which messages read a held level, and when a level becomes held, was
+       not specified, so a model cannot tell a reject from a fault.
+     - Medium
+     - The specification lists the reads, the point at which the level
+       becomes held and the window in which a crossing reject may come as a
+       fault.
+     - Specification, Storage errors
+   * - 82
+     - A held record that has left the book loses its body. Any recovery
+       then marks it as a free row, so it leaves the pool uncounted.
+     - Low
+     - A held row is never free, held is answered only under an identity
+       that decodes, and the recovery of its instrument releases it whatever
+       its body.
+     - ``level_held``, ``purge_held_damaged``
+   * - 83
+     - Held records lower the level capacity below the 90% promise.
+     - Low
+     - The specification counts a held record against ``LEVEL_COUNT``.
+     - Specification, Capacity
+   * - 84
+     - The new release could wait on side hazards and fault on a side row,
+       and the level proof does not cover the purge port's writes.
+     - Low
+     - The release reads no side row, hash set or bitmap word and pushes at
+       stage 4. No existing operation changes its stages or slots. The level
+       proof still assumes that the purge sends only reads and lost marks.
+     - ``level_held``, formal ``ldw_level`` (passed at depth 69 with that
+       assumption, so the release and held writes are not in the proof)

@@ -785,11 +785,12 @@ cross, and expires with the capacity code after trading when it does.
 Cancelled orders leave holes in their bucket, which are reused by the next
 order at that level's tail or reclaimed when the whole bucket empties.
 Because of holes and hash placement, a capacity reject can happen before the
-nominal sizes are reached. Below 90% of ``BUCKET_COUNT`` resting orders and
-below 90% of ``LEVEL_COUNT`` levels, ``LEVEL_FULL`` and ``BUCKET_FULL`` are
-not expected, and below 50% of the order-ID entries ``OID_FULL`` is not
-expected. Near full, which of two adds on different instruments gets the last
-free resource is not specified.
+nominal sizes are reached. A held record (see Storage errors) counts against
+``LEVEL_COUNT`` until the recovery of its instrument. Below 90% of
+``BUCKET_COUNT`` resting orders and below 90% of ``LEVEL_COUNT`` levels,
+``LEVEL_FULL`` and ``BUCKET_FULL`` are not expected, and below 50% of the
+order-ID entries ``OID_FULL`` is not expected. Near full, which of two adds on
+different instruments gets the last free resource is not specified.
 
 Storage errors
 --------------
@@ -896,11 +897,52 @@ recorded order count before the pass, less the orders the pass removed with a
 record, less the orders that remain. After such a pass the level's order count
 and total quantity are computed again from the orders that remain, and its delta
 carries those totals. A delta from a compaction pass with no mass cancel carries
-the epoch that is active when the delta is sent. A level left with no order is
-deleted and its buckets, the damaged one included, go back to the free list,
-because allocation writes every word of a bucket again. Orders that leave the
-book without a record keep their order-ID entries until the recovery of their
+the epoch that is active when the delta is sent. Orders that leave the book
+without a record keep their order-ID entries until the recovery of their
 instrument removes them.
+
+A level whose chain was cut by a mass cancel that is not a recovery, or by a
+compaction pass, is held until a recovery covers its instrument or the block
+is reset. The cut-off orders still lead to the level through their order-ID
+entries, and holding the level keeps them from reaching a level that they are
+no longer part of. A level becomes held when the pass reaches it, which is at
+some boundary between its instrument's messages after the mass cancel that
+cuts it, or at any time for compaction. Messages before that point see the
+level as it was. Holding a level counts nothing in the loss registers and logs
+no error, because the link word that cut the chain has already been logged and
+has halted the instrument.
+
+A held level that is left with no order leaves the book as any emptied level
+does. It gets a delta with total and count 0, its price can be created again,
+and its buckets, the damaged one included, go back to the free list, because
+allocation writes every word of a bucket again. Its record is not reused
+before the recovery. A cancel or modify of a cut-off order of such a level is
+rejected with ``UNKNOWN_ID``, and an add of its order ID with
+``DUPLICATE_ID``, for as long as the order-ID entry remains.
+
+A held level that still has orders stays in the book with the totals of those
+orders. These operations read it and end their message with a ``FAULT`` record,
+as for a level whose body does not decode: the
+target read of a cancel or modify and the duplicate check of an add, through
+any of its orders, the own-level lookup of an add or a requeued modify at its
+price, the check for covered orders of a crossing message, and a sweep that
+enters it. Trades that a sweep made before it met the held level stand. A
+crossing add or post-only add on the halted instrument, and an add that reuses
+the ID of one of its orders, is therefore rejected with ``HALTED``,
+``POST_ONLY`` or ``DUPLICATE_ID``, or ends with ``FAULT`` while a mass cancel
+sequenced before it has not sent ``MASS_DONE``. A later mass cancel that is not
+a recovery still removes its covered orders with ``MASS_CANCEL`` records, and
+the level stays held.
+
+For example, a bid level at 100 has three buckets, and the link word of the
+second does not decode. A mass cancel of one participant removes that
+participant's two orders in the first bucket with records and cuts the chain
+after the second bucket, so the four orders of the third bucket are counted in
+``LOST_ORDERS``. The level keeps six orders and is held. A cancel of any order
+at 100, in front of the cut or behind it, now ends with ``FAULT`` and changes
+nothing. Had the mass cancel been of the instrument, the level would have been
+left with no order and would have left the book, and a cancel of an order of
+the third bucket would then be rejected with ``UNKNOWN_ID``.
 
 The dispatch payload store holds the messages that wait for their instrument,
 one slot each, and a message is read from it once, when it is sequenced into
@@ -980,6 +1022,13 @@ instrument does, with these additions:
   whatever its mask. A record marked lost is never used or counted again
   before a block reset. When the body decodes and says the record is free,
   the record stays free and is not counted, and a later create can use it.
+* A held level is removed like any other level of a masked instrument, its
+  orders with ``MASS_CANCEL`` records, and its record goes back to the free
+  stack. The record of a held level that has already left the book goes back
+  to the free stack in the pass, also when its body does not decode. Neither
+  counts anything. A recovery that does not cover the instrument leaves both
+  alone. A held record whose identity does not decode is marked lost and
+  counted like any other.
 
 When the pass is done and the order-ID delete queue holds no delete of a
 masked instrument, the recovery removes everything else of its masked
@@ -1004,6 +1053,11 @@ Software recovers in these steps:
    ``INT_STATUS`` bits.
 #. Read ``FAULT_HALT`` again. When new bits are set, an error was found
    during the recovery, and the steps start again.
+
+A held level stays held when its ``FAULT_HALT`` bit is cleared without a
+recovery, and a recovery can then no longer cover its instrument, so software
+must not clear a bit before the recovery that covers it has sent ``MASS_DONE``.
+Only a block reset returns such a level and its record.
 
 A block reset returns every lost record and bucket and clears the loss
 counters. Two limits remain. A free record with both of its words damaged is

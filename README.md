@@ -155,7 +155,9 @@ unit through global routing. That run has not been made.
 | Release 1.0 is not declared | The layout is incomplete and several release figures are from older RTL |
 | Layout is not complete | `ingress` and `update_context` pass on RTL that differs from the current one only by the one-bit wider mass-cancel scope. `dispatch` misses hold by 9.5 ps at the fast corner and `walk_context` misses setup by 1.4 ps at the slow corner, each on its first attempt on the current RTL. `oid`, `level` and `bucket` failed or stopped, and the rest passed on older RTL (table above). `make pnr-table` fails |
 | Port hold budgets ignore the receiver's clock insertion | Every input register gets hold buffers for its own clock tree, 150 to 350 ps in the partitions with many RAMs, which find no site at crowded RAM pins (`oid`) or no setup room (`bucket`). Timing hold and setup against a reference flop needs another form for the pass-through and bucket limits, because OpenSTA adds the reference insertion to an input delay but not to the required time of a path delay (design review row 60) |
-| An ordinary mass cancel that cuts a chain frees the level record | A halted add can reuse the record, and a cancel of a cut-off order then reaches the new level through the old order-ID entry until a recovery removes that entry. Holding such a level until the recovery is not built (design review row 72) |
+| Orders in front of a cut chain cannot be cancelled until the recovery | A level cut outside a recovery is held, and a cancel, modify or add that reaches a held level ends with `FAULT`, because an order behind the cut reaches the same record. Moving the front orders to a new record is not built (design review row 80) |
+| A fault-halt clear without a recovery leaves held levels for good | The instrument can no longer be recovered, and only a block reset returns the level and its record. Refusing such a clear needs a held set from the purge in cfg (design review row 79) |
+| The level proof does not cover the purge port's writes | It assumes that the purge sends only reads and lost marks, so held writes and deletes and `LVL_RELEASE` are covered by the unit tests only |
 | A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until the recovery of its instrument (`make test-update_fault_deletes`) |
 | A recovery stops the purge's other work while it cleans | Its cleanup runs through the purge's level port, so the scan and the worker wait, and an instrument that the worker holds waits with them |
 | A recovery of a full book takes longer than the architecture's rates give | `make test-top_recover_cycles` measures 25,640 cycles from the mass cancel to `MASS_DONE` at the test sizes (512 levels, 2,560 orders), against 23,507 summed from the rates, so it is a known failure. Scaled by the same ratio, a full-size recovery takes about 615,000 cycles (1.9 ms), an estimate that was not run |
