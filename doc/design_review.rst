@@ -1538,7 +1538,8 @@ rule, the filter joins or a full dispatch queue.
        ports with a fault. One left with no order leaves the book, and its
        record stays off the free stack and answers as not valid. The recovery
        deletes or releases it.
-     - ``level_held``, ``purge_held_keep``, ``purge_held_empty``
+     - ``level_held``, ``level_held_random``, ``purge_held_keep``,
+       ``purge_held_empty``
    * - 73
      - Every instrument halts at a cycle that depends on server timing, so a
        model cannot tell which messages near that point see the halt.
@@ -1651,5 +1652,8 @@ word does not decode. Rows 79 to 84 are the findings.
      - The release reads no side row, hash set or bitmap word and pushes at
        stage 4. No existing operation changes its stages or slots. The level
        proof still assumes that the purge sends only reads and lost marks.
-     - ``level_held``, formal ``ldw_level`` (passed at depth 69 with that
-       assumption, so the release and held writes are not in the proof)
+     - ``level_held``, ``level_held_random`` (held writes, held deletes and
+       releases on the purge port among random traffic on the other ports,
+       under the answer-time assertions), formal ``ldw_level`` (passed at
+       depth 69 with the old assumption, so the new requests are not in the
+       proof)

@@ -1999,6 +1999,15 @@ module tb_level;
       "records": test_records();
       "free_stack": test_free_stack();
       "held": test_held();
+      "held_random": begin
+        env.held_ops = 1'b1;
+        test_random(20000, 20, 70);
+        $display("%s: %0d held deletes, %0d releases", test_name, env.model.held_deletes,
+                 env.model.releases);
+        if (env.model.held_deletes == 0 || env.model.releases == 0) begin
+          env.model.error("no held delete or release in the run");
+        end
+      end
       "sweep": test_sweep();
       "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);

@@ -4,6 +4,7 @@ package tb_level_pkg;
 
   localparam int PORTS = 3;
   localparam int PORT_UPD = 0;
+  localparam int PORT_PRG = 2;
   localparam int WAYS = 8;
   localparam int BAND = 2048;
   localparam int KEY_BITS = 20;
@@ -54,6 +55,12 @@ package tb_level_pkg;
     int         set_count        [2 ][];
     int         live_count;
     int         lost_records;
+    // Held records: in the book, or out of it with their identity only
+    bit         held_live[int];
+    level_rec_t held_out[int];
+    bit         releasing[int];
+    int         held_deletes;
+    int         releases;
     bit         fault_next;
     bit         test_checks_next;
     int         errors;
@@ -92,6 +99,9 @@ package tb_level_pkg;
       placed_bank.delete();
       live_count   = 0;
       lost_records = 0;
+      held_live.delete();
+      held_out.delete();
+      releasing.delete();
     endfunction
 
     function void error(string message);
@@ -293,10 +303,18 @@ package tb_level_pkg;
         LVL_LOOKUP: begin
           bit hit;
           hit = occupied[domain][band_bit] && price_at[domain][band_bit] == req.price;
-          expect_status(what, rsp.status, hit ? LVL_OK : LVL_NOT_FOUND);
+          // Only the purge reads a held level
+          if (hit && held_live.exists(level_at[domain][band_bit]) && port != PORT_PRG) begin
+            expect_status(what, rsp.status, LVL_FAULT);
+            hit = 1'b0;
+          end else begin
+            expect_status(what, rsp.status, hit ? LVL_OK : LVL_NOT_FOUND);
+          end
           if (hit && rsp.status == LVL_OK) begin
             int level;
             level = level_at[domain][band_bit];
+            if (rsp.held != held_live.exists(level))
+              error($sformatf("%s: held %0d", what, rsp.held));
             // Walk and purge answers carry no level next to a record
             if (port == PORT_UPD && int'(rsp.level) != level)
               error($sformatf("%s: level %0d, expected %0d", what, rsp.level, level));
@@ -316,17 +334,42 @@ package tb_level_pkg;
           live = occupied[record_domain][record_bit] &&
               level_at[record_domain][record_bit] == int'(req.level);
           expect_status(what, rsp.status, live ? LVL_OK : LVL_NOT_FOUND);
-          if (live && rsp.status == LVL_OK) remove(int'(req.level));
+          if (live && rsp.status == LVL_OK) begin
+            remove(int'(req.level));
+            held_live.delete(int'(req.level));
+            // A held delete keeps the record, with its identity, off the pool
+            if (req.hold && port == PORT_PRG) begin
+              level_rec_t kept;
+              kept = '0;
+              kept.instrument = req.record.instrument;
+              kept.side = req.record.side;
+              kept.price = req.record.price;
+              held_out[int'(req.level)] = kept;
+              lost_records++;
+              held_deletes++;
+            end
+          end
         end
         LVL_READ: begin
           level_rec_t want;
           int level;
           level = int'(req.level);
           want  = pool.exists(level) ? pool[level] : '0;
-          expect_status(what, rsp.status, LVL_OK);
-          if (rsp.record.valid != want.valid || (want.valid && rsp.record != want)) begin
-            error($sformatf("%s: record valid %0d, expected %0d", what, rsp.record.valid, want.valid
-                  ));
+          if (held_out.exists(level)) begin
+            expect_status(what, rsp.status, LVL_OK);
+            if (rsp.record != held_out[level] || !rsp.held) begin
+              error($sformatf("%s: held record out of the book answered %p", what, rsp.record));
+            end
+          end else if (held_live.exists(level) && port != PORT_PRG) begin
+            expect_status(what, rsp.status, LVL_FAULT);
+          end else begin
+            expect_status(what, rsp.status, LVL_OK);
+            if (rsp.record.valid != want.valid || (want.valid && rsp.record != want)) begin
+              error($sformatf(
+                    "%s: record valid %0d, expected %0d", what, rsp.record.valid, want.valid));
+            end
+            if (rsp.held != held_live.exists(level))
+              error($sformatf("%s: held %0d", what, rsp.held));
           end
         end
         LVL_WRITE: begin
@@ -334,6 +377,17 @@ package tb_level_pkg;
           level = int'(req.level);
           expect_status(what, rsp.status, LVL_OK);
           pool[level] = req.record;
+          if (req.hold && port == PORT_PRG) held_live[level] = 1'b1;
+          else held_live.delete(level);
+        end
+        LVL_RELEASE: begin
+          expect_status(what, rsp.status, LVL_OK);
+          if (held_out.exists(int'(req.level))) begin
+            held_out.delete(int'(req.level));
+            releasing.delete(int'(req.level));
+            lost_records--;
+            releases++;
+          end
         end
         LVL_BEST: begin
           int offset;
@@ -529,6 +583,7 @@ package tb_level_pkg;
     bit          domain_busy           [   ];
     ecc_event_t  ecc_events            [    $];
     bit          in_order;
+    bit          held_ops;
     longint      accept_count;
     longint      check_count;
     request_t    held_request[longint];
@@ -626,6 +681,25 @@ package tb_level_pkg;
       int choice;
       int offset;
       price_t price;
+      // The purge port holds and releases levels of its own instruments, one
+      // release per record in flight
+      if (held_ops && port == PORT_PRG && (model.held_out.size() >= 8 || $urandom_range(
+              9
+          ) == 0)) begin
+        int held[$];
+        foreach (model.held_out[level]) begin
+          if (!model.releasing.exists(level)) held.push_back(level);
+        end
+        if (held.size() > 0) begin
+          int level;
+          level = held[$urandom_range(held.size()-1)];
+          model.releasing[level] = 1'b1;
+          req = make_req(LVL_RELEASE, '0, SIDE_BUY, '0, level_t'(level));
+          clients[port].send(req);
+          return 1'b1;
+        end
+      end
+
       tries = 0;
       do begin
         instrument = instr_t'(instruments[$urandom_range(instruments.size()-1)]);
@@ -656,6 +730,7 @@ package tb_level_pkg;
           // Delete keys come from the record, so scramble the request copy
           req.instrument = instr_t'($urandom());
           req.price = price_t'($urandom());
+          req.hold = held_ops && port == PORT_PRG && $urandom_range(1);
         end
       end else if (choice < 60) begin
         int level;
@@ -682,6 +757,7 @@ package tb_level_pkg;
         if (level < 0) return 1'b0;
         req = make_req(LVL_WRITE, instrument, side, '0, level_t'(level));
         req.record = random_record(instrument, side, model.pool[level].price);
+        req.hold = held_ops && $urandom_range(1);
       end else begin
         req = make_req(LVL_SET_ANCHOR, instrument, side, legal_anchor(domain));
       end
