@@ -203,8 +203,22 @@ module ldw_report
   end
 
   assign m_axis_rpt_tlast = 1'b1;
-  assign rpt_snoop_valid  = m_axis_rpt_tvalid && m_axis_rpt_tready;
-  assign rpt_snoop_beat   = rpt_beat;
+
+  // Snoop register. The counters take the beat one cycle after it leaves,
+  // because the port's ready arrives too late to pass through to cfg.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rpt_snoop_valid <= 1'b0;
+    end else begin
+      rpt_snoop_valid <= m_axis_rpt_tvalid && m_axis_rpt_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
+      rpt_snoop_beat <= rpt_beat;
+    end
+  end
 
   // Delta stream
   logic          [     DLT_PORTS-1:0]                     dlt_valid;

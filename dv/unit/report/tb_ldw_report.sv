@@ -174,6 +174,31 @@ module tb_ldw_report;
     end
   end
 
+  // Snoop, one cycle after each transfer
+  logic      snoop_due;
+  rec_beat_t snoop_want;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_due <= 1'b0;
+    end else begin
+      if (snoop_due) begin
+        if (!rpt_snoop_valid || rpt_snoop_beat.count != snoop_want.count
+            || rpt_snoop_beat.records[0] != snoop_want.records[0]
+            || (snoop_want.count == 2 && rpt_snoop_beat.records[1] != snoop_want.records[1])) begin
+          $display("ERROR report snoop differs");
+          errors++;
+        end
+      end else if (rpt_snoop_valid) begin
+        $display("ERROR report snoop without a transfer");
+        errors++;
+      end
+      snoop_due <= rpt_tvalid && rpt_tready;
+      snoop_want.count <= (rpt_tkeep == '1) ? 2'd2 : 2'd1;
+      snoop_want.records <= rpt_tdata;
+    end
+  end
+
   // Output checks
   function automatic int producer_of(order_id_t id);
     return int'(id[63:56]);
@@ -230,15 +255,7 @@ module tb_ldw_report;
             min_latency <= cycle - accept_cycle[longint'(got.records[0].order_id)];
           end
         end
-        if (!rpt_snoop_valid || rpt_snoop_beat.records[0] != got.records[0]
-            || rpt_snoop_beat.count != got.count) begin
-          $display("ERROR report snoop differs");
-          errors++;
-        end
         rec_out <= rec_out + count;
-      end else if (rpt_snoop_valid) begin
-        $display("ERROR report snoop without a transfer");
-        errors++;
       end
       if (dlt_tvalid && dlt_tready) begin
         delta_t got;
