@@ -1,7 +1,7 @@
 // ECC events of the bucket store. One access can flag several of its nine
 // words, so the flags of an access are queued together and sent one event
 // per cycle: the link word first, then the attribute words and then the
-// status words, each in slot order.
+// status words, each in slot order. Each event leaves from a register.
 module ldw_bucket_ecc
   import ldw_pkg::*;
 #(
@@ -108,14 +108,30 @@ module ldw_bucket_ecc
   end
 
   assign pop = head_valid && (left & ~pick) == '0;
-  assign event_valid = head_valid && pick_found;
-  assign event_data = '{
+
+  // Event register. The pick runs too deep to reach cfg in the same cycle,
+  // and the port then carries no path from reset. The event leaves one cycle
+  // after its pick, and since the port has no ready, the queue's room is
+  // unchanged.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid <= 1'b0;
+    end else begin
+      event_valid <= head_valid && pick_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid && pick_found) begin
+      event_data <= '{
           uncorrectable: |(pick & head.uncorrectable),
           ram_id: pick_ram,
           address: RAM_ADDR_W'(head.bucket),
           instrument_valid: head.instrument_valid,
           instrument: head.instrument
       };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -70,13 +70,17 @@ module tb_bucket;
     if (rst_n && loss_valid) loss_log.push_back(loss);
   end
 
-  // Nothing is taken or answered while in reset
+  // Nothing is taken or answered while in reset. The ECC event leaves from a
+  // register, so it may still show an event in the first cycle of a reset.
+  bit in_reset;
+
   always @(posedge clk) begin
     if (!rst_n && (walk0.req_ready || walk1.req_ready || upd.req_ready || prg.req_ready ||
                    walk0.rsp_valid || walk1.rsp_valid || upd.rsp_valid || prg.rsp_valid ||
-                   ecc.valid)) begin
+                   (ecc.valid && in_reset))) begin
       env.fail("port active in reset");
     end
+    in_reset <= !rst_n;
   end
 
   // Port trace with +verbose
