@@ -1,6 +1,7 @@
 // Event counters. Increments are decoded from the ingress pulses, the report
 // output snoop and the ECC events, registered, and added in the next cycle.
-// Every counter is 32 bits and wraps.
+// The snoop passes one more register before its decode. Every counter is 32
+// bits and wraps.
 module ldw_cfg_counters
   import ldw_pkg::*;
 #(
@@ -13,7 +14,10 @@ module ldw_cfg_counters
     input  logic                         sequence_gap,
     input  logic                         framing_error,
     input  logic                         rpt_snoop_valid,
+    // Only the count, types and codes of a beat are counted
+    /* verilator lint_off UNUSEDSIGNAL */
     input  rec_beat_t                    rpt_snoop_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [  ECC_PORTS-1:0] ecc_valid,
     input  ecc_event_t [  ECC_PORTS-1:0] ecc_event,
     // The byte offset inside a word is ignored
@@ -52,9 +56,35 @@ module ldw_cfg_counters
   localparam int CORRECTED_WORD = 96;
   localparam int UNCORRECTABLE_WORD = 112;
 
-  logic [COUNTERS-1:0][STEP_W-1:0] step;
-  logic [COUNTERS-1:0][STEP_W-1:0] step_q;
-  logic [COUNTERS-1:0][AXIL_DATA_W-1:0] count_q;
+  logic  [        COUNTERS-1:0][     STEP_W-1:0] step;
+  logic  [        COUNTERS-1:0][     STEP_W-1:0] step_q;
+  logic  [        COUNTERS-1:0][AXIL_DATA_W-1:0] count_q;
+
+  // Report snoop register. The snoop arrives late in the cycle, too late to
+  // be decoded and added up before the step register. A clear drops it along
+  // with the steps.
+  logic                                          snoop_valid_q;
+  logic  [                 1:0]                  snoop_count_q;
+  code_t [RECORDS_PER_BEAT-1:0]                  snoop_code_q;
+  logic  [RECORDS_PER_BEAT-1:0][            7:0] snoop_type_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      snoop_valid_q <= 1'b0;
+    end else begin
+      snoop_valid_q <= rpt_snoop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rpt_snoop_valid) begin
+      snoop_count_q <= rpt_snoop_beat.count;
+      for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
+        snoop_type_q[r] <= rpt_snoop_beat.records[r].rec_type;
+        snoop_code_q[r] <= rpt_snoop_beat.records[r].code;
+      end
+    end
+  end
 
   // Decode of this cycle's events
   always_comb begin
@@ -64,23 +94,22 @@ module ldw_cfg_counters
     end
     step[SEQ_GAPS] = STEP_W'(sequence_gap);
     step[FRAMING]  = STEP_W'(framing_error);
-    if (rpt_snoop_valid) begin
+    if (snoop_valid_q) begin
       for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
-        if (r < int'(rpt_snoop_beat.count)) begin
-          case (rpt_snoop_beat.records[r].rec_type)
+        if (r < int'(snoop_count_q)) begin
+          case (snoop_type_q[r])
             REC_TRADE: step[TRADES] = step[TRADES] + 1'b1;
             REC_MASS_CANCEL: step[MASS_REMOVED] = step[MASS_REMOVED] + 1'b1;
             REC_ACK_ADD: step[ACKS] = step[ACKS] + 1'b1;
             REC_REJECT: begin
-              if (int'(rpt_snoop_beat.records[r].code) < REJECT_CODES) begin
-                step[REJECT_BASE+int'(rpt_snoop_beat.records[r].code)] =
-                    step[REJECT_BASE+int'(rpt_snoop_beat.records[r].code)] + 1'b1;
+              if (int'(snoop_code_q[r]) < REJECT_CODES) begin
+                step[REJECT_BASE+int'(snoop_code_q[r])] =
+                    step[REJECT_BASE+int'(snoop_code_q[r])] + 1'b1;
               end
             end
             REC_STP: begin
-              if (int'(rpt_snoop_beat.records[r].code) < STP_CODES) begin
-                step[STP_BASE+int'(rpt_snoop_beat.records[r].code)] =
-                    step[STP_BASE+int'(rpt_snoop_beat.records[r].code)] + 1'b1;
+              if (int'(snoop_code_q[r]) < STP_CODES) begin
+                step[STP_BASE+int'(snoop_code_q[r])] = step[STP_BASE+int'(snoop_code_q[r])] + 1'b1;
               end
             end
             default: ;
