@@ -228,6 +228,9 @@ module ldw_walk_ports
   assign op_in = release_push ? release_op : emit_op;
   assign emit_op_ready = op_in_ready && !release_push;
 
+  // The bucket port reads the count in place of m_valid, which is gated by
+  // reset
+  /* verilator lint_off PINCONNECTEMPTY */
   ldw_fifo #(
       .WIDTH($bits(walk_bucket_op_t)),
       .DEPTH(OP_DEPTH)
@@ -237,11 +240,12 @@ module ldw_walk_ports
       .s_valid(op_in_valid),
       .s_ready(op_in_ready),
       .s_data (op_in),
-      .m_valid(op_head_valid),
+      .m_valid(),
       .m_ready(op_head_ready),
       .m_data (op_head),
       .count  (op_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   ldw_fifo #(
       .WIDTH($bits(walk_level_write_t)),
@@ -332,8 +336,13 @@ module ldw_walk_ports
   // other cycle, so write-backs and frees take the cycles in between and the
   // chain keeps its pace. A request that was shown and not taken keeps its
   // source until it is taken.
+  //
+  // The request valid comes from registers only, because reset arrives too
+  // late to gate it. It can stay high in the first cycle of a reset, and the
+  // store holds its ready low then, so nothing is taken.
+  assign op_head_valid = op_count != '0;
   assign bkt_pick_op = bkt_hold ? bkt_hold_op : !read_valid;
-  assign bkt.req_valid = (op_head_valid || read_valid) && rst_n;
+  assign bkt.req_valid = op_head_valid || read_valid;
   assign op_head_ready = bkt_pick_op && bkt.req_ready;
   assign read_ready = !bkt_pick_op && bkt.req_ready;
 
