@@ -296,6 +296,14 @@ The MASS_CANCEL records of each beat taken (up to two) are shown to the purge
 on ``mc_seen_valid`` and ``mc_seen_generation`` from a register, in the cycle
 after the beat was taken.
 
+Every beat that leaves the report port is shown to the counters in cfg on
+``rpt_snoop_valid`` and ``rpt_snoop_beat``, also from a register and one cycle
+after the transfer. The snoop cannot follow the transfer in the same cycle,
+because ``m_axis_rpt_tready`` arrives as a plain input and the snoop must
+leave as a plain output. Cfg registers the count, types and codes of the beat
+once more before it decodes them, so a record reaches its counter four cycles
+after it was sent (snoop register, cfg register, step register, counter).
+
 The FIFOs store only the bits the interface can make non-zero. The egress
 restores the rest as zero, and the report checker asserts that every producer
 leaves them zero.
@@ -703,6 +711,14 @@ walk context from state registers through a mux, and all three use the ready
 in a few gates. For example, the update ready reaches the context entries in
 about 330 ps. New logic on either side of these ports must fit the shares.
 
+The ECC flags of one access can name several of the nine words, so
+``ldw_bucket_ecc`` queues them per access and picks one word per cycle. The
+pick sits about 720 ps behind the queue head, which is too late for the fault
+event class, so the event (``ecc.valid`` and ``ecc.ecc``) leaves from a
+register one cycle after its pick. The register also keeps reset off the
+port. The port has no ready and the register takes every pick, so the queue
+still pops as before and its room needs no extra entry.
+
 Walk
 ----
 
@@ -745,6 +761,14 @@ when the previous bucket is sent. The token register has one entry, so a read
 is sent only when the register is empty or stage A is free, in which case the
 token moves on in the same cycle as the read. Both conditions are registers,
 so the fill's ready never reaches the bucket request.
+
+The bucket request valid is worked out from registers only: the front end's
+read address flag and token room, and the count of the bucket operation FIFO.
+It has no gate from ``rst_n``, because reset arrives at 1,000 ps and the
+request is due by 700 ps. In the first cycle of a reset the valid can still
+be high from before. The store holds its ready low in reset, so nothing is
+taken, and from the second cycle on the registers are clear and the valid is
+low.
 
 The slot actions come late in the classification cycle, behind the filter
 compares. Stage A therefore adds the quantities of slots 0 and 1, and of

@@ -1278,10 +1278,20 @@ map.
 
 Table registers exist for i below ``INSTR_COUNT`` and p below ``PART_COUNT``,
 and higher indices are unmapped. Counters from 0x0200 up are 32 bits and
-wrap. Every one of them counts at the report output or at ingress, so a record
-is counted when it is sent and a message when its last beat is taken. The
-four loss counters at 0x0050 to 0x005C saturate instead, and only a reset
-clears them.
+wrap. Every one of them counts at the report output, at ingress or at an ECC
+event, so a record is counted when it is sent and a message when its last
+beat is taken. The count lags the event by a few cycles. A counter includes
+a record from the fourth cycle after the cycle in which the record was sent,
+and a message, a framing error, a sequence gap or an ECC event from the
+second cycle after it. A read taken in that cycle or later returns it. The four loss counters at 0x0050 to
+0x005C saturate instead, and only a reset clears them.
+
+``COUNTER_CLEAR`` takes effect in the cycle before ``s_axil_bvalid`` is
+asserted for its write. Events still on their way to a counter at that point
+are dropped with the counts. These are the records sent in the three cycles
+before it, and the other events of that cycle and the one before. For
+example, when nothing is sent while the write is answered, every counter
+reads 0 afterwards and counts from the next event on.
 
 RAM identifiers in the error log and the ECC counters are 1 order-ID entry,
 2 order-ID delete queue, 3 level hash, 4 level pool, 5 level bitmap, 6 level
