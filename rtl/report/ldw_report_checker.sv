@@ -16,7 +16,8 @@ module ldw_report_checker
     input logic                         rpt_tready,
     input logic      [     DELTA_W-1:0] dlt_tdata,
     input logic                         dlt_tvalid,
-    input logic                         dlt_tready
+    input logic                         dlt_tready,
+    input logic                         snoop_valid
 );
 
   // Outputs quiet in reset
@@ -32,6 +33,11 @@ module ldw_report_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       dlt_tvalid && !dlt_tready |=> dlt_tvalid && $stable(
       dlt_tdata
+  ));
+
+  // Snoop one cycle after each transfer
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_valid == $past(
+      rpt_tvalid && rpt_tready
   ));
 
   // One or two records per beat
@@ -73,19 +79,20 @@ module ldw_report_checker
 endmodule
 
 bind ldw_report ldw_report_checker u_report_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rec_valid (rec_valid),
-    .rec_ready (rec_ready),
-    .rec_beat  (rec_beat),
-    .dlt_valid (dlt_valid),
-    .dlt_ready (dlt_ready),
-    .dlt_delta (dlt_delta),
-    .rpt_tdata (m_axis_rpt_tdata),
-    .rpt_tkeep (m_axis_rpt_tkeep),
-    .rpt_tvalid(m_axis_rpt_tvalid),
-    .rpt_tready(m_axis_rpt_tready),
-    .dlt_tdata (m_axis_dlt_tdata),
-    .dlt_tvalid(m_axis_dlt_tvalid),
-    .dlt_tready(m_axis_dlt_tready)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rec_valid  (rec_valid),
+    .rec_ready  (rec_ready),
+    .rec_beat   (rec_beat),
+    .dlt_valid  (dlt_valid),
+    .dlt_ready  (dlt_ready),
+    .dlt_delta  (dlt_delta),
+    .rpt_tdata  (m_axis_rpt_tdata),
+    .rpt_tkeep  (m_axis_rpt_tkeep),
+    .rpt_tvalid (m_axis_rpt_tvalid),
+    .rpt_tready (m_axis_rpt_tready),
+    .dlt_tdata  (m_axis_dlt_tdata),
+    .dlt_tvalid (m_axis_dlt_tvalid),
+    .dlt_tready (m_axis_dlt_tready),
+    .snoop_valid(rpt_snoop_valid)
 );
