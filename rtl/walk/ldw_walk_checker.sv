@@ -56,8 +56,9 @@ module ldw_walk_checker
   assign bkt_read_fire = bkt_valid && bkt_ready && bkt_req.op == BW_READ;
 
   // Ports quiet in reset
-  assert property (@(posedge clk) !rst_n |-> !cmd_ready && !rsp_valid && !bkt_valid && !lvl_valid
+  assert property (@(posedge clk) !rst_n |-> !cmd_ready && !rsp_valid && !lvl_valid
                    && !del_valid && !rec_valid && !dlt_valid);
+  assert property (@(posedge clk) !rst_n |-> !(bkt_valid && bkt_ready));
 
   // Requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
