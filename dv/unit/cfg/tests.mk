@@ -19,7 +19,7 @@ CFG_UNIT_FILES := \
 
 # LOST_LEVELS is forced near its top to test saturation, which Verilator
 # sees as a second driver
-CFG_TB_FLAGS := $(UNIT_TB_FLAGS) -Wno-MULTIDRIVEN
+CFG_TB_FLAGS := $(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) -Wno-MULTIDRIVEN
 
 $(call add_tb,tb_ldw_cfg,tb_ldw_cfg,$(CFG_UNIT_FILES),$(CFG_TB_FLAGS))
 $(call add_tb,tb_ldw_cfg_full,tb_ldw_cfg,$(CFG_UNIT_FILES), \

@@ -33,7 +33,7 @@ OID_TB_FILES := $(OID_RTL_FILES) \
   dv/unit/oid/oid_tb_pkg.sv \
   dv/unit/oid/tb_oid.sv
 
-OID_TB_FLAGS := $(UNIT_TB_FLAGS) --timescale 1ns/1ps
+OID_TB_FLAGS := $(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) --timescale 1ns/1ps
 
 $(call add_tb,tb_oid,tb_oid,$(OID_TB_FILES),$(OID_TB_FLAGS))
 $(call add_tb,tb_oid_tiny,tb_oid,$(OID_TB_FILES),$(OID_TB_FLAGS) -GOID_ROWS=4)
