@@ -25,24 +25,24 @@ module ldw_dispatch
 
   localparam int INDEX_W = $clog2(QUEUE_DEPTH);
 
-  logic                        in_to_queue;
-  token_kind_e                 in_kind;
-  parsed_msg_t                 in_msg;
-  reanchor_cmd_t               in_reanchor;
-  reject_e                     snap_reject;
-  snapshot_t                   snap;
-  logic                        snap_fault_halt;
-  logic                        in_opens_filter;
-  logic                        queue_full;
-  logic                        reanchor_queued;
-  logic                        issue;
-  logic          [INDEX_W-1:0] issue_index;
-  tag_t                        free_tag;
-  instr_t                      issue_instrument;
-  gen_t                        issue_generation;
-  logic          [INDEX_W-1:0] insert_index;
-  logic                        token_free;
-  logic                        token_valid_q;
+  logic                      in_to_queue;
+  token_kind_e               in_kind;
+  parsed_msg_t               in_msg;
+  reject_e                   snap_reject;
+  snapshot_t                 snap;
+  logic                      snap_fault_halt;
+  logic                      in_opens_filter;
+  logic                      queue_full;
+  logic                      reanchor_queued;
+  logic                      issue;
+  logic                      issue_reanchor;
+  logic        [INDEX_W-1:0] issue_index;
+  tag_t                      free_tag;
+  instr_t                    issue_instrument;
+  gen_t                      issue_generation;
+  logic        [INDEX_W-1:0] insert_index;
+  logic                      token_free;
+  logic                      token_valid_q;
 
   // Input register, snapshot and unordered rejects
   ldw_dispatch_input u_input (
@@ -60,7 +60,6 @@ module ldw_dispatch
       .in_to_queue    (in_to_queue),
       .in_kind        (in_kind),
       .in_msg         (in_msg),
-      .in_reanchor    (in_reanchor),
       .snap_reject    (snap_reject),
       .snap           (snap),
       .snap_fault_halt(snap_fault_halt),
@@ -93,6 +92,7 @@ module ldw_dispatch
       .release_tag      (token.release_tag),
       .issue            (issue),
       .issue_index      (issue_index),
+      .issue_reanchor   (issue_reanchor),
       .free_tag         (free_tag),
       .issue_instrument (issue_instrument),
       .issue_generation (issue_generation),
@@ -109,13 +109,12 @@ module ldw_dispatch
       .rst_n           (rst_n),
       .write           (in_to_queue),
       .write_index     (insert_index),
-      .write_reanchor  (in_kind == TOKEN_REANCHOR),
       .write_msg       (in_msg),
-      .write_command   (in_reanchor),
       .write_reject    (snap_reject),
       .write_snapshot  (snap),
       .issue           (issue),
       .issue_index     (issue_index),
+      .issue_reanchor  (issue_reanchor),
       .issue_tag       (free_tag),
       .issue_instrument(issue_instrument),
       .issue_generation(issue_generation),

@@ -27,6 +27,7 @@ module ldw_dispatch_checker
     input gen_t       [                  QUEUE_DEPTH-1:0] slot_generation,
     input logic       [                  QUEUE_DEPTH-1:0] slot_halted,
     input logic       [                  QUEUE_DEPTH-1:0] slot_opener,
+    input logic       [                  QUEUE_DEPTH-1:0] slot_behind,
     input logic                                           reanchor_queued,
     input logic                                           slot_write,
     input logic                                           write_reanchor,
@@ -128,6 +129,23 @@ module ldw_dispatch_checker
         assert (!filters[f].valid || gen_older(
             slot_generation[issue_index], filters[f].generation
         ));
+      end
+    end
+  end
+
+  // The behind marks are exactly the re-anchor slot and the later slots of
+  // its instrument
+  always_comb begin
+    if (rst_n && reanchor_queued) begin
+      a_reanchor_slot_behind : assert (slot_behind[reanchor_index]);
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (queued[j] && j != int'(reanchor_index)) begin
+          a_slot_behind :
+          assert (slot_behind[j] == (slot_instrument[j] == slot_instrument[reanchor_index]
+              && first_entered(
+              int'(reanchor_index), j
+          )));
+        end
       end
     end
   end
@@ -245,6 +263,7 @@ bind ldw_dispatch ldw_dispatch_checker #(
     .slot_generation (u_queue.slot_generation),
     .slot_halted     (u_queue.slot_halted),
     .slot_opener     (u_queue.slot_opener),
+    .slot_behind     (u_queue.slot_behind),
     .reanchor_queued (reanchor_queued),
     .slot_write      (in_to_queue),
     .write_reanchor  (in_kind == TOKEN_REANCHOR),

@@ -19,7 +19,6 @@ module ldw_dispatch_input
     output logic                    in_to_queue,
     output token_kind_e             in_kind,
     output parsed_msg_t             in_msg,
-    output reanchor_cmd_t           in_reanchor,
     output reject_e                 snap_reject,
     output snapshot_t               snap,
     output logic                    snap_fault_halt,
@@ -91,17 +90,20 @@ module ldw_dispatch_input
     end
   end
 
+  // A re-anchor carries its side and anchor in the side and price fields of
+  // an otherwise empty message, which no other reader of the input register
+  // looks at for a re-anchor.
   always_ff @(posedge clk) begin
     if (in_load) begin
       if (next_is_reanchor) begin
         in_kind <= TOKEN_REANCHOR;
         in_msg <= '0;
         in_msg.instrument <= next_reanchor_instrument;
-        in_reanchor <= next_reanchor;
+        in_msg.side <= next_reanchor.side;
+        in_msg.price <= next_reanchor.anchor;
       end else begin
         in_kind <= TOKEN_MESSAGE;
-        in_msg <= next_msg;
-        in_reanchor <= '0;
+        in_msg  <= next_msg;
       end
     end
   end

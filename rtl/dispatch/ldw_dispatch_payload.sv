@@ -1,8 +1,9 @@
 // Dispatch payload store and token register. A message is written once into
 // its slot of a one-port RAM as two SECDED codewords, the whole payload and a
 // copy of its key fields, so a message whose payload word does not decode can
-// still end with a FAULT. The re-anchor flag, message type and snapshot
-// generation are kept in slot flops only. A clean read goes on the token
+// still end with a FAULT. The message type is kept in slot flops, and the
+// re-anchor flag and snapshot generation come from the slot queue, never from
+// the RAM. A clean read goes on the token
 // straight from the RAM in the cycle after the issue, and a read with any
 // error goes on one cycle later from the decoded copy, so the decoders never
 // drive the token port.
@@ -13,36 +14,34 @@ module ldw_dispatch_payload
     parameter  int QUEUE_DEPTH = DISPATCH_DEPTH,
     localparam int INDEX_W     = $clog2(QUEUE_DEPTH)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        write,
-    input  logic          [INDEX_W-1:0] write_index,
-    input  logic                        write_reanchor,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      write,
+    input  logic        [INDEX_W-1:0] write_index,
     // The instrument and reject of the message are not stored from here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  parsed_msg_t                 write_msg,
+    input  parsed_msg_t               write_msg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  reanchor_cmd_t               write_command,
-    input  reject_e                     write_reject,
+    input  reject_e                   write_reject,
     // The generation is kept by the slot queue
     /* verilator lint_off UNUSEDSIGNAL */
-    input  snapshot_t                   write_snapshot,
+    input  snapshot_t                 write_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        issue,
-    input  logic          [INDEX_W-1:0] issue_index,
-    input  tag_t                        issue_tag,
-    input  instr_t                      issue_instrument,
-    input  gen_t                        issue_generation,
-    output logic                        token_free,
-    input  logic                        token_ready,
-    output logic                        token_valid,
-    output token_t                      token,
-    output logic                        ecc_valid,
-    output ecc_event_t                  ecc
+    input  logic                      issue,
+    input  logic        [INDEX_W-1:0] issue_index,
+    input  logic                      issue_reanchor,
+    input  tag_t                      issue_tag,
+    input  instr_t                    issue_instrument,
+    input  gen_t                      issue_generation,
+    output logic                      token_free,
+    input  logic                      token_ready,
+    output logic                      token_valid,
+    output token_t                    token,
+    output logic                      ecc_valid,
+    output ecc_event_t                ecc
 );
 
-  // A re-anchor keeps its side and anchor in the side and price fields, which
-  // are zero in its message.
+  // A re-anchor keeps its side and anchor in the side and price fields
   typedef struct packed {
     order_type_e order_type;
     side_e       side;
@@ -80,12 +79,12 @@ module ldw_dispatch_payload
 
   always_comb begin
     new_payload.order_type = write_msg.order_type;
-    new_payload.side = write_reanchor ? write_command.side : write_msg.side;
+    new_payload.side = write_msg.side;
     new_payload.policy = write_msg.policy;
     new_payload.mc_scope = write_msg.mc_scope;
     new_payload.seq_num = write_msg.seq_num;
     new_payload.order_id = write_msg.order_id;
-    new_payload.price = write_reanchor ? write_command.anchor : write_msg.price;
+    new_payload.price = write_msg.price;
     new_payload.quantity = write_msg.quantity;
     new_payload.participant = write_msg.participant;
     new_payload.firm = write_msg.firm;
@@ -171,14 +170,13 @@ module ldw_dispatch_payload
 
   // Slot headers. Whether a faulted slot ends as a FAULT record or a fault
   // result, and whether its FAULT is terminal, must not hang on a RAM word
-  // that may not decode, so the flag and the type live in flops only. The
+  // that may not decode, so the type lives in flops here and the re-anchor
+  // flag comes from the queue, which holds the one re-anchor slot. The
   // generation comes from the queue's own slot headers.
-  logic      [QUEUE_DEPTH-1:0] slot_reanchor;
   msg_type_e [QUEUE_DEPTH-1:0] slot_msg_type;
 
   always_ff @(posedge clk) begin
     if (write) begin
-      slot_reanchor[write_index] <= write_reanchor;
       slot_msg_type[write_index] <= write_msg.msg_type;
     end
   end
@@ -222,7 +220,6 @@ module ldw_dispatch_payload
       token_instrument <= '0;
       token_reanchor <= 1'b0;
       token_msg_type <= MSG_ADD;
-      read_index <= '0;
     end else begin
       token_fresh <= issue;
       if (token_fresh) begin
@@ -233,15 +230,15 @@ module ldw_dispatch_payload
       if (issue) begin
         token_tag <= issue_tag;
         token_instrument <= issue_instrument;
-        token_reanchor <= slot_reanchor[issue_index];
+        token_reanchor <= issue_reanchor;
         token_msg_type <= slot_msg_type[issue_index];
-        read_index <= issue_index;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
+      read_index <= issue_index;
       token_generation <= issue_generation;
     end
   end

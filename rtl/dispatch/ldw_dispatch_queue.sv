@@ -34,6 +34,7 @@ module ldw_dispatch_queue
     input  tag_t                  release_tag,
     output logic                  issue,
     output logic    [INDEX_W-1:0] issue_index,
+    output logic                  issue_reanchor,
     output tag_t                  free_tag,
     output instr_t                issue_instrument,
     output gen_t                  issue_generation,
@@ -91,15 +92,19 @@ module ldw_dispatch_queue
     if (!rst_n) begin
       grant_q <= 1'b0;
       purge_hold <= 1'b0;
-      purge_instrument <= '0;
     end else begin
       grant_q <= grant_req && !grant_blocked;
       if (grant_req && !grant_blocked) begin
         purge_hold <= 1'b1;
-        purge_instrument <= grant_instrument;
       end else if (purge_release) begin
         purge_hold <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_req && !grant_blocked) begin
+      purge_instrument <= grant_instrument;
     end
   end
 
@@ -170,7 +175,7 @@ module ldw_dispatch_queue
   gen_t                      reanchor_target;
   logic   [FILTER_COUNT-1:0] filter_before_q;
   logic                      reanchor_wait;
-  logic   [ QUEUE_DEPTH-1:0] reanchor_ahead;
+  logic   [ QUEUE_DEPTH-1:0] slot_behind;
   logic   [ QUEUE_DEPTH-1:0] wait_behind;
 
   assign reanchor_target = reanchor_queued ? reanchor_generation : generation;
@@ -188,8 +193,7 @@ module ldw_dispatch_queue
 
   always_comb begin
     for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      wait_behind[j] = reanchor_queued && reanchor_wait && !reanchor_ahead[j]
-          && slot_instrument[j] == reanchor_instrument;
+      wait_behind[j] = reanchor_queued && reanchor_wait && slot_behind[j];
     end
   end
 
@@ -253,27 +257,18 @@ module ldw_dispatch_queue
     end
   end
 
-  // Slots
+  // Slots. The headers other than queued are read only for queued slots, and
+  // a write sets every one of them, so they have no reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued <= '0;
       queue_count <= '0;
-      low_first <= '0;
     end else begin
       if (issue) begin
         queued[issue_index] <= 1'b0;
       end
       if (write) begin
         queued[insert_index] <= 1'b1;
-        for (int low = 0; low < QUEUE_DEPTH; low++) begin
-          for (int high = low + 1; high < QUEUE_DEPTH; high++) begin
-            if (int'(insert_index) == high) begin
-              low_first[pair_index(low, high)] <= 1'b1;
-            end else if (int'(insert_index) == low) begin
-              low_first[pair_index(low, high)] <= 1'b0;
-            end
-          end
-        end
       end
       queue_count <= queue_count + COUNT_W'(write) - COUNT_W'(issue);
     end
@@ -281,6 +276,15 @@ module ldw_dispatch_queue
 
   always_ff @(posedge clk) begin
     if (write) begin
+      for (int low = 0; low < QUEUE_DEPTH; low++) begin
+        for (int high = low + 1; high < QUEUE_DEPTH; high++) begin
+          if (int'(insert_index) == high) begin
+            low_first[pair_index(low, high)] <= 1'b1;
+          end else if (int'(insert_index) == low) begin
+            low_first[pair_index(low, high)] <= 1'b0;
+          end
+        end
+      end
       slot_instrument[insert_index] <= write_instrument;
       slot_generation[insert_index] <= write_generation;
       slot_halted[insert_index] <= write_halted;
@@ -289,19 +293,13 @@ module ldw_dispatch_queue
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        recovery_deps[j] <= '0;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        recovery_deps[j][f] <= recovery_deps[j][f] && filters[f].valid;
       end
-    end else begin
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        for (int f = 0; f < FILTER_COUNT; f++) begin
-          recovery_deps[j][f] <= recovery_deps[j][f] && filters[f].valid;
-        end
-      end
-      if (write) begin
-        recovery_deps[insert_index] <= write_deps;
-      end
+    end
+    if (write) begin
+      recovery_deps[insert_index] <= write_deps;
     end
   end
 
@@ -310,19 +308,29 @@ module ldw_dispatch_queue
     if (!rst_n) begin
       reanchor_queued <= 1'b0;
       reanchor_wait   <= 1'b0;
-      reanchor_ahead  <= '0;
     end else begin
       reanchor_wait <= reanchor_queued && filter_before_q != '0;
-      if (issue) begin
-        reanchor_ahead[issue_index] <= 1'b0;
-        if (issue_index == reanchor_index) begin
-          reanchor_queued <= 1'b0;
-        end
+      if (issue && issue_index == reanchor_index) begin
+        reanchor_queued <= 1'b0;
       end
       if (write && write_reanchor) begin
         reanchor_queued <= 1'b1;
         reanchor_wait   <= 1'b1;
-        reanchor_ahead  <= queued;
+      end
+    end
+  end
+
+  // We mark the slots behind the re-anchor once, as they are written, instead
+  // of comparing every slot with its instrument each cycle. The mark of a slot
+  // written while no re-anchor is queued is stale, and the next re-anchor
+  // clears it because that slot is then ahead.
+  always_ff @(posedge clk) begin
+    if (write) begin
+      if (write_reanchor) begin
+        slot_behind <= '0;
+        slot_behind[insert_index] <= 1'b1;
+      end else begin
+        slot_behind[insert_index] <= write_instrument == reanchor_instrument;
       end
     end
   end
@@ -335,24 +343,29 @@ module ldw_dispatch_queue
     end
   end
 
+  assign issue_reanchor   = reanchor_queued && issue_index == reanchor_index;
   assign issue_instrument = slot_instrument[issue_index];
   assign issue_generation = slot_generation[issue_index];
 
-  // Tag state
+  // Tag state. The instrument and generation of a tag are read only while it
+  // is busy, so they have no reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_busy <= '0;
-      tag_instrument <= '0;
-      tag_generation <= '0;
     end else begin
       if (release_valid) begin
         tag_busy[release_tag] <= 1'b0;
       end
       if (issue) begin
         tag_busy[free_tag] <= 1'b1;
-        tag_instrument[free_tag] <= slot_instrument[issue_index];
-        tag_generation[free_tag] <= issue_generation;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      tag_instrument[free_tag] <= issue_instrument;
+      tag_generation[free_tag] <= issue_generation;
     end
   end
 
@@ -400,15 +413,17 @@ module ldw_dispatch_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_valid_q <= '0;
-      half_oldest_q <= '0;
       queue_oldest_q <= '0;
       oldest_q <= '0;
     end else begin
       half_valid_q <= half_valid;
-      half_oldest_q <= half_oldest;
       queue_oldest_q <= (queued != '0) ? older_of(oldest_slot_generation, generation) : generation;
       oldest_q <= (half_valid_q != '0) ? older_of(tags_oldest, queue_oldest_q) : queue_oldest_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    half_oldest_q <= half_oldest;
   end
 
   assign oldest_valid = rst_n;
