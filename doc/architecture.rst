@@ -173,10 +173,13 @@ holds the payload as one SECDED codeword (304 bits, in bits 303:0) and a
 second codeword (145 bits, in bits 448:304) with a copy of the order ID,
 sequence number and snapshot epoch, so a message whose payload codeword does
 not decode can still be ended with its ``FAULT`` record. Three fields stay out
-of the RAM. The message kind and the re-anchor flag are kept in flops per slot,
-so a damaged word can never turn a re-anchor into a message or the other way
-round, and the token takes the snapshot generation from the generation header
-below. The issue choice looks only at small slot headers in flops:
+of the RAM, so a damaged word can never turn a re-anchor into a message or the
+other way round. The message type is kept in flops per slot, the re-anchor
+flag comes from the queue, which holds the slot index of the one queued
+re-anchor, and the token takes the snapshot generation from the generation
+header below. A re-anchor carries its side and anchor in the side and price
+fields of the payload. The issue choice looks only at small slot headers in
+flops:
 
 .. list-table::
    :header-rows: 1
@@ -234,7 +237,9 @@ cycle n + 2, as with a shifting queue, or in cycle n + 3 after an error.
 
 A re-anchor waits in its slot while a filter of its own generation or older
 is open. The later slots of its instrument wait behind it, and slots queued
-ahead of it may pass. Every filter's generation is compared with the
+ahead of it may pass. We mark a slot as behind the re-anchor when it is
+written, with one instrument compare at the write, and the re-anchor's own
+write clears the mark of every other slot. Every filter's generation is compared with the
 re-anchor's on its own, and the four results are registered before they are
 combined into the wait flag, so this path has one 32-bit compare per stage.
 Until a re-anchor is queued the compare uses the current generation, which is
