@@ -13,7 +13,11 @@ module ldw_walk_checker
     parameter int READ_STALL = 7,
     parameter int RESPONSE_LIMIT = 110,
     parameter int BUCKET_TIME = 32,
-    parameter int LEVEL_TIME = 80
+    parameter int LEVEL_TIME = 80,
+    parameter int STEP_LIMIT = 14,
+    parameter int OWN_START = 4,
+    parameter int OWN_BUCKET = 8,
+    parameter int OWN_LEVEL = 4
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -133,12 +137,64 @@ module ldw_walk_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) quiet_cycles < PROGRESS_BOUND);
 
-  // Response time. The walk proof gives RESPONSE_LIMIT for a sweep of at
-  // most one level of CHAIN_LIMIT buckets, with level answers inside the
-  // server's window and every port wait inside its stall limit. Each further
-  // bucket read adds BUCKET_TIME and each further level LEVEL_TIME. Cycles in
-  // which a port wait runs past its limit, or a level answer is later than
-  // the window allows, are not counted.
+  // Step time. A cycle of a pending command is the context's own when no
+  // level request of the context is unanswered and no port refuses it. Every
+  // handshake or answer starts a new step, and at most STEP_LIMIT own cycles
+  // pass before the next one. The walk proof makes the same count.
+  logic        step_pending;
+  logic        step_refused;
+  logic        step_event;
+  logic        step_own;
+  int unsigned step_cycles;
+
+  assign step_pending = busy && !cmd_ready && !rsp_valid;
+  assign step_refused = bkt_valid && !bkt_ready || lvl_valid && !lvl_ready
+      || del_valid && !del_ready || rec_valid && !rec_ready || dlt_valid && !dlt_ready;
+  assign step_event = bkt_valid && bkt_ready || bkt_rsp_valid || lvl_valid && lvl_ready
+      || lvl_rsp_valid || del_valid && del_ready || rec_valid && rec_ready
+      || dlt_valid && dlt_ready;
+  assign step_own = step_pending && !expect_valid && !step_refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !step_pending || step_event) begin
+      step_cycles <= 0;
+    end else if (step_own) begin
+      step_cycles <= step_cycles + 1;
+    end
+  end
+
+  a_step_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_own && !step_event |-> step_cycles < STEP_LIMIT)
+  else $error("walk step took %0d own cycles, limit %0d", step_cycles + 1, STEP_LIMIT);
+
+  // Own time. A command may spend OWN_START own cycles, and OWN_BUCKET more
+  // for every bucket read answer and OWN_LEVEL for every level answer.
+  int own_credit;
+  int own_credit_after;
+
+  assign own_credit_after = own_credit - (step_own ? 1 : 0) + (bkt_rsp_valid ? OWN_BUCKET : 0)
+      + (lvl_rsp_valid ? OWN_LEVEL : 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !step_pending) begin
+      own_credit <= OWN_START;
+    end else begin
+      own_credit <= own_credit_after;
+    end
+  end
+
+  a_own_time :
+  assert property (@(posedge clk) disable iff (!rst_n) step_pending |-> own_credit_after >= 0)
+  else $error("walk command ran out of own cycles");
+
+  // Response time. RESPONSE_LIMIT covers a sweep of at most one level of
+  // CHAIN_LIMIT buckets, with level answers inside an earlier, narrower
+  // window and every port wait inside its stall limit. It came from a proof
+  // that is no longer run, so this check stands on simulation alone. Each
+  // further bucket read adds BUCKET_TIME and each further level LEVEL_TIME.
+  // Cycles in which a port wait runs past its limit, or a level answer is
+  // later than the window allows, are not counted.
   int unsigned       cycle;
   int unsigned       level_taken    [$];
   level_op_e         level_ops      [$];
