@@ -1,19 +1,16 @@
-// Walk context: bounded response time for one level of at most two buckets
+// Walk context: own cycles per step and per command, with servers that take any time
 module ldw_walk_formal
   import ldw_pkg::*;
 #(
-    parameter int CHAIN_LIMIT = 2,
-    parameter int SHORT_MIN = 8,
-    parameter int SHORT_MAX = 24,
-    parameter int LONG_MIN = 11,
-    parameter int LONG_MAX = 27,
-    parameter int PORT_STALL = 5,
-    parameter int RECORD_STALL = 7,
-    parameter int WRITE_STALL = 1,
-    parameter int READ_STALL = 7,
-    parameter int RESPONSE_LIMIT = 110
+    parameter bit CHECK_STEP = 1'b1,
+    parameter bit CHECK_OWN  = 1'b1,
+    parameter int STEP_LIMIT = 14,
+    parameter int OWN_START  = 4,
+    parameter int OWN_BUCKET = 8,
+    parameter int OWN_LEVEL  = 4
 ) (
     input logic                                clk,
+    input logic                                cmd_valid,
     input walk_cmd_t                           cmd,
     input bucket_walk_rsp_t                    bkt_data,
     input logic                                bkt_ready,
@@ -21,14 +18,14 @@ module ldw_walk_formal
     input logic                                del_ready,
     input logic                                rec_ready,
     input logic                                dlt_ready,
-    input logic                                lvl_early,
+    input logic                                lvl_answer,
     input level_rsp_t                          lvl_data,
     input filter_t          [FILTER_COUNT-1:0] filter_values
 );
 
-  localparam int LEVEL_QUEUE = 4;
-  localparam int LEVEL_AGE_W = $clog2(LONG_MAX + 1);
-  localparam int STALL_W = 3;
+  localparam int STEP_W = $clog2(STEP_LIMIT + 1);
+  localparam int CREDIT_W = 8;
+  localparam int CREDIT_CAP = 48;
 
   ldw_walk_if cmd_if ();
   ldw_bucket_walk_if bkt_if ();
@@ -38,24 +35,15 @@ module ldw_walk_formal
   ldw_dlt_if dlt_if ();
   filter_t filters[FILTER_COUNT];
 
-  // Reset in the first cycle only, and one command right after it. A context
-  // takes a command only once it has drained, and a drained context differs
-  // from one out of reset in data registers only, so the first command
-  // stands for every later one. Reset and the command come from initialized
-  // flops rather than assumptions, so every cycle's position is a constant in
-  // the unrolled model.
+  // Reset in the first cycle only
   logic initial_cycle = 1'b1;
-  logic first_cycle = 1'b0;
   logic rst_n;
-  logic cmd_valid;
 
   always_ff @(posedge clk) begin
     initial_cycle <= 1'b0;
-    first_cycle   <= initial_cycle;
   end
 
   assign rst_n = !initial_cycle;
-  assign cmd_valid = first_cycle;
 
   for (genvar f = 0; f < FILTER_COUNT; f++) begin : g_filter
     assign filters[f] = filter_values[f];
@@ -84,45 +72,6 @@ module ldw_walk_formal
       .filters(filters)
   );
 
-  // Port stalls. A request shown and not taken waits at most the stated
-  // number of cycles, counted per port.
-  logic [4:0] wait_now;
-  logic [4:0][STALL_W-1:0] wait_cycles;
-  logic [4:0][STALL_W-1:0] wait_limit;
-
-  assign wait_now = {
-    bkt_if.req_valid && !bkt_ready,
-    lvl_if.req_valid && !lvl_ready,
-    del_if.valid && !del_ready,
-    rec_if.valid && !rec_ready,
-    dlt_if.valid && !dlt_ready
-  };
-  assign wait_limit = {
-    STALL_W'((bkt_if.req.op == BW_READ) ? READ_STALL : WRITE_STALL),
-    STALL_W'(PORT_STALL),
-    STALL_W'(PORT_STALL),
-    STALL_W'(RECORD_STALL),
-    STALL_W'(PORT_STALL)
-  };
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 5; p++) begin
-      if (!rst_n || !wait_now[p]) begin
-        wait_cycles[p] <= '0;
-      end else begin
-        wait_cycles[p] <= wait_cycles[p] + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      for (int p = 0; p < 5; p++) begin
-        assume (!wait_now[p] || wait_cycles[p] < wait_limit[p]);
-      end
-    end
-  end
-
   // Bucket store: read data in the next cycle
   logic bkt_read;
 
@@ -137,91 +86,82 @@ module ldw_walk_formal
   assign bkt_if.rsp_valid = bkt_read;
   assign bkt_if.rsp = bkt_data;
 
-  // At most CHAIN_LIMIT buckets on a level
-  logic [$clog2(CHAIN_LIMIT+1)-1:0] chain_reads;
+  // Level server: answers in order, at any time after a request was taken.
+  // The ports take requests whenever they like. Neither is bounded here,
+  // because only the context's own cycles are counted below. The context's
+  // expect FIFO holds the requests still unanswered.
+  logic level_wait;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || u_context.u_front.enter) begin
-      chain_reads <= '0;
-    end else if (bkt_read) begin
-      chain_reads <= chain_reads + 1'b1;
-    end
-  end
+  assign level_wait = u_context.u_ports.expect_valid;
 
   always_comb begin
-    if (rst_n && bkt_read && int'(chain_reads) >= CHAIN_LIMIT - 1) begin
-      assume (!bkt_data.word.link.has_next);
-    end
-  end
-
-  // Level server: answers in order, a read or write 8 to SHORT_MAX cycles
-  // after it was taken and a next or delete 11 to LONG_MAX, and a sweep finds
-  // no second crossing level
-  level_op_e [          LEVEL_QUEUE-1:0]                  level_op;
-  logic      [          LEVEL_QUEUE-1:0][LEVEL_AGE_W-1:0] level_age;
-  logic      [$clog2(LEVEL_QUEUE+1)-1:0]                  level_count;
-  logic                                                   level_answer;
-  logic                                                   level_accept;
-
-  assign level_accept = lvl_if.req_valid && lvl_ready;
-  logic level_long;
-
-  assign level_long = level_op[0] inside {LVL_NEXT, LVL_DELETE};
-  assign level_answer = level_count != '0
-      && int'(level_age[0]) >= (level_long ? LONG_MIN : SHORT_MIN)
-      && (lvl_early || int'(level_age[0]) >= (level_long ? LONG_MAX : SHORT_MAX));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level_count <= '0;
-    end else begin
-      for (int i = 0; i < LEVEL_QUEUE; i++) begin
-        if (level_age[i] != '1) begin
-          level_age[i] <= level_age[i] + 1'b1;
-        end
-      end
-      if (level_answer) begin
-        for (int i = 0; i < LEVEL_QUEUE - 1; i++) begin
-          level_op[i]  <= level_op[i+1];
-          level_age[i] <= level_age[i+1] + 1'b1;
-        end
-      end
-      if (level_accept) begin
-        level_op[int'(level_count)-int'(level_answer)]  <= lvl_if.req.op;
-        level_age[int'(level_count)-int'(level_answer)] <= 1;
-      end
-      level_count <= level_count + level_accept - level_answer;
-    end
-  end
-
-  always_comb begin
-    lvl_if.rsp_valid = level_answer;
+    lvl_if.rsp_valid = lvl_answer && level_wait;
     lvl_if.rsp = lvl_data;
     lvl_if.rsp.tag = '0;
   end
 
-  // The context's expect FIFO holds four requests, so the queue never
-  // overflows
-  always_comb begin
-    if (rst_n && level_answer && level_op[0] == LVL_NEXT) begin
-      assume (lvl_data.status != LVL_OK);
-    end
-  end
+  // Own cycles. A cycle belongs to a server while a level request of the
+  // context is unanswered or a port refuses the context, and to the context
+  // otherwise. Every handshake, answer or response starts a new step.
+  logic              pending;
+  logic              refused;
+  logic              event_now;
+  logic              own;
+  logic [STEP_W-1:0] step_cycles;
 
-  // The command, taken in the first cycle after reset, is answered within
-  // RESPONSE_LIMIT cycles. deadline[k] is set k + 1 cycles after it was taken.
-  logic [RESPONSE_LIMIT:0] deadline = '0;
-  logic                    answered = 1'b0;
+  assign pending = rst_n && !cmd_if.cmd_ready && !cmd_if.rsp_valid;
+  assign refused = bkt_if.req_valid && !bkt_ready || lvl_if.req_valid && !lvl_ready
+      || del_if.valid && !del_ready || rec_if.valid && !rec_ready || dlt_if.valid && !dlt_ready;
+  assign event_now = bkt_if.req_valid && bkt_ready || bkt_if.rsp_valid
+      || lvl_if.req_valid && lvl_ready || lvl_if.rsp_valid || del_if.valid && del_ready
+      || rec_if.valid && rec_ready || dlt_if.valid && dlt_ready;
+  assign own = pending && !level_wait && !refused;
 
   always_ff @(posedge clk) begin
-    deadline <= {deadline[RESPONSE_LIMIT-1:0], cmd_valid && cmd_if.cmd_ready};
-    if (cmd_if.rsp_valid) begin
-      answered <= 1'b1;
+    if (!rst_n || !pending || event_now) begin
+      step_cycles <= '0;
+    end else if (own && step_cycles != '1) begin
+      step_cycles <= step_cycles + 1'b1;
     end
   end
 
   always_comb begin
-    assert (!deadline[RESPONSE_LIMIT] || answered);
+    if (CHECK_STEP && rst_n) begin
+      assert (!own || event_now || int'(step_cycles) < STEP_LIMIT);
+    end
+  end
+
+  // Own cycles of a command. The command brings OWN_START cycles, every
+  // bucket read answer OWN_BUCKET and every level answer OWN_LEVEL, and every
+  // own cycle spends one. The credit saturates, which only makes the check
+  // harder.
+  logic signed [CREDIT_W-1:0] credit;
+  logic signed [CREDIT_W-1:0] credit_after;
+
+  always_comb begin
+    credit_after = credit - CREDIT_W'(own);
+    if (bkt_if.rsp_valid) begin
+      credit_after = credit_after + CREDIT_W'(OWN_BUCKET);
+    end
+    if (lvl_if.rsp_valid) begin
+      credit_after = credit_after + CREDIT_W'(OWN_LEVEL);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pending) begin
+      credit <= CREDIT_W'(OWN_START);
+    end else if (credit_after > CREDIT_W'(CREDIT_CAP)) begin
+      credit <= CREDIT_W'(CREDIT_CAP);
+    end else begin
+      credit <= credit_after;
+    end
+  end
+
+  always_comb begin
+    if (CHECK_OWN && rst_n && pending) begin
+      assert (credit_after >= 0);
+    end
   end
 
 endmodule
