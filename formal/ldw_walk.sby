@@ -1,12 +1,12 @@
-# limit 1200 s
+# limit 1800 s
 [tasks]
 step
 own
 
 [options]
 mode bmc
-step: depth 36
-own: depth 32
+step: depth 38
+own: depth 35
 vcd_sim on
 
 [engines]
