@@ -471,11 +471,12 @@ Each unit is checked at small sizes by a harness in ``formal/``.
        a next or delete, not counting the cycles named under Level answer
        time (two instruments, four levels, two sets per bank)
      - Bounded, depth 69
-   * - ``ldw_walk``
-     - A walk context answers a command within 110 cycles, for a sweep of
-       one level of at most two buckets, in the environment described below
-     - Bounded, depth 113, which decides the first command after
-       reset
+   * - ``ldw_walk`` (step, own)
+     - A walk context spends at most 14 own cycles between two events, and
+       at most 4 own cycles per command plus 8 per bucket read answer and 4
+       per level answer, with servers that may take any time (see Walk
+       response time)
+     - Bounded, depth 38 (step) and 35 (own)
    * - ``ldw_fifo``
      - Both FIFO implementations keep every entry exactly once and in order
      - Unbounded (flop FIFO), bounded depth 16 (banked FIFO)
@@ -484,22 +485,19 @@ Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation: ``a_one_tag_per_instrument`` and
 ``a_purge_apart_from_tags`` in ``ldw_dispatch_checker``, the shadow free map
 and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets),
-``a_answer_time`` in ``ldw_level_checker``, ``a_response_time`` in
-``ldw_walk_checker`` and the FIFO checkers.
+``a_answer_time`` in ``ldw_level_checker``, ``a_step_time`` and
+``a_own_time`` in ``ldw_walk_checker`` and the FIFO checkers.
 
 Each ``.sby`` file gives its time limit in a ``# limit`` line, and
 ``formal/run.sh`` stops the proof there (``FORMAL_TIMEOUT`` overrides every
 limit). A proof must finish with at least twice its run time to spare, so
 each limit is at least three times the longest time measured with
-``taskset -c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The table gives two such
-runs, made before f7038e0. ``formal/run.sh`` starts the proofs longest limit first, and CI runs
-them beside lint, the tests and elaboration, because the walk proof alone
-keeps one core busy for most of the run. In the two-core CI runs at 9511cac
-and 607969c the walk proof took 1,640 s and 1,047 s.
-Other builds kept the machine's load average between 7 and 20 during the
-first and near 10 during the second, so a proof had a fifth of a core to a
-whole one. The walk proof has more room than the others because it once took
-2,624 s while it shared the machine with other proofs.
+``taskset -c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The first table gives two
+such runs, made before f7038e0, for every proof but the walk proof, which has
+changed since. ``formal/run.sh`` starts the proofs longest limit first, and CI
+runs them beside lint, the tests and elaboration. Other builds kept the
+machine's load average between 7 and 20 during the first run and near 10
+during the second, so a proof had a fifth of a core to a whole one.
 
 .. list-table::
    :header-rows: 1
@@ -520,19 +518,68 @@ whole one. The walk proof has more room than the others because it once took
      - 252 s
      - 81 s
      - 5,400 s
-   * - ``ldw_walk``
-     - 591 s
-     - 539 s
-     - 3,600 s
    * - ``ldw_fifo`` (flop, banked)
      - 3 s, 37 s
      - 1 s, 11 s
      - 120 s
 
-The times in the table were measured at depth 37 for ``ldw_level`` and
-depth 113 for ``ldw_walk``. At depth 69, ``ldw_level`` took 1,826 s of wall
-time (508 s of CPU time) on a machine with a load average near 25, so its
-limit is three times that wall time.
+The times in the first table were measured at depth 37 for ``ldw_level``. At
+depth 69, ``ldw_level`` took 1,826 s of wall time (508 s of CPU time) on a
+machine with a load average near 25, so its limit is three times that wall
+time.
+
+The second table gives the walk proof, and the level proof at depth 69 with
+several engines, each run alone with ``sby`` under ``/usr/bin/time -v`` at
+91f9d61, while other
+builds kept the load average between 13 and 21. CPU time is user plus system
+time. The level proof stays with ``abc bmc3``, which needed the least CPU
+time of the engines we tried. The walk proof's limit of 1,800 s is five times
+its longest wall time here, because in CI it shares two cores with the
+tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine
+     - CPU time
+     - Wall time
+     - Result
+   * - ``ldw_walk`` (step), depth 38
+     - ``abc bmc3``
+     - 138 s
+     - 146 s
+     - PASS
+   * - ``ldw_walk`` (step), depth 40, not used
+     - ``abc bmc3``
+     - 515 s
+     - 640 s
+     - PASS
+   * - ``ldw_walk`` (own), depth 35
+     - ``abc bmc3``
+     - 349 s
+     - 357 s
+     - PASS
+   * - ``ldw_level``
+     - ``abc bmc3``
+     - 466 s
+     - 761 s
+     - PASS
+   * - ``ldw_level``
+     - ``abc bmc3`` after ``dc2``
+     - 506 s
+     - 697 s
+     - PASS
+   * - ``ldw_level``
+     - ``abc bmc3`` after ``scorr`` and ``dc2``
+     - 624 s
+     - 1,370 s
+     - PASS
+   * - ``ldw_level``
+     - ``smtbmc yices``
+     - About 450 s when stopped
+     - About 930 s when stopped
+     - Not finished, at step 52 of 69
 
 Level answer time
 ~~~~~~~~~~~~~~~~~
@@ -613,91 +660,142 @@ answered, and its watchdog stops a starved run.
 Walk response time
 ~~~~~~~~~~~~~~~~~~
 
-The walk proof runs one context, ``ldw_walk_context``, with the other
-context and the servers' other clients replaced by the stalls they can cause
-at its ports. The level server answers in order, a read or write 8 to 24
-cycles after it was taken and a next or delete 11 to 27, which is its window
-when no port holds the age hold. A level that is entered has at most
-two buckets and no second level crosses. The classifier's actions and the
-stage B difference are left free, so the proof covers every mix of trades,
-skips and stops. The response port is always ready.
+A walk context answers a command once the sweep is over and every request it
+sent has been taken and answered, so most of its response time belongs to
+its servers. We split every cycle of a pending command (taken, with its
+response not yet valid) into three kinds:
+
+* Level cycles, in which a level request of the context is unanswered.
+* Port cycles, in which no level request is unanswered and a port refuses a
+  request of the context.
+* Own cycles, which are all the others.
+
+The walk proof bounds the own cycles, and the servers' bounds give the rest.
+
+The proof runs one context, ``ldw_walk_context``, with servers that may take
+any time. The level server answers in order at any time after a request was
+taken, and every port takes a request whenever it likes. Only the bucket
+store keeps its timing, because its design answers a walk read exactly one
+cycle after the grant. ``a_walk0_answer`` in ``ldw_bucket_checker`` checks
+that in simulation, and no proof covers it. Commands come at any time and all
+bucket and level data are free. The classifier's
+actions, the stage B difference and the back end's slot and level decisions
+(``changed``, ``taken``, ``emptied``, ``record_changed`` and
+``totals_changed`` in ``ldw_walk_emit``) are cut free as well, so any mix of
+trades, skips, stops and faults can occur, and nothing limits the length of a
+chain or the number of levels. Because no server time is counted, the result
+holds for any server bound.
 
 .. list-table::
    :header-rows: 1
 
-   * - Port
+   * - Property
+     - Limit
+   * - Own cycles between two events, an event being a handshake at any port,
+       a bucket read answer or a level answer (``a_step_time``)
+     - 14
+   * - Own cycles of one command (``a_own_time``)
+     - 4, plus 8 for every bucket read answer and 4 for every level answer
+
+The first property means that after every answer the context's next request,
+or its response, follows within 14 own cycles. The second gives the bound.
+
+Both properties are bounded proofs with ``abc bmc3``, ``a_step_time`` to depth
+38 and ``a_own_time`` to depth 35. They hold in every cycle up to that depth
+after reset, with any number of commands. Within that depth the longest step
+is between 11 and 14 own cycles, because a limit of 10 fails at depth 27.
+Deeper runs cost more than the CI allows, as the CPU time of ``abc bmc3``
+grows by half or more with each further cycle (see the second table under
+Formal proofs), and ``abc pdr`` did not close either property in 25 minutes
+on a loaded machine. Beyond these depths the two counts are checked in
+simulation only.
+
+A command is answered within
+
+   1 + own cycles + level cycles + port cycles
+
+cycles of being taken. The level cycles are at most the sum of the answer
+times of the context's level requests, because each request is unanswered
+from the cycle after it was taken up to its answer. The port cycles are at
+most the sum of the longest waits of its requests. The servers give these
+waits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Server
      - Longest wait
-     - Why
+     - Source
+   * - Level answer, from the cycle the request was taken
+     - 56 cycles, 59 for a next or delete
+     - The level proof (``a_answer_time``, bounded as given above), not
+       counting ECC hold
+   * - Level port
+     - 45 cycles
+     - Derived, not proven. The server's walk FIFO has two entries. While
+       the context has no level request unanswered both belong to the other
+       context, the later one issues within 43 cycles of being taken (see
+       Level answer time), and one cycle later the slot is free and the
+       round robin of ``ldw_walk_share`` picks this context
    * - Bucket write or free
      - 1 cycle
-     - Walk writes go first on the store's port, and the other context's
-       write goes first at most once in turn
+     - Not proven. Walk writes go first on the store's port, and the other
+       context's write goes first at most once in turn
    * - Bucket read
      - 7 cycles
-     - Every walk write goes before a walk read. The other context can send
-       five writes in a row when it leaves a level, then its own read in
-       turn, and a starved update or purge request takes one access
-   * - Level, delta and order-ID delete
+     - Not proven. Every walk write goes before a walk read. The other
+       context can send five writes in a row when it leaves a level, then
+       its own read in turn, and a starved update or purge request takes one
+       access
+   * - Delta and order-ID delete
      - 5 cycles
-     - The walk's shared port is refused for at most two cycles by the
-       round robin of its consumer (three ports into the level server and
-       the delta merge, two into the delete queue). The other context's
-       entry can go first, so a context waits 2 + 1 + 2 cycles
+     - Not proven. The walk's shared port is refused for at most two cycles
+       by the round robin of its consumer, and the other context's entry can
+       go first, so a context waits 2 + 1 + 2 cycles
    * - Record
      - 7 cycles
-     - The record merge serves four producers in turn, so the walk's port
-       waits at most three cycles, and a context 3 + 1 + 3
+     - Not proven. The record merge serves four producers in turn, so the
+       walk's port waits at most three cycles, and a context 3 + 1 + 3
 
-The proof starts from reset and gives the context one command in the first
-cycle after it, so depth 113 decides that command completely. A context takes
-a command only once it has drained, and a drained context differs from one out
-of reset in data registers only, so the first command stands for every later
-one. The context answers only once every level answer is back, so the bound of
-110 cycles already includes the answer of the last level delete. The chain of
-a deleted level is freed only after that answer, so the free follows it on the
-bucket port.
+For example, take a sweep of one level of two buckets that empties the
+level. The context sends a level read, a next and a delete (174 level
+cycles), reads two buckets, sends up to four record beats, two order-ID
+delete rows, one delta and three bucket writes and frees (195 port cycles,
+135 of them at the level port), and may spend 4 + 2 x 8 + 3 x 4 = 32 own
+cycles. It is answered within 402 cycles. ECC hold at the level server is
+not counted, as in the level proof.
 
-The proof does not cover answers in the wider window that the age hold allows
-(up to 56 and 59 cycles). With three level answers on the sweep's path (its
-read, its next and its delete), each up to 32 cycles later, the bound would be
-206 cycles. That figure is derived, not proven, because the proof at depth 209
-did not finish in 94 minutes.
-
-``a_response_time`` checks every command in every simulation. The check
-counts the cycles from the command to its answer and leaves out two kinds
-of cycle, which lie outside the proof's environment:
-
-* Cycles in which a port refuses the walk for longer than its longest wait
-  in the table above.
-* Cycles in which the oldest level request is older than the earlier
-  window (24 cycles, 27 for a next or delete) and is still not answered.
-  This covers a level server held by ECC events, by another port or by a
-  slow answer port. The check keeps that window and the 110 cycles the proof
-  gave for it.
-
-The count must stay below a bound that grows with the sweep's work:
+``a_step_time`` and ``a_own_time`` check the same counts in every simulation.
+``a_response_time`` keeps an older check. It counts the cycles from the
+command to its answer, leaving out those in which a port refuses the walk for
+longer than the waits of an earlier table (5 cycles at the level port) and
+those in which the oldest level request is older than 24 cycles (27 for a
+next or delete) and still unanswered. The count must stay below a bound that
+grows with the sweep's work:
 
 .. list-table::
    :header-rows: 1
 
    * - Term
      - Cycles
-   * - A sweep of at most one level of at most two buckets (the proof)
+   * - A sweep of at most one level of at most two buckets
      - 110
    * - Every further bucket read
      - 32
    * - Every further level entered
      - 80
 
-A further bucket costs at most 32 cycles if none of its steps overlapped:
-its read (8), two record beats (8 each), an order-ID delete row (6) and its
-write-back (2). A further level costs at most 73 cycles, which we round up to
-80: its next and read answers (27 and 24), the level port's wait for each (5
-each) and the previous level's write or delete and its delta (6 each). These
-two terms are checked in simulation only.
-
-For example, a sweep that enters three levels and reads seven buckets must
-be answered within 430 counted cycles. The unit test
+The 110 cycles came from an earlier walk proof whose level server answered 8
+to 24 cycles after a request was taken (11 to 27 for a next or delete), which
+the level server with its age hold does not promise. That proof is no longer
+run, so ``a_response_time`` now stands on simulation alone, like the two
+further terms. A further bucket costs at most 32 cycles if none of its steps
+overlapped: its read (8), two record beats (8 each), an order-ID delete row
+(6) and its write-back (2). A further level costs at most 73 cycles, which we
+round up to 80: its next and read answers (27 and 24), the level port's wait
+for each (5 each) and the previous level's write or delete and its delta (6
+each). For example, a sweep that enters three levels and reads seven buckets
+must be answered within 430 counted cycles. The unit test
 ``walk_response_time`` runs 200 short sweeps with backpressure and fails
 unless every one of them reaches the check.
 
