@@ -1,167 +1,141 @@
 # 320 MHz, times in picoseconds
+
+# We assume a chip clock tree that brings the registers of every partition to
+# one clock arrival, as a hierarchical tree balanced through each block's own
+# insertion does. Up to 50 ps of skew remains between two partitions, and the
+# port budgets carry it as clock uncertainty for setup and for hold.
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port budgets. Every partition is laid out with the same budgets, so a path
-# between two units adds up as the sender's register to output (at most
-# clock_period - output_max = 1,400 ps), the wire between the partitions
-# (325 ps) and the receiver's input to register (at most
-# clock_period - input_max = 1,400 ps), which is one cycle.
-set input_max 1725
-set output_max 1725
+# Every port delay is given against the clock at one register of the
+# partition, so a partition does not pay its own insertion on its ports.
+# Before clock tree synthesis the reference sees the ideal edge like every
+# other register. After it, OpenSTA takes the reference's late arrival for
+# setup and its early arrival for hold on inputs and outputs alike. On an
+# output that is up to about 10 ps kinder than a capturing flop would be, and
+# the 50 ps of skew covers it.
+source $::env(LDW_SYN_DIR)/reference.tcl
+set reference [ldw_reference_pin]
+set partition_skew 50
+set wire_max 325
 
-# Hold share. A port may change no earlier than 50 ps after the edge (a
-# clock-to-output delay at the fast corner), so inputs are timed for hold from
-# there and every output must hold that long, which a negative minimum output
-# delay asks for. The receiver's own clock tree is not in this share, so its
-# input registers get hold buffers (syn/repair_hook.tcl).
-set input_min 50
-set output_min -50
+# Port classes
+#
+# A class is named by the time, after the clock edge at the sender's
+# registers, by which its signal is valid at the sender's pin. The receiver
+# sees it 375 ps later (wire and skew), so an output of the class gets a
+# maximum delay of clock_period - valid and an input valid + 375. A plain
+# port is valid at 1,375 ps, which leaves 1,375 ps in the sender, 325 ps of
+# wire, 50 ps of skew and 1,375 ps in the receiver. A path through a
+# partition without a register starts at one class and ends at a later one,
+# and the classes of a chain of partitions add up to one cycle. One gate of
+# top-level glue (such as the AND of the clear_done flags) is part of the
+# wire.
+set plain_valid 1375
 
-# Table lookups. The dispatch unit drives the instrument and participant
-# indices straight from registers and cfg returns the active table entry and
-# the instrument's fault halt without one, so these ports get their own
-# shares. The index leaves dispatch within 425 ps of the edge at its clock
-# port (about 225 ps of clock insertion, a clock-to-output of about 100 ps at
-# the slow corner and a buffer), cfg has 1,200 ps between its wires, and the
-# reader in dispatch 850 ps after the entry arrives. Both ends of the lookup
-# sit behind the same dispatch clock tree, so the reader gets the insertion
-# back at its capturing register. 425 + 325 + 1,200 + 325 + 850 is one
-# cycle. The patterns match only in the cfg and dispatch partitions.
-set table_driver_max 425
-set table_wire_max 325
-set table_cfg_max 1200
-set table_reader_max 850
-set table_index_max [expr { $table_driver_max + $table_wire_max }]
-set table_entry_max [expr { $clock_period - $table_index_max - $table_cfg_max }]
-set table_inputs {}
-set table_outputs {}
-foreach port [get_ports -quiet {tables.inst_index* tables.part_index*}] {
-  if {[get_property $port direction] == "input"} {
-    lappend table_inputs $port
-  } else {
-    lappend table_outputs $port
-  }
-}
-foreach port [get_ports -quiet {tables.inst_entry* tables.part_entry* tables.fault_halt*}] {
-  if {[get_property $port direction] == "output"} {
-    lappend table_outputs $port
-  } else {
-    lappend table_inputs $port
-  }
-}
+# Table lookups. Dispatch drives the indices from registers, cfg looks the
+# entry and the fault halt up in 900 ps, and dispatch has 1,075 ps from the
+# entry to its registers and RAM.
+set table_index_valid 400
+set table_entry_valid 1675
 
-set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set outputs [all_outputs]
-set plain_inputs [delete_from_list [delete_from_list $inputs $table_inputs] [get_ports rst_n]]
-set plain_outputs [delete_from_list $outputs $table_outputs]
-set_input_delay -max $input_max -clock clk $plain_inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk $plain_outputs
-set_output_delay -min $output_min -clock clk $outputs
+# Table commit. The storage clear flags come from registers, cfg ANDs them
+# with its commit request in 300 ps, and dispatch passes the request straight
+# back as commit_apply in 200 ps, which leaves cfg 1,000 ps to its registers.
+# The clear flags also reach the ingress ready.
+set clear_done_valid 500
+set commit_pending_valid 1175
+set commit_apply_valid 1750
 
-# The reset comes from the system's reset synchronizer through a buffer tree,
-# not from a unit's logic, so it arrives within 1,000 ps of the edge. Its
-# paths to the outputs (every valid and ready is held low while rst_n is low)
-# are timed by the clock like any input, not as a pass-through.
-set_input_delay -max 1000 -clock clk [get_ports rst_n]
-
-# In cfg the index is an input and the entry an output, in dispatch the other
-# way round
-foreach port $table_inputs {
-  if {[string match {*_index*} [get_name $port]]} {
-    set_input_delay -max $table_index_max -clock clk $port
-  } else {
-    set_input_delay -max [expr { $clock_period - $table_reader_max }] -clock clk $port
-  }
-}
-foreach port $table_outputs {
-  if {[string match {*_index*} [get_name $port]]} {
-    set_output_delay -max [expr { $clock_period - $table_driver_max }] -clock clk $port
-  } else {
-    set_output_delay -max $table_entry_max -clock clk $port
-  }
-}
-
-# A ready that a unit computes from the valids it receives passes through it
-# without a register. Such a path has the sender's and receiver's shares as
-# above and 225 ps inside this unit, with 50 ps of wire on each side, so it
-# still fits in one cycle. At most one unit on any path may pass a signal
-# through this way. A table lookup is timed by the clock alone.
-set feedthrough_max 225
-set_max_delay [expr { $input_max + $feedthrough_max + $output_max }] \
-  -from $plain_inputs -to $plain_outputs
+# Fault halts. The ECC events and the purge's recovery flag come from
+# registers, cfg works the halt mask out of them in 925 ps, and the purge
+# has 850 ps from the mask to its registers.
+set fault_event_valid 600
+set fault_mask_valid 1900
 
 # Bucket store handshakes. A store ready is worked out from this cycle's
 # requests, the port's own included, because a walk read is answered exactly
-# one cycle after it is taken and so cannot wait in a skid. Every bucket
-# request therefore passes through the store to every ready, in about 800 ps,
-# which is far more than a pass-through gets above. The clients drive their
-# requests from registers and use the readies in a few gates, so these ports
-# get their own shares: 975 ps from the client's clock port to its request
-# port, 325 ps of wire, 975 ps in the store, 325 ps of wire and 525 ps from
-# the ready to the client's register. 975 + 325 + 975 + 325 + 525 is one
-# cycle. The sender share holds about 225 ps of clock insertion, while the
-# receiver gets its own insertion back at the capturing register.
-set bucket_sender_max 975
-set bucket_wire_max 325
-set bucket_store_max 975
-set bucket_receiver_max [expr { $clock_period - $bucket_sender_max - 2 * $bucket_wire_max \
-  - $bucket_store_max }]
+# one cycle after it is taken and so cannot wait in a skid. The clients drive
+# their requests from registers, the store has 1,000 ps from its request pins
+# to its ready pins, and a client has 675 ps from the ready to its registers.
+# The purge sees each accepted request (upd_bucket_valid and
+# walk_bucket_valid) through top-level glue at the ready's time. The update
+# glue turns the ready into the accept of each context entry (bkt_accept) in
+# 250 ps, which leaves the entry 425 ps.
+set bucket_request_valid 700
+set bucket_ready_valid 2075
+set bucket_accept_valid 2325
 
-# Store side. The level and oid servers have upd and prg ports too, so the
-# section keys on the walk ports, which only the bucket store has.
-if {[llength [get_ports -quiet {walk0.req_ready}]] > 0} {
-  set bucket_requests {}
-  set bucket_readies {}
-  foreach port [get_ports -quiet {walk0.req* walk1.req* upd.req* prg.req*}] {
-    if {[get_property $port direction] == "input"} {
-      lappend bucket_requests $port
-    } else {
-      lappend bucket_readies $port
+# The reset comes from the system's reset synchronizer through a buffer tree,
+# not from a unit's logic, and reaches every partition within 1,000 ps of the
+# edge, which is the input delay of the class below.
+set reset_valid 625
+
+# The first pattern that matches a port name sets its class. The store side
+# of the bucket handshakes keys on walk0.req_ready, which only the bucket
+# store has, because the level and oid servers have upd and prg ports too.
+set port_classes [list \
+  rst_n $reset_valid \
+  {tables.inst_index* tables.part_index*} $table_index_valid \
+  {tables.inst_entry* tables.part_entry* tables.fault_halt*} $table_entry_valid \
+  clear_done $clear_done_valid \
+  tables.commit_pending $commit_pending_valid \
+  tables.commit_apply $commit_apply_valid \
+  {ecc.* *_ecc.* recovery_open} $fault_event_valid \
+  fault_halt_mask* $fault_mask_valid \
+  {bkt.req_ready bucket.req_ready upd_bucket_valid walk_bucket_valid*} $bucket_ready_valid \
+  {bkt.req* bucket.req*} $bucket_request_valid \
+  bkt_accept $bucket_accept_valid]
+if { [llength [get_ports -quiet walk0.req_ready]] > 0 } {
+  lappend port_classes \
+    {walk0.req_ready walk1.req_ready upd.req_ready prg.req_ready} $bucket_ready_valid \
+    {walk0.req* walk1.req* upd.req* prg.req*} $bucket_request_valid
+}
+
+# Maximum delays
+set input_groups [dict create]
+set output_groups [dict create]
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set outputs [all_outputs]
+foreach port [concat $inputs $outputs] {
+  set name [get_name $port]
+  set valid $plain_valid
+  foreach {patterns class_valid} $port_classes {
+    set matched 0
+    foreach pattern $patterns {
+      if { [string match $pattern $name] } {
+        set matched 1
+        break
+      }
+    }
+    if { $matched } {
+      set valid $class_valid
+      break
     }
   }
-  set_input_delay -max [expr { $bucket_sender_max + $bucket_wire_max }] -clock clk \
-    $bucket_requests
-  set_output_delay -max [expr { $bucket_wire_max + $bucket_receiver_max }] -clock clk \
-    $bucket_readies
-  set_max_delay $clock_period -from $bucket_requests -to $bucket_readies
-}
-
-# Client side, in update (bucket), walk_context and purge (bkt). The purge
-# also sees each accepted request as upd_bucket_valid and walk_bucket_valid.
-set bucket_client_requests {}
-set bucket_client_readies [get_ports -quiet {upd_bucket_valid walk_bucket_valid*}]
-foreach port [get_ports -quiet {bucket.req* bkt.req*}] {
-  if {[get_property $port direction] == "output"} {
-    lappend bucket_client_requests $port
+  if { [get_property $port direction] == "input" } {
+    dict lappend input_groups [expr { $valid + $wire_max + $partition_skew }] $port
   } else {
-    lappend bucket_client_readies $port
+    dict lappend output_groups [expr { $clock_period - $valid }] $port
   }
 }
-if {[llength $bucket_client_requests] > 0} {
-  set_output_delay -max [expr { $clock_period - $bucket_sender_max }] -clock clk \
-    $bucket_client_requests
-
-  # The walk context drops its request valid with rst_n, which arrives at
-  # 1,000 ps. The store holds every ready low while rst_n is low, so such a
-  # request is never taken, and we keep the plain 400 ps inside the client
-  # for that path. The limit is 3,550 ps, with 1,000 ps in and 2,150 ps out.
-  set_max_delay [expr { 2 * $clock_period - $output_max - $bucket_sender_max }] \
-    -from [get_ports rst_n] -to $bucket_client_requests
+dict for {delay ports} $input_groups {
+  set_input_delay -max $delay -clock clk -reference_pin $reference $ports
 }
-if {[llength $bucket_client_readies] > 0} {
-  set_input_delay -max [expr { $clock_period - $bucket_receiver_max }] -clock clk \
-    $bucket_client_readies
+dict for {delay ports} $output_groups {
+  set_output_delay -max $delay -clock clk -reference_pin $reference $ports
 }
 
-# The update glue turns the ready into the accept of each context entry
-# (bkt_accept), and the update_context partition is laid out on its own. The
-# glue and its wires to the eight entries take 250 ps of the receiver share,
-# about 225 ps before placement, which leaves the entry 275 ps.
-set bucket_glue_max 250
-set bucket_accepts [get_ports -quiet {bkt_accept}]
-if {[llength $bucket_accepts] > 0} {
-  set_input_delay -max [expr { $clock_period - $bucket_receiver_max + $bucket_glue_max }] \
-    -clock clk $bucket_accepts
-}
+# Minimum delays
+#
+# Every output holds its value 25 ps past the edge at its own registers, and
+# an input may change 25 ps before the edge at the receiver's registers,
+# because the sender's edge can come 50 ps earlier. A path through a
+# partition without a register therefore takes at least 50 ps. RAM clock pins
+# that see the clock later than the reference still need hold buffers on the
+# ports that reach them without a register.
+set hold_share 25
+set_input_delay -min [expr { -$hold_share }] -clock clk -reference_pin $reference -add_delay \
+  $inputs
+set_output_delay -min [expr { -$hold_share }] -clock clk -reference_pin $reference -add_delay \
+  $outputs
