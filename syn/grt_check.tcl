@@ -38,7 +38,7 @@ set summary [open $::env(REPORTS_DIR)/grt_summary.txt w]
 puts $summary [format "cells %d" [llength [$block getInsts]]]
 puts $summary [format "area_um2 %.1f" [expr { [rsz::design_area] * 1e12 }]]
 puts $summary "overflow [expr { $overflow eq {} ? {missing} : $overflow }]"
-ldw_report_insertion $summary
+ldw_report_insertion $summary failures
 
 # Slack, total negative slack and failing endpoints per corner
 foreach corner {WC BC} {

@@ -1,26 +1,75 @@
 # Clock insertion of a placed partition, for the chip's clock tree
-#
-# We give the earliest and latest clock arrival at any flop or macro clock
-# pin. The latest arrival over both corners is the slow corner's and the
-# earliest the fast corner's, so they are labelled WC and BC.
-proc ldw_report_insertion { channel } {
-  set late_min ""
-  set late_max ""
-  set early_min ""
-  set early_max ""
-  foreach pin [all_registers -clock_pins] {
-    set late [get_property $pin arrival_max_rise]
-    set early [get_property $pin arrival_min_rise]
-    if { $late_min eq "" || $late < $late_min } { set late_min $late }
-    if { $late_max eq "" || $late > $late_max } { set late_max $late }
-    if { $early_min eq "" || $early < $early_min } { set early_min $early }
-    if { $early_max eq "" || $early > $early_max } { set early_max $early }
+source $::env(LDW_SYN_DIR)/reference.tcl
+
+# Latest rising clock arrival at a pin, in ps, per corner. The path tags name
+# the corner ("4 WC ^max clk ^ (clock prop) ..."), which no property gives.
+proc ldw_clock_arrivals { pin } {
+  set arrivals [dict create]
+  foreach vertex [$pin vertices] {
+    set iterator [$vertex path_iterator rise max]
+    while { [$iterator has_next] } {
+      set path [$iterator next]
+      if { [regexp {^\S+ (\S+) \^max clk \^} [$path tag] -> corner] } {
+        set arrival [expr { [$path arrival] * 1e12 }]
+        if { ![dict exists $arrivals $corner] || $arrival > [dict get $arrivals $corner] } {
+          dict set arrivals $corner $arrival
+        }
+      }
+    }
+    $iterator finish
   }
-  if { $late_min eq "" } {
-    error "no clocked register to report the insertion of"
+  return $arrivals
+}
+
+# At each corner, the arrival at the reference register and the earliest and
+# latest arrival at any other flop or RAM clock pin less that one, as summary
+# lines. The failures are appended to the list named failures_name.
+proc ldw_report_insertion { channel failures_name } {
+  upvar 1 $failures_name failures
+  if { [catch { ldw_reference_pin } reference] } {
+    lappend failures "no reference register"
+    return
   }
-  puts $channel [format "insertion_min_WC %.1f" $late_min]
-  puts $channel [format "insertion_max_WC %.1f" $late_max]
-  puts $channel [format "insertion_min_BC %.1f" $early_min]
-  puts $channel [format "insertion_max_BC %.1f" $early_max]
+  puts $channel "reference_pin [get_full_name $reference]"
+
+  # The path iterator only sees arrivals that a timing query has found
+  worst_slack -max
+  set reference_arrivals [ldw_clock_arrivals $reference]
+  set pins [all_registers -clock_pins]
+  foreach corner {WC BC} {
+    if { ![dict exists $reference_arrivals $corner] } {
+      lappend failures "no clock arrival at the reference register at $corner"
+      continue
+    }
+    set base [dict get $reference_arrivals $corner]
+    set spread_min ""
+    set spread_max ""
+    set ram_max ""
+    set unclocked 0
+    foreach pin $pins {
+      set arrivals [ldw_clock_arrivals $pin]
+      if { ![dict exists $arrivals $corner] } {
+        incr unclocked
+        continue
+      }
+      set spread [expr { [dict get $arrivals $corner] - $base }]
+      if { $spread_min eq "" || $spread < $spread_min } { set spread_min $spread }
+      if { $spread_max eq "" || $spread > $spread_max } { set spread_max $spread }
+      set master [get_property [get_cells -of_objects $pin] ref_name]
+      if { [string match fakeram* $master] && ($ram_max eq "" || $spread > $ram_max) } {
+        set ram_max $spread
+      }
+    }
+    if { $unclocked > 0 } {
+      lappend failures "$unclocked register clock pins without a clock arrival at $corner"
+    }
+    puts $channel [format "insertion_reference_%s %.1f" $corner $base]
+    puts $channel [format "spread_min_%s %.1f" $corner $spread_min]
+    puts $channel [format "spread_max_%s %.1f" $corner $spread_max]
+    if { $ram_max eq "" } {
+      puts $channel "spread_ram_max_$corner none"
+    } else {
+      puts $channel [format "spread_ram_max_%s %.1f" $corner $ram_max]
+    }
+  }
 }

@@ -47,7 +47,7 @@ puts $summary [format "cells %d" [llength [[ord::get_db_block] getInsts]]]
 puts $summary [format "area_um2 %.1f" [expr { [rsz::design_area] * 1e12 }]]
 puts $summary [format "unrouted_nets %d" $unrouted]
 puts $summary [format "drc_violations %d" $drc_count]
-ldw_report_insertion $summary
+ldw_report_insertion $summary failures
 foreach corner {WC BC} {
   foreach {check min_max} {setup max hold min} {
     set slack [worst_slack -$min_max -corner $corner]
@@ -66,6 +66,23 @@ foreach corner {WC BC} {
 }
 sta::redirect_file_end
 
+# A missing line fails, so that a section that did not run is never a pass
+close $summary
+set channel [open $::env(REPORTS_DIR)/pnr_summary.txt]
+set written [read $channel]
+close $channel
+set keys {cells area_um2 unrouted_nets drc_violations reference_pin}
+foreach corner {WC BC} {
+  lappend keys insertion_reference_$corner spread_min_$corner spread_max_$corner \
+    spread_ram_max_$corner setup_ws_$corner setup_tns_$corner hold_ws_$corner hold_tns_$corner
+}
+foreach key $keys {
+  if { ![regexp -line "^$key \\S" $written] } {
+    lappend failures "no $key in the summary"
+  }
+}
+
+set summary [open $::env(REPORTS_DIR)/pnr_summary.txt a]
 foreach failure $failures {
   puts $summary "failure $failure"
 }
