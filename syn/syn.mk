@@ -47,7 +47,7 @@ GLS_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
   $(shell sed -e 's,//.*,,' -e 's,\#.*,,' rtl/common/fakeram/fakeram_models.f)
 
-.PHONY: synth pnr pnr-synth pnr-recheck pnr-grt pnr-table gls
+.PHONY: synth pnr pnr-synth pnr-synth-recheck pnr-recheck pnr-grt pnr-table gls
 
 # A summary without PASS means a step did not run to the end
 synth:
@@ -75,6 +75,14 @@ pnr-synth: $(SYN_PART_FILE)
 	@cells=$$(grep ' cells$$' $(PART_REPORTS)/synth_stat.txt | tail -n 1 | awk '{print $$1}'); \
 	echo "pnr: partition $(PART) has $$cells cells after synthesis, limit $(SYN_CELL_LIMIT)"; \
 	[ -n "$$cells" ] && [ $$cells -le $(SYN_CELL_LIMIT) ]
+
+# The timing of a synthesized partition again, against the current SDC
+pnr-synth-recheck:
+	@rm -f $(PART_REPORTS)/synth_summary.txt
+	cp $(SYN_DIR)/constraint.sdc $(PART_RESULTS)/1_recheck.sdc
+	LDW_RECHECK=1 $(ORFS_PART) run RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_recheck
+	@cat $(PART_REPORTS)/synth_summary.txt
+	@grep -qx PASS $(PART_REPORTS)/synth_summary.txt
 
 pnr: pnr-synth
 	@rm -f $(PART_REPORTS)/pnr_summary.txt

@@ -1,6 +1,10 @@
 # Timing of the synthesized netlist at both corners
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+if { [env_var_equals LDW_RECHECK 1] } {
+  load_design 1_synth.odb 1_recheck.sdc
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+}
 
 # The reset net is not buffered until placement, so its fanout of several
 # thousand flops would hide every real path. It is timed in the layout.
