@@ -118,14 +118,25 @@ The logic, not the storage, sets the cell count, so the block is laid out
 unit by unit at the reduced sizes. `make pnr PART=<name>` cuts one instance
 out of `ldw_top` as a flat-port module (`syn/partition.tcl`) and runs the
 stock flow from the one `syn/config.mk` and `syn/constraint.sdc`. The SDC
-gives every port the same budgets, so that a path between two units adds up
-to one cycle: 1,400 ps in the sender, 325 ps of wire and 1,400 ps in the
-receiver, with shares of their own for the cfg table lookups and the bucket
-store handshakes. Every port may change 50 ps after the edge at the clock
-port, so input registers get hold buffers for the receiver's clock tree.
-The sign-off (`syn/pnr_check.tcl`) also reports each partition's clock
-insertion at both corners. `make pnr-recheck` runs that sign-off again on a
-standing layout against the current SDC.
+assumes a chip clock tree that brings the registers of every partition to one
+clock arrival, as a hierarchical tree balanced through each block's own
+insertion does. Up to 50 ps of skew remains between two partitions, and the
+port budgets carry it as clock uncertainty for setup and for hold.
+
+Every port delay is given against the clock at one register of the partition
+(the first positive-edge flop by name), so a partition pays neither its own
+insertion nor its neighbour's. A port's class is the time after the edge by
+which the sender drives it. A plain port is driven by 1,375 ps and the
+receiver allows for 325 ps of wire and the skew, which leaves it 1,375 ps.
+The table lookups and commit through cfg and dispatch, the fault halt mask
+through cfg and the bucket store handshakes pass through a unit without a
+register, so their ports have earlier and later classes that add up to one
+cycle along each chain. Every output holds 25 ps past its own edge and every
+input may change 25 ps before it. The sign-off (`syn/pnr_check.tcl`) reports
+at both corners the insertion at the reference register and the spread of the
+other clock pins around it. `make pnr-recheck` runs that sign-off again on a
+standing layout against the current SDC, and `make pnr-synth-recheck` does
+the same for the timing of a synthesized partition.
 
 | Partition | Result | Layout RTL | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) | Current RTL |
 |---|---|---|---|---|---|---|---|
