@@ -2,8 +2,9 @@
 
 # We assume a chip clock tree that brings the registers of every partition to
 # one clock arrival, as a hierarchical tree balanced through each block's own
-# insertion does. Up to 50 ps of skew remains between two partitions, and the
-# port budgets carry it as clock uncertainty for setup and for hold.
+# insertion does. Up to 50 ps of skew remains between two partitions (between
+# the late arrivals at their reference registers for setup and between the
+# early ones for hold), and the port budgets carry it as clock uncertainty.
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
 

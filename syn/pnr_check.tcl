@@ -73,8 +73,9 @@ set written [read $channel]
 close $channel
 set keys {cells area_um2 unrouted_nets drc_violations reference_pin}
 foreach corner {WC BC} {
-  lappend keys insertion_reference_$corner spread_min_$corner spread_max_$corner \
-    spread_ram_max_$corner setup_ws_$corner setup_tns_$corner hold_ws_$corner hold_tns_$corner
+  lappend keys insertion_reference_$corner insertion_reference_early_$corner \
+    spread_min_$corner spread_max_$corner spread_ram_max_$corner setup_ws_$corner \
+    setup_tns_$corner hold_ws_$corner hold_tns_$corner
 }
 foreach key $keys {
   if { ![regexp -line "^$key \\S" $written] } {

@@ -121,7 +121,9 @@ stock flow from the one `syn/config.mk` and `syn/constraint.sdc`. The SDC
 assumes a chip clock tree that brings the registers of every partition to one
 clock arrival, as a hierarchical tree balanced through each block's own
 insertion does. Up to 50 ps of skew remains between two partitions, and the
-port budgets carry it as clock uncertainty for setup and for hold.
+port budgets carry it as clock uncertainty. The 50 ps applies between the
+late clock arrivals at the two reference registers for setup and between the
+early arrivals for hold, so the chip tree must balance both.
 
 Every port delay is given against the clock at one register of the partition
 (the first positive-edge flop by name), so a partition pays neither its own
@@ -133,8 +135,8 @@ through cfg and the bucket store handshakes pass through a unit without a
 register, so their ports have earlier and later classes that add up to one
 cycle along each chain. Every output holds 25 ps past its own edge and every
 input may change 25 ps before it. The sign-off (`syn/pnr_check.tcl`) reports
-at both corners the insertion at the reference register and the spread of the
-other clock pins around it. `make pnr-recheck` runs that sign-off again on a
+at both corners the late and early insertion at the reference register and
+the spread of the other clock pins around it. `make pnr-recheck` runs that sign-off again on a
 standing layout against the current SDC, and `make pnr-synth-recheck` does
 the same for the timing of a synthesized partition.
 
