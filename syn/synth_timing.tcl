@@ -7,8 +7,10 @@ if { [env_var_equals LDW_RECHECK 1] } {
 }
 
 # The reset net is not buffered until placement, so its fanout of several
-# thousand flops would hide every real path. It is timed in the layout.
-set_false_path -from [get_ports rst_n]
+# thousand flops would hide every real path to a register. Those paths are
+# timed in the layout. Its paths to the outputs stay timed here, because a
+# valid or ready gated with rst_n must fit its port class.
+set_false_path -from [get_ports rst_n] -to [all_registers -data_pins]
 
 # Yosys leaves nets of several hundred macro pins on one buffer, which would
 # swamp the report with slew. We buffer them as the floorplan step does.
