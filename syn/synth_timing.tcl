@@ -1,10 +1,16 @@
 # Timing of the synthesized netlist at both corners
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+if { [env_var_equals LDW_RECHECK 1] } {
+  load_design 1_synth.odb 1_recheck.sdc
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+}
 
 # The reset net is not buffered until placement, so its fanout of several
-# thousand flops would hide every real path. It is timed in the layout.
-set_false_path -from [get_ports rst_n]
+# thousand flops would hide every real path to a register. Those paths are
+# timed in the layout. Its paths to the outputs stay timed here, because a
+# valid or ready gated with rst_n must fit its port class.
+set_false_path -from [get_ports rst_n] -to [all_registers -data_pins]
 
 # Yosys leaves nets of several hundred macro pins on one buffer, which would
 # swamp the report with slew. We buffer them as the floorplan step does.
