@@ -1657,3 +1657,53 @@ word does not decode. Rows 79 to 84 are the findings.
        under the answer-time assertions), formal ``ldw_level`` (passed at
        depth 69 with the old assumption, so the new requests are not in the
        proof)
+
+Port budget review
+------------------
+
+The port budgets were moved from the partition's clock port to a reference
+register inside each partition, with no path override on a port. A reviewer
+who had no part in the change worked a plain path from ``update_start`` into a
+deep partition and back through the bucket store at both corners, with
+OpenSTA on copies of the routed ``update_start`` and ``ingress`` layouts and
+on the synthesized ``cfg``, ``dispatch``, ``oid`` and ``bucket`` netlists.
+Every class sums to one cycle, and no pass-through share is negative. Rows 85
+to 87 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 85
+     - The glue of ``ldw_update`` between its context, engine and start
+       partitions is laid out in none of them and is deeper than one gate
+       (the bucket response keep, the engine's pick, the start's token
+       decode). A context that passes its own sign-off with 75 ps to spare
+       on ``bkt_rsp`` misses by about 475 ps beside the glue.
+     - High
+     - Not fixed. The glue endpoints are listed by depth. They must be
+       registered, or timed on the whole unit and given glue classes as
+       ``bkt_accept`` has.
+     - None. Listed in the README's known issues
+   * - 86
+     - The skew figure held only between late arrivals, so two partitions
+       with different late-to-early gaps at their references could each pass
+       and miss hold side by side by about 1 ps.
+     - Low
+     - The sign-off reports the early arrival at the reference as well, and
+       the SDC and README say that the 50 ps holds between late arrivals for
+       setup and between early arrivals for hold.
+     - ``make pnr-recheck PART=update_start``
+   * - 87
+     - The timing before placement kept a false path from ``rst_n``, so the
+       reset's paths to outputs that do not fit (bucket ``ecc.valid``, the
+       walk context's bucket request valid) were not reported.
+     - Low
+     - The false path now ends at register data pins only. The two paths are
+       registered in the RTL.
+     - ``make pnr-synth-recheck PART=bucket``, ``make pnr-synth PART=walk_context``
