@@ -152,6 +152,12 @@ class ldw_model;
   int                   lost_body[bit                 [40:0]];
   bit                   forgiven_levels[bit           [40:0]];
 
+  // Levels whose chain an ordinary pass cut, held with their remaining orders
+  // until a recovery, and the cut-off orders by key with the level they left.
+  // A cut-off order keeps its order-ID entry until the recovery.
+  bit                   held_levels[bit               [40:0]];
+  bit            [40:0] cut_ids[bit                   [71:0]];
+
   // Instruments covered by the mass cancel being modelled
   bit                   mask_now               [256];
   bit                   shared_fault_seen;
@@ -238,6 +244,8 @@ class ldw_model;
     lost_identity.delete();
     lost_body.delete();
     forgiven_levels.delete();
+    held_levels.delete();
+    cut_ids.delete();
     shared_fault_seen = 1'b0;
     lost_levels       = 0;
     level_faulted     = 1'b0;
@@ -503,6 +511,26 @@ class ldw_model;
     if (o.damaged || o.cut_off)
       open_cases.push_back(
           $sformatf("message meets order %0d in a damaged bucket: %s", o.order_id, msg.describe()));
+  endfunction
+
+  // A cancel, modify or add that reaches a held level ends with FAULT and
+  // changes nothing
+  function bit held_by_id(bit [71:0] k);
+    if (cut_ids.exists(k) && held_levels.exists(cut_ids[k])) return 1'b1;
+    if (!orders.exists(k)) return 1'b0;
+    return held_levels.exists(level_key(orders[k].instrument, orders[k].side, orders[k].price));
+  endfunction
+
+  function bit [40:0] order_level(ldw_order o);
+    return level_key(o.instrument, o.side, o.price);
+  endfunction
+
+  function bit reaches_held(bit [7:0] instrument, bit side, bit [31:0] price, bit crossing);
+    if (held_levels.exists(level_key(instrument, side, price))) return 1'b1;
+    if (!crossing) return 1'b0;
+    foreach (held_levels[k])
+    if (k[40:33] == instrument && k[32] != side && price_crosses(side, price, k[31:0])) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Book queries
@@ -1012,7 +1040,7 @@ class ldw_model;
       reject(RJ_PRICE_BAND);
       return;
     end
-    if (orders.exists(o.key())) begin
+    if (orders.exists(o.key()) || cut_ids.exists(o.key())) begin
       reject(RJ_DUPLICATE_ID);
       return;
     end
@@ -1042,6 +1070,12 @@ class ldw_model;
         reject(capacity);
         return;
       end
+    end
+    if (!market && reaches_held(o.instrument, o.side, o.price, crossing)) begin
+      if (crossing)
+        open_cases.push_back($sformatf("a crossing add reaches a held level: %s", msg.describe()));
+      fault(FLAG_TERMINAL);
+      return;
     end
 
     r          = record(REC_ACK_ADD, o.instrument);
@@ -1081,6 +1115,10 @@ class ldw_model;
     ldw_order o;
     ldw_record r;
     if (oid_fault_now()) return;
+    if (held_by_id(k)) begin
+      fault(8'h00);
+      return;
+    end
     if (!known(k)) begin
       reject(RJ_UNKNOWN_ID);
       return;
@@ -1110,6 +1148,10 @@ class ldw_model;
     bit        [31:0] remaining;
 
     if (oid_fault_now()) return;
+    if (held_by_id(k)) begin
+      fault(8'h00);
+      return;
+    end
     if (!known(k)) begin
       reject(RJ_UNKNOWN_ID);
       return;
@@ -1156,6 +1198,9 @@ class ldw_model;
         return;
       end
     end
+
+    if (reaches_held(o.instrument, o.side, msg.price, crossing))
+      open_cases.push_back($sformatf("a requeued modify reaches a held level: %s", msg.describe()));
 
     r          = record(REC_ACK_MODIFY, o.instrument);
     r.order_id = o.order_id;
@@ -1206,6 +1251,7 @@ class ldw_model;
     bit                reached     [bit [40:0]];
     bit         [40:0] stale       [$];
     bit         [40:0] gone        [$];
+    bit         [40:0] cut         [$];
     int                removed = 0;
     bit                recovery;
 
@@ -1258,6 +1304,7 @@ class ldw_model;
       lost_buckets = saturate(lost_buckets, levels[k].cut_buckets);
       levels[k].cut_buckets = 0;
       fault_halt[k[40:33]] = 1'b1;
+      cut.push_back(k);
     end
 
     // A level whose delete faulted is deleted by the pass over its
@@ -1335,6 +1382,7 @@ class ldw_model;
         silent[o.key()]          = 1'b1;
         lost_orders              = saturate(lost_orders, 1);
         fault_halt[o.instrument] = 1'b1;
+        if (o.cut_off && !recovery) cut_ids[o.key()] = order_level(o);
       end else begin
         r            = record(REC_MASS_CANCEL, o.instrument);
         r.order_id   = o.order_id;
@@ -1361,6 +1409,19 @@ class ldw_model;
       if (lvl.orders.size() == 0) drop_level(lvl);
     end
     cnt_mass_removed += removed;
+
+    // A level cut by an ordinary pass is held while it keeps orders. One that
+    // empties leaves the book, and a recovery ends both kinds.
+    if (!recovery) foreach (cut[i]) if (levels.exists(cut[i])) held_levels[cut[i]] = 1'b1;
+    gone.delete();
+    foreach (held_levels[k])
+    if (!levels.exists(k) || (recovery && mask_now[k[40:33]])) gone.push_back(k);
+    foreach (gone[i]) held_levels.delete(gone[i]);
+    if (recovery) begin
+      bit [71:0] freed[$];
+      foreach (cut_ids[k]) if (mask_now[k[71:64]]) freed.push_back(k);
+      foreach (freed[i]) cut_ids.delete(freed[i]);
+    end
 
     r          = record(REC_MASS_DONE, msg.instrument);
     r.other    = generation;

@@ -1,115 +1,94 @@
-// Level creates while walks and a mass-cancel purge keep the level server busy
+// Level creates while two sweeps and a mass-cancel purge keep the level server busy
 
-// Instruments 0 and 1 hold one own order on each of many ask levels, and
-// buys of the same participant under skip walk the whole ladder again and
-// again, asking for the next level at every step and changing nothing.
-// Instrument 4 is mass cancelled, and its background removal reads levels
-// while passive adds on instruments 8 to 13 each open a new level. Every add
-// must be acknowledged while the walks still run. The level server answers a
-// create within 56 cycles of taking it, so a create held back by the walks and
-// the purge shows as an add latency well above the 36 cycles of an idle block.
+// Both walk contexts take a ladder of one-order levels each while the purge
+// removes another book, and lone passive adds open new levels meanwhile
 class ldw_test_level_age extends ldw_test;
-  localparam bit [31:0] WalkPrice = 300;
+  localparam bit [31:0] LadderPrice = 300;
+  localparam bit [7:0] Purged = 4;
   localparam int PurgeLevels = 40;
   localparam int PurgeDepth = 4;
-  localparam int Probes = 96;
-  localparam int ProbeGap = 24;
-  localparam int TrailingWalks = 2;
+  localparam int ProbesPerRound = 120;
 
-  // +walkers=<n> walks on more instruments, with shorter ladders to stay
-  // below the level capacity
-  bit [7:0] walk_pool[$] = '{8'd0, 8'd1, 8'd2, 8'd3, 8'd5, 8'd6, 8'd7, 8'd14, 8'd15};
-  bit [7:0] walkers[$];
-  int walk_levels = 120;
-  bit [7:0] purged = 8'd4;
-  bit [63:0] next_walk_id = 10_000;
+  // An add that creates its level is acknowledged within AckBound cycles of
+  // its last beat. An idle engine takes 36 for an add at a live level, and
+  // the create is one more level operation of 8 cycles. The level server
+  // answers each of the two level operations within 56 cycles instead of 8,
+  // and each of the three bucket accesses of the allocation can wait 16
+  // cycles behind walk reads: 36 + 8 + 2 * 48 + 3 * 16.
+  localparam int AckBound = 188;
 
-  // Walks sent and ended per instrument, and the end of the last one
-  int walks_sent[int];
-  int walks_ended[int];
-  ldw_msg walk_msgs[bit [63:0]];
-  longint walk_cycles;
-  longint last_walk_end;
+  int ladder_levels = 100;
+  int rounds = 3;
+  bit [7:0] sweepers[2] = '{8'd0, 8'd1};
+  bit [63:0] next_sweep_id = 10_000;
+  bit [63:0] next_probe_id = 500;
 
-  // Probe adds, and the cycles of their ACK_ADD and first delta
-  ldw_msg probe_msgs[$];
+  // Sweeps by order ID, and the cycle each ended with its EXPIRE
+  bit sweep_ids[bit [63:0]];
+  longint sweep_end[bit [63:0]];
+
+  // Probe adds and the cycles of their ACK_ADD
+  ldw_msg probes[$];
   bit probe_ids[bit [63:0]];
   longint acked_cycle[bit [63:0]];
-  int probe_level[bit [40:0]];
-  longint delta_cycle[int];
-  bit walking;
-
   longint tapped_record = -1;
-  longint tapped_delta = -1;
-  int purges;
 
   function new(ldw_env env);
-    int count = 2;
     super.new(env, "level_age");
-    void'($value$plusargs("walkers=%d", count));
-    for (int w = 0; w < count && w < walk_pool.size(); w++) walkers.push_back(walk_pool[w]);
-    if (count > 2) walk_levels = 240 / count;
-    void'($value$plusargs("walk_levels=%d", walk_levels));
+    void'($value$plusargs("ladder_levels=%d", ladder_levels));
+    void'($value$plusargs("rounds=%d", rounds));
   endfunction
 
   function void take(ldw_record r);
-    if (r.rec_type == REC_ACK_ADD && r.instrument >= 8'd8 && probe_ids.exists(
+    if (r.rec_type == REC_ACK_ADD && probe_ids.exists(
             r.order_id
         ) && !acked_cycle.exists(
             r.order_id
         ))
       acked_cycle[r.order_id] = r.seen_cycle;
-    if (r.rec_type == REC_EXPIRE && walk_msgs.exists(r.order_id)) begin
-      walks_ended[r.instrument]++;
-      walk_cycles += r.seen_cycle - walk_msgs[r.order_id].accept_cycle;
-      if (r.seen_cycle > last_walk_end) last_walk_end = r.seen_cycle;
-    end
+    if (r.rec_type == REC_EXPIRE && sweep_ids.exists(r.order_id))
+      sweep_end[r.order_id] = r.seen_cycle;
   endfunction
 
   task tap();
     forever begin
-      longint newest_record = tapped_record;
-      longint newest_delta = tapped_delta;
+      longint newest = tapped_record;
       @(posedge env.ctrl.clk);
       foreach (env.seen_records[i]) begin
         ldw_record r = env.seen_records[i];
         if (r.seen_cycle <= tapped_record) continue;
         take(r);
-        if (r.seen_cycle > newest_record) newest_record = r.seen_cycle;
+        if (r.seen_cycle > newest) newest = r.seen_cycle;
       end
-      foreach (env.seen_deltas[i]) begin
-        ldw_delta d = env.seen_deltas[i];
-        if (d.seen_cycle <= tapped_delta) continue;
-        if (probe_level.exists(d.key()) && !delta_cycle.exists(probe_level[d.key()]))
-          delta_cycle[probe_level[d.key()]] = d.seen_cycle;
-        if (d.seen_cycle > newest_delta) newest_delta = d.seen_cycle;
-      end
-      tapped_record = newest_record;
-      tapped_delta  = newest_delta;
+      tapped_record = newest;
     end
   endtask
 
-  task books();
-    foreach (walkers[w])
-      for (int level = 0; level < walk_levels; level++)
-        env.send(builder.add(
-                 walkers[w],
-                 64'(1 + level),
-                 SIDE_SELL,
-                 WalkPrice + 32'(level),
-                 32'(3 + level % 4),
-                 16'(1 + w)
-                 ));
-    fill_purged();
-    env.settle();
+  task throttle();
+    while (env.ingress.pending.size() > 8) @(posedge env.ctrl.clk);
   endtask
 
-  task fill_purged();
-    bit [63:0] id = 64'(1000 * (purges + 1));
+  task fill_ladders();
+    foreach (sweepers[s])
+      for (int level = 0; level < ladder_levels; level++) begin
+        env.send(builder.add(
+                 sweepers[s],
+                 next_sweep_id++,
+                 SIDE_SELL,
+                 LadderPrice + 32'(level),
+                 32'(1 + level % 3),
+                 16'(1 + s)
+                 ));
+        throttle();
+      end
+  endtask
+
+  task fill_purged(int round);
+    bit [63:0] id = 64'(1000 * (round + 1));
     for (int level = 0; level < PurgeLevels; level++)
       for (int n = 0; n < PurgeDepth; n++) begin
         env.send(builder.add(
-                 purged,
+                 Purged,
                  id++,
                  n % 2,
                  n % 2 ? 32'(700 + level) : 32'(600 - level),
@@ -120,144 +99,128 @@ class ldw_test_level_age extends ldw_test;
       end
   endtask
 
-  task throttle();
-    while (env.ingress.pending.size() > 8) begin
-      if (walking) keep_walking();
-      @(posedge env.ctrl.clk);
-    end
-  endtask
-
-  // A buy of the ladder's own participant that walks every level under skip
-  task send_walk(int w);
-    ldw_msg m = builder.add(
-        walkers[w],
-        next_walk_id,
-        SIDE_BUY,
-        WalkPrice + 32'(walk_levels - 1),
-        5,
-        16'(1 + w),
-        OT_IOC,
-        POL_SKIP
-    );
-    walk_msgs[next_walk_id++] = m;
-    walks_sent[walkers[w]]++;
-    env.send(m);
-  endtask
-
-  function int in_flight(int w);
-    return walks_sent[walkers[w]] - (walks_ended.exists(walkers[w]) ? walks_ended[walkers[w]] : 0);
+  function bit sweeping(bit [63:0] ids[$]);
+    foreach (ids[i]) if (!sweep_end.exists(ids[i])) return 1'b1;
+    return 1'b0;
   endfunction
 
-  // Each walker has at most two walks in flight, so the dispatch store keeps
-  // room for the probes
-  task keep_walking();
-    foreach (walkers[w]) if (in_flight(w) < 2) send_walk(w);
-  endtask
+  task round(int index, ref int sent, ref longint last_end);
+    bit     [63:0] ids         [$];
+    ldw_msg        round_probes[$];
+    int            done;
 
-  task mass_cancel_purged();
-    env.send(builder.mass_cancel(purged, SCOPE_INSTRUMENT, 0));
-    purges++;
-  endtask
+    fill_ladders();
+    fill_purged(index);
+    env.settle();
 
-  task body();
-    int     done;
-    int     ended = 0;
-    int     sent = 0;
-    longint worst = 0;
-    longint total = 0;
-    longint worst_delta = 0;
-    string  line = "";
-    string  delta_line = "";
-
-    foreach (walkers[w]) walks_sent[walkers[w]] = 0;
-    fork
-      tap();
-    join_none
-    books();
-
-    // Walks first, then the purge, then a probe every ProbeGap cycles
-    walking = 1'b1;
-    repeat (2) keep_walking();
-    env.wait_cycles(40);
-    mass_cancel_purged();
-    for (int p = 0; p < Probes; p++) begin
-      bit [7:0] instrument = 8'(8 + p % 6);
+    // Purge and both sweeps together, each sweep one lot past its ladder so it ends in EXPIRE
+    done = env.sb.type_seen[REC_MASS_DONE[3:0]];
+    env.send(builder.mass_cancel(Purged, SCOPE_INSTRUMENT, 0));
+    foreach (sweepers[s]) begin
       ldw_msg m = builder.add(
-          instrument,
-          64'(500 + p),
+          sweepers[s],
+          next_sweep_id,
+          SIDE_BUY,
+          LadderPrice + 32'(ladder_levels - 1),
+          32'(2 * ladder_levels + 1),
+          16'(9),
+          OT_IOC
+      );
+      sweep_ids[next_sweep_id] = 1'b1;
+      ids.push_back(next_sweep_id++);
+      env.send(m);
+    end
+    env.wait_cycles(40);
+
+    // Probes only while both sweeps run, one at a time on the ingress
+    while (round_probes.size() < ProbesPerRound && !sweep_end.exists(
+        ids[0]
+    ) && !sweep_end.exists(
+        ids[1]
+    )) begin
+      int p = probes.size();
+      ldw_msg m = builder.add(
+          8'(8 + p % 6),
+          next_probe_id,
           p % 2,
-          p % 2 ? 32'(900 + p) : 32'(200 - p),
+          p % 2 ? 32'(900 + p / 6) : 32'(250 - p / 6),
           32'(1 + p % 5),
           16'(6 + p % 2)
       );
-      probe_ids[m.order_id] = 1'b1;
-      probe_level[level_key(m.instrument, m.side[0], m.price)] = p;
-      probe_msgs.push_back(m);
+      probe_ids[next_probe_id++] = 1'b1;
+      probes.push_back(m);
+      round_probes.push_back(m);
       env.send(m);
-      for (int c = 0; c < ProbeGap; c++) begin
-        keep_walking();
-        @(posedge env.ctrl.clk);
-      end
-
-      // The purge is renewed whenever its removal has finished
-      if (p % 32 == 31) begin
-        done = env.sb.type_seen[REC_MASS_DONE[3:0]];
-        if (done >= purges) begin
-          fill_purged();
-          mass_cancel_purged();
-        end
-      end
+      env.wait_cycles(19 + p % 11);
     end
-    walking = 1'b0;
-    repeat (TrailingWalks) begin
-      foreach (walkers[w]) while (in_flight(w) >= 2) @(posedge env.ctrl.clk);
-      foreach (walkers[w]) send_walk(w);
-    end
+    sent += round_probes.size();
+    while (sweeping(ids)) @(posedge env.ctrl.clk);
+    foreach (ids[i]) if (sweep_end[ids[i]] > last_end) last_end = sweep_end[ids[i]];
     env.settle();
+
+    // Empty books for the next round
+    foreach (round_probes[i])
+      env.send(builder.cancel(round_probes[i].instrument, round_probes[i].order_id));
+    for (int i = 0; i < 50000 && env.sb.type_seen[REC_MASS_DONE[3:0]] <= done; i += 10)
+      env.wait_cycles(10);
+    if (env.sb.type_seen[REC_MASS_DONE[3:0]] <= done)
+      env.error($sformatf("round %0d: no MASS_DONE of the purge", index));
+    env.settle();
+  endtask
+
+  task body();
+    int     sent = 0;
+    int     waited = 0;
+    longint fastest = -1;
+    longint last_end = 0;
+    longint worst = 0;
+    longint total = 0;
+    string  line = "";
+
+    fork
+      tap();
+    join_none
+    for (int r = 0; r < rounds; r++) round(r, sent, last_end);
     env.wait_cycles(2 * env.lag);
 
-    // Latency of every probe from its last beat to its ACK_ADD and to the
-    // first delta of its level
-    foreach (probe_msgs[i]) begin
-      bit     [63:0] id = probe_msgs[i].order_id;
+    foreach (probes[i]) begin
+      bit     [63:0] id = probes[i].order_id;
       longint        latency;
-      if (!acked_cycle.exists(id) || !delta_cycle.exists(i)) begin
-        env.error($sformatf("probe add %0d: no ACK_ADD or no delta of its level", id));
+      if (!acked_cycle.exists(id)) begin
+        env.error($sformatf("probe add %0d: no ACK_ADD", id));
         continue;
       end
-      latency = acked_cycle[id] - probe_msgs[i].accept_cycle;
+      latency = acked_cycle[id] - probes[i].accept_cycle;
       total += latency;
       if (latency > worst) worst = latency;
-      if (delta_cycle[i] - probe_msgs[i].accept_cycle > worst_delta)
-        worst_delta = delta_cycle[i] - probe_msgs[i].accept_cycle;
-      if (!env.loopback && acked_cycle[id] > last_walk_end)
+      if (fastest < 0 || latency < fastest) fastest = latency;
+      if (!env.loopback && latency > AckBound)
         env.error($sformatf(
-                  "probe add %0d acknowledged in cycle %0d, after the last walk ended in cycle %0d",
+                  "probe add %0d on instrument %0d acknowledged %0d cycles after its last beat, bound %0d",
                   id,
-                  acked_cycle[id],
-                  last_walk_end
+                  probes[i].instrument,
+                  latency,
+                  AckBound
                   ));
       line = {line, $sformatf(" %0d", latency)};
-      delta_line = {delta_line, $sformatf(" %0d", delta_cycle[i] - probe_msgs[i].accept_cycle)};
     end
-    foreach (walkers[w]) begin
-      sent += walks_sent[walkers[w]];
-      if (walks_ended.exists(walkers[w])) ended += walks_ended[walkers[w]];
-    end
-    $display("level_age: ACK_ADD latencies in cycles:%s", line);
-    $display("level_age: first delta latencies in cycles:%s", delta_line);
-    $display("level_age: %0d probes, ACK_ADD mean %0d worst %0d, delta worst %0d cycles",
-             probe_msgs.size(), total / probe_msgs.size(), worst, worst_delta);
-    $display("level_age: %0d walkers of %0d levels, %0d walks of %0d cycles on average, %0d purges",
-             walkers.size(), walk_levels, ended, ended > 0 ? walk_cycles / ended : 0, purges);
-    if (!env.loopback && ended != sent)
-      env.error($sformatf("%0d walks ended of %0d sent", ended, sent));
 
-    // The books as the model has them, then empty
-    foreach (walkers[w]) env.send(builder.mass_cancel(walkers[w], SCOPE_INSTRUMENT, 0));
-    env.send(builder.mass_cancel(purged, SCOPE_INSTRUMENT, 0));
-    for (int i = 8; i < 14; i++) env.send(builder.mass_cancel(8'(i), SCOPE_INSTRUMENT, 0));
-    env.settle();
+    // Probes held back for more than the 8 cycles that start the age hold
+    foreach (probes[i])
+      if (acked_cycle.exists(
+              probes[i].order_id
+          ) && acked_cycle[probes[i].order_id] - probes[i].accept_cycle > fastest + 8)
+        waited++;
+    $display("level_age: ACK_ADD latencies in cycles:%s", line);
+    $display(
+        "level_age: %0d probes in %0d rounds of %0d-level sweeps, mean %0d, fastest %0d, worst %0d",
+        probes.size(), rounds, ladder_levels, probes.size() > 0 ? total / probes.size() : 0,
+        fastest, worst);
+    $display(
+        "level_age: %0d probes more than 8 cycles slower than the fastest, sweeps ended by cycle %0d",
+        waited, last_end);
+    if (!env.loopback && sent < 20 * rounds)
+      env.error($sformatf("only %0d probes were sent while both sweeps ran", sent));
     env.check_counters();
   endtask
 endclass

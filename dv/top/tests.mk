@@ -193,3 +193,9 @@ SHARED_TESTS := shared_hash_two shared_oid_row shared_delete_queue recover_wait 
 TESTS += $(SHARED_TESTS:%=top_%)
 $(foreach t,$(SHARED_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(SHARED_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Levels held after an ordinary mass cancel cut their chain
+HELD_TESTS := held_emptied held_orders
+TESTS += $(HELD_TESTS:%=top_%)
+$(foreach t,$(HELD_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(HELD_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
