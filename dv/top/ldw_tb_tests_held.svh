@@ -2,7 +2,7 @@
 
 // Twelve bids at 100 fill three buckets, and the link word of the middle one
 // is given a double-bit error, so a pass over the level cuts it after order 28
-virtual class ldw_test_held extends ldw_test_damage;
+virtual class ldw_test_held extends ldw_test_recovery;
   int buckets[3];
 
   function new(ldw_env env, string name);
@@ -72,6 +72,12 @@ class ldw_test_held_emptied extends ldw_test_held;
 
   task body();
     bit [15:0] participants[12];
+
+    // Every level record is handed out once, so a freed one comes back soon
+    levels_per_wave = 440;
+    wave(0);
+    wave(1);
+
     foreach (participants[n]) participants[n] = 16'(1 + n % 3);
     cut_level(participants);
     mass_cancel(SCOPE_INSTRUMENT, 0);
@@ -85,6 +91,8 @@ class ldw_test_held_emptied extends ldw_test_held;
     env.send(builder.add(target, 62, SIDE_SELL, 120, 5, 5));
     env.send(builder.add(target, 63, SIDE_BUY, 100, 6, 7));
     env.send(builder.add(target, 64, SIDE_BUY, 97, 2, 6));
+    for (int n = 0; n < 24; n++)
+      env.send(builder.add(target, 64'(100 + n), SIDE_BUY, 32'(60 + n), 1, 5));
     env.settle();
 
     // Orders 29 to 32 were cut off and keep their order-ID entries

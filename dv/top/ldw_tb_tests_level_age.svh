@@ -19,6 +19,10 @@ class ldw_test_level_age extends ldw_test;
 
   int ladder_levels = 100;
   int rounds = 3;
+
+  // +skip walks the ladders under skip with their own participant instead,
+  // which keeps them and asks for levels faster, with no delete or trade
+  bit skip;
   bit [7:0] sweepers[2] = '{8'd0, 8'd1};
   bit [63:0] next_sweep_id = 10_000;
   bit [63:0] next_probe_id = 500;
@@ -26,6 +30,7 @@ class ldw_test_level_age extends ldw_test;
   // Sweeps by order ID, and the cycle each ended with its EXPIRE
   bit sweep_ids[bit [63:0]];
   longint sweep_end[bit [63:0]];
+  ldw_msg sweep_msgs[$];
 
   // Probe adds and the cycles of their ACK_ADD
   ldw_msg probes[$];
@@ -37,6 +42,7 @@ class ldw_test_level_age extends ldw_test;
     super.new(env, "level_age");
     void'($value$plusargs("ladder_levels=%d", ladder_levels));
     void'($value$plusargs("rounds=%d", rounds));
+    skip = $test$plusargs("skip");
   endfunction
 
   function void take(ldw_record r);
@@ -109,7 +115,7 @@ class ldw_test_level_age extends ldw_test;
     ldw_msg        round_probes[$];
     int            done;
 
-    fill_ladders();
+    if (!skip || index == 0) fill_ladders();
     fill_purged(index);
     env.settle();
 
@@ -123,10 +129,12 @@ class ldw_test_level_age extends ldw_test;
           SIDE_BUY,
           LadderPrice + 32'(ladder_levels - 1),
           32'(2 * ladder_levels + 1),
-          16'(9),
-          OT_IOC
+          skip ? 16'(1 + s) : 16'(9),
+          OT_IOC,
+          skip ? POL_SKIP : 8'(0)
       );
       sweep_ids[next_sweep_id] = 1'b1;
+      sweep_msgs.push_back(m);
       ids.push_back(next_sweep_id++);
       env.send(m);
     end
@@ -181,7 +189,23 @@ class ldw_test_level_age extends ldw_test;
       tap();
     join_none
     for (int r = 0; r < rounds; r++) round(r, sent, last_end);
+    if (skip) foreach (sweepers[s]) env.send(builder.mass_cancel(sweepers[s], SCOPE_INSTRUMENT, 0));
+    env.settle();
     env.wait_cycles(2 * env.lag);
+
+    // Cycles per level of each sweep, from its last beat to its EXPIRE
+    line = "";
+    foreach (sweep_msgs[i])
+      if (sweep_end.exists(sweep_msgs[i].order_id))
+        line = {
+          line,
+          $sformatf(
+              " %0.1f",
+              real'(sweep_end[sweep_msgs[i].order_id] - sweep_msgs[i].accept_cycle) / ladder_levels
+          )
+        };
+    $display("level_age: cycles per level of each sweep:%s", line);
+    line = "";
 
     foreach (probes[i]) begin
       bit     [63:0] id = probes[i].order_id;
