@@ -241,7 +241,7 @@ order-ID rows). The sustained-rate test uses all 256 instruments, and
 the full sizes.
 
 The top-level tests are listed below. The last group runs only with
-``LONG=1``, outside CI, and the two tests marked as known failures are in
+``LONG=1``, outside CI, and the tests marked as known failures are in
 ``dv/known_failures.txt``.
 
 .. list-table::
@@ -325,8 +325,8 @@ The top-level tests are listed below. The last group runs only with
      - ``top_ecc_corrected``, ``top_ecc_fault``, ``top_oid_fault_rewrite``,
        ``top_oid_lost_entry``, ``top_oid_error_burst``,
        ``top_status_recovery``, ``top_damage_status_outside_scope``,
-       ``top_damage_attr_valid`` (known failure), ``top_damage_link_cut``
-       (known failure), ``top_damage_bitmap``, ``top_damage_side_row``,
+       ``top_damage_attr_valid``, ``top_damage_link_cut``,
+       ``top_damage_bitmap``, ``top_damage_side_row``,
        ``top_lost_id_reuse``, ``top_delete_fault_cancel``,
        ``top_delete_fault_sweep``
      - Single-bit errors in every word of every RAM, double-bit errors in
@@ -334,10 +334,21 @@ The top-level tests are listed below. The last group runs only with
        or lost, a burst of order-ID errors, undecodable slots, links, bitmap
        words and side rows, level deletes that fault, and the recovery of the
        instrument by a mass cancel
+   * - Held levels
+     - ``top_held_emptied`` (known failure), ``top_held_orders`` (known
+       failure)
+     - A mass cancel of the instrument that cuts a level's chain at a damaged
+       link word and empties the level, followed by creates on the halted
+       instrument after every level record was handed out once, and cancels,
+       modifies and adds that name the cut-off orders. A mass cancel of one
+       participant that leaves orders in front of the cut, after which every
+       cancel, modify and add that reaches the level faults, a second mass
+       cancel still removes its orders with records, and the recovery
+       removes the rest
    * - Shared faults and recovery
      - ``top_shared_hash_two``, ``top_shared_oid_row``,
-       ``top_shared_delete_queue`` (known failure), ``top_recover_wait``,
-       ``top_recover_clear``, ``top_recover_cycles``
+       ``top_shared_delete_queue``, ``top_recover_wait``,
+       ``top_recover_clear``, ``top_recover_cycles`` (known failure)
      - A double-bit error in a hash set that holds levels of two
        instruments, in an order-ID entry and in the order-ID delete queue,
        each halting every instrument and recovered by one mass cancel of
@@ -345,6 +356,12 @@ The top-level tests are listed below. The last group runs only with
        its ``MASS_DONE``, a ``FAULT_HALT`` clear refused while a recovery is
        open, and the cycles of a scope-4 recovery of a full book against a
        bound from the architecture's rates
+   * - Level server under load
+     - ``top_level_age``
+     - Passive adds that create levels on idle instruments while both walk
+       contexts sweep a ladder of 100 levels and a mass cancel removes 80
+       levels in the background, each acknowledged within a bound taken from
+       the level server's answer time
    * - Random and rate
      - ``top_random_mix``, ``top_random_mix_seed2``,
        ``top_random_all_seed1`` to ``3``, ``top_requeue_same_totals``,
@@ -609,6 +626,19 @@ cycles after it and every other request taken in the first eight.
 
 The unit test ``level_starve`` runs the pattern above until the create is
 answered, and its watchdog stops a starved run.
+
+The top level cannot build this pattern, so ``top_level_age`` only checks
+that creates are answered in time under load. A walk context asks for the
+next level when it enters one, and it cannot enter that level before the
+answer (11 cycles on an idle server) and the read of the level (8 more) are
+back. In ``top_level_age`` each context took 29 cycles per level when it
+traded every level and 23 under skip, so the walk port sends a next about
+every 12 to 15 cycles instead of two every five. The purge port's reads only
+take turns in the round robin, because a read neither waits on nor holds up
+another operation's rows or slots. A create therefore seldom waits the 8
+cycles that start the hold and never long after, and the test gives the
+same latencies with the hold removed, as the Top-level testbench document
+shows under Level server age.
 
 Walk response time
 ~~~~~~~~~~~~~~~~~~
