@@ -119,7 +119,8 @@ class ldw_test_level_age extends ldw_test;
     fill_purged(index);
     env.settle();
 
-    // Purge and both sweeps together, each sweep one lot past its ladder so it ends in EXPIRE
+    // Purge and both sweeps together. Each sweep asks for more than its ladder
+    // holds, so it ends in EXPIRE.
     done = env.sb.type_seen[REC_MASS_DONE[3:0]];
     env.send(builder.mass_cancel(Purged, SCOPE_INSTRUMENT, 0));
     foreach (sweepers[s]) begin
