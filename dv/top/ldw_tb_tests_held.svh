@@ -117,9 +117,8 @@ class ldw_test_held_emptied extends ldw_test_held;
 endclass
 
 // A participant mass cancel cuts the chain and leaves six orders in front of
-// the cut. The level is held: everything that reaches it faults, a second
-// ordinary mass cancel still removes its covered orders, and the recovery
-// removes the rest with records.
+// the cut. The level is held: everything that reaches it faults, and later
+// ordinary mass cancels still remove its covered orders until it is empty.
 class ldw_test_held_orders extends ldw_test_held;
   function new(ldw_env env);
     super.new(env, "held_orders");
@@ -159,6 +158,17 @@ class ldw_test_held_orders extends ldw_test_held;
     env.settle();
     expect_lost(1, 4, 0);
     expect_one_log_entry();
+
+    // Participant 2 takes the last three, so the level leaves the book and
+    // its price can be created again
+    mass_cancel(SCOPE_PARTICIPANT, 2);
+    expect_held(1'b0);
+    env.send(builder.cancel(target, 30));
+    env.send(builder.add(target, 31, SIDE_BUY, 96, 1, 5));
+    env.send(builder.add(target, 72, SIDE_BUY, 100, 4, 5));
+    env.send(builder.modify(target, 72, 100, 2));
+    env.settle();
+    expect_lost(1, 4, 0);
 
     recover(1'b1, 1, 4, 0);
   endtask
