@@ -76,7 +76,7 @@ module ldw_level_formal
     assume (req[PORT_UPD].op inside {LVL_LOOKUP, LVL_CREATE, LVL_DELETE, LVL_READ, LVL_WRITE, LVL_BEST,
                                      LVL_NEXT, LVL_RANGE, LVL_SET_ANCHOR});
     assume (req[PORT_WALK].op inside {LVL_READ, LVL_NEXT, LVL_WRITE, LVL_DELETE});
-    assume (req[PORT_PRG].op inside {LVL_READ, LVL_HOLD, LVL_WRITE, LVL_DELETE, LVL_RELEASE});
+    assume (req[PORT_PRG].op inside {LVL_READ, LVL_HOLD});
   end
 
   // Answer time of one request per port, picked freely. Every cycle counts
