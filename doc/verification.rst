@@ -621,8 +621,15 @@ age hold of the issue stage, described in Ludlow-STP architecture under Storage 
 ends that: a head that has waited 8 cycles with an answer credit holds every
 other port until it has issued.
 
-In the proof's environment the purge port only reads, and a read neither
-waits on nor holds up another operation's rows or slots. The worst case is
+In the proof's environment the purge port only reads and marks records
+lost, and neither waits on nor holds up another operation's rows or slots.
+The purge's writes, deletes and releases are left out. Sent freely, they
+break the bound (the proof fails at step 62 with two purge deletes in flight
+on a side that update and walk are using), which the real purge never does,
+because it holds its instrument through the dispatch hazard and keeps one
+write or delete in flight. Those two rules have not yet been written as
+assumptions that still let the purge delete during a counted wait, so the
+bound for that traffic rests on ``a_answer_time`` in simulation. The worst case is
 then a request behind one of its own port, both waiting on the update and
 walk ports in turn:
 
