@@ -45,7 +45,9 @@ for one 320 MHz clock on ASAP7.
   store, with error logging, counters and fault halts. An error in a word
   shared by several instruments halts every instrument, and one recovery mass
   cancel removes everything of the halted instruments, order-ID entries of
-  lost orders included, while the others keep trading.
+  lost orders included, while the others keep trading. A level whose chain a
+  damaged link word cut is held until that recovery, so no order cut off
+  behind the damage can reach a reused record.
 - Execution reports on a 512-bit AXI4-Stream (two 32-byte records per beat),
   level deltas on a 128-bit AXI4-Stream, AXI4-Lite registers and `irq_error`.
 
@@ -90,27 +92,27 @@ of four slots). `top_sustained_rate_full` uses the full sizes.
 
 ## Results
 
+Every row comes from one `.ci/run` on a fresh clone of cefcf9e (the commits after it change only documents) unless it
+names another commit, in which case it was measured there and not repeated on
+the current RTL.
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
-| 200,000 messages, one per 8 cycles, 256 instruments, full sizes | no ingress backpressure | 0 cycles in 1,617,044 (69ebbcb, not run since) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
+| 200,000 messages, one per 8 cycles, 256 instruments, full sizes | no ingress backpressure | 0 cycles in 1,617,044 (69ebbcb) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
 | 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
 | Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles (the FOK version, with no requirement, 1,076) | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Tests | all pass | 330 passed, 1 known failure (`top_recover_cycles`) | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | line 98.5% (1,080 of 1,096), branch 98.8% (1,453 of 1,470) | `make coverage` |
+| Tests | all pass | 338 passed, 1 known failure (`top_recover_cycles`) | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | line 98.6% (1,092 of 1,107), branch 98.9% (1,469 of 1,486) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
-| Formal proofs | all pass | 8 of 8 (walk 2,354 s, level 1,457 s, beside the tests on two cores) | `make formal` |
+| Formal proofs | all pass | 9 of 9 (level 439 s, walk 137 s and 302 s, bucket 104 s) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | at most 75 minutes | 76 minutes 54 seconds at 68c2d6d, fresh clone, empty HOME, `CI=true` (missed) | `.ci/run` under `taskset -c 0,1` |
-| Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb, not run since) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
-| Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef, not run since) | `make synth` |
-| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 (9d2e5ef, not run since) | `make gls` |
-| Gate-level simulation from X | one top-level test passes, control outputs known | PASS (9d2e5ef, not run since) | `make gls` |
-
-The rows that name a commit were measured on that commit and not repeated on
-the current RTL. Every other row comes from the `.ci/run` on a fresh clone
-named in the `.ci/run` row, and the commits after it change only documents.
+| `.ci/run` on two cores | at most 75 minutes | 54 minutes 55 seconds at cefcf9e, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
+| Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
+| Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
+| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 (9d2e5ef) | `make gls` |
+| Gate-level simulation from X | one top-level test passes, control outputs known | PASS (9d2e5ef) | `make gls` |
 
 ## Layout
 
@@ -140,20 +142,25 @@ the spread of the other clock pins around it. `make pnr-recheck` runs that sign-
 standing layout against the current SDC, and `make pnr-synth-recheck` does
 the same for the timing of a synthesized partition.
 
-| Partition | Result | Layout RTL | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) | Current RTL |
+The table gives each partition's last layout. A layout made under the
+earlier SDC (budgets from the clock port, "port" in the SDC column) must be
+made again under the current one (budgets from the reference register,
+"reference"), and a layout of older RTL again on the current RTL.
+
+| Partition | Result | RTL | SDC | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) |
 |---|---|---|---|---|---|---|---|
-| `ingress` | PASS | 3410de9 | +103.2 / +166.4 | +24.0 / +22.5 | 28,757 | 1,697.1 | scope check one value wider |
-| `dispatch` | FAIL, first attempt on the current RTL | bb9dfb7 | +32.1 / +164.1 | +96.2 / -9.5 | 65,637 | 4,332.0 | current |
-| `cfg` | PASS | before the re-anchor count | +78.3 / +170.1 | +44.8 / +15.1 | 86,542 | 4,627 | changed (commit order, registered re-anchor command, payload ECC source, shared halts, loss counters) |
-| `report` | PASS | 368653d | +94.2 / +162.0 | +21.7 / +22.5 | 34,162 | 2,049 | unit unchanged, older SDC |
-| `oid` | FAIL | dd1beea | hold after clock tree synthesis | -187.3 after repair | | | changed (delete-row register, split, recovery sweep) |
-| `level` | FAIL | 7f04256 | -18.8 after global routing | | 74,447 placed | | changed (age hold, split, two-word records, hash write-back, recovery sweep) |
-| `bucket` | not finished | 7e05bef | -171.5 after clock tree synthesis | -205.2 | | | free-list cut count |
-| `purge` | PASS | d185e9d | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 | changed (split, recovery filters and cleanup) |
-| `update_context` | PASS | a346909 | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 | mass-cancel scope one bit wider in the package |
-| `update_engine` | PASS | dd1beea | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 | changed (placement decision) |
-| `update_start` | PASS | d004689 | +908.0 / +1,190.3 | +19.1 / +29.5 | 8,879 | 538 | module unchanged, package split |
-| `walk_context` | FAIL, first attempt | bb9dfb7 | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 | current |
+| `ingress` | PASS | 202eb45 (current) | reference | +133.6 / +261.3 | +43.0 / +7.1 | 29,609 | 1,708.3 |
+| `update_start` | PASS | 602e3cb (current) | reference, `make pnr-recheck` | +754.4 / +1,102.0 | +61.9 / +13.2 | 8,879 | 538.1 |
+| `report` | FAIL | 602e3cb (snoop registered since) | reference, `make pnr-recheck` | -512.8 / -441.4 | +76.1 / +9.3 | 33,812 | 2,014.3 |
+| `dispatch` | FAIL | bb9dfb7 (changed since) | port | +32.1 / +164.1 | +96.2 / -9.5 | 65,637 | 4,332.0 |
+| `walk_context` | FAIL | bb9dfb7 (request valid registered since) | port | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 |
+| `update_context` | PASS | a346909 (changed since) | port | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 |
+| `update_engine` | PASS | dd1beea (changed since) | port | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 |
+| `purge` | PASS | d185e9d (changed since) | port | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 |
+| `cfg` | PASS | before the re-anchor count (changed since) | port | +78.3 / +170.1 | +44.8 / +15.1 | 86,542 | 4,627 |
+| `oid` | FAIL | dd1beea (changed since) | port | failed hold after clock tree synthesis | -187.3 | | |
+| `level` | FAIL | 7f04256 (changed since) | port | -18.8 after global routing | | 74,447 placed | |
+| `bucket` | not finished | 7e05bef (changed since) | port | -171.5 after clock tree synthesis | -205.2 | | |
 
 `ldw_update` as a whole (139,518 cells) is over the 60,000-cell partition
 limit, so its engine, its load step and one of its eight identical context
@@ -164,27 +171,26 @@ unit through global routing. That run has not been made.
 
 | Item | Reason |
 |---|---|
-| `.ci/run` takes 76 minutes 54 seconds on two cores | The limit is 75 minutes. The level proof took 1,457 s beside the tests (395 s before the two-word records), and 38 more tests run. Other jobs ran on the remaining cores during the measurement |
-| Release 1.0 is not declared | The layout is incomplete and several release figures are from older RTL |
-| Layout is not complete | `ingress` and `update_context` pass on RTL that differs from the current one only by the one-bit wider mass-cancel scope. `dispatch` misses hold by 9.5 ps at the fast corner and `walk_context` misses setup by 1.4 ps at the slow corner, each on its first attempt on the current RTL. `oid`, `level` and `bucket` failed or stopped, and the rest passed on older RTL (table above). `make pnr-table` fails |
-| Port hold budgets ignore the receiver's clock insertion | Every input register gets hold buffers for its own clock tree, 150 to 350 ps in the partitions with many RAMs, which find no site at crowded RAM pins (`oid`) or no setup room (`bucket`). Timing hold and setup against a reference flop needs another form for the pass-through and bucket limits, because OpenSTA adds the reference insertion to an input delay but not to the required time of a path delay (design review row 60) |
+| Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
+| Layout is not complete | Only `ingress` and `update_start` pass on the current RTL and SDC. Every other partition needs a layout on its current RTL under the current SDC (table above), `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
+| The glue of `ldw_update` between its partitions has no port budget | The bucket response keep, the engine's pick and the start's token decode sit between two partitions and are deeper than one gate, so two partitions that pass alone can miss side by side (design review row 85). They must be registered, or timed on the whole unit with glue classes |
 | Orders in front of a cut chain cannot be cancelled until the recovery | A level cut outside a recovery is held, and a cancel, modify or add that reaches a held level ends with `FAULT`, because an order behind the cut reaches the same record. Moving the front orders to a new record is not built (design review row 80) |
 | A fault-halt clear without a recovery leaves held levels for good | The instrument can no longer be recovered, and only a block reset returns the level and its record. Refusing such a clear needs a held set from the purge in cfg (design review row 79) |
-| The level proof does not cover the purge port's writes | It assumes that the purge sends only reads and lost marks, so held writes and deletes and `LVL_RELEASE` are covered by the unit tests only |
+| The level answer bound is not proven for the purge port's writes, deletes and releases | The level proof lets the purge send only reads and lost marks. With writes, deletes and releases allowed freely, the bounded proof fails at step 62, where the purge deletes twice on a side that update and walk are using. The real purge holds its instrument through the dispatch hazard and has one write or delete in flight, but a harness with those two assumptions turned out too tight to reach a purge delete during a counted wait, so it is not used. The 56 and 59-cycle bounds stand on the unit and top-level assertions for that traffic |
+| The walk response bound stands partly on stated figures | The walk context's own cycles are proven with servers that take any time (14 between handshakes, depth 38, and 4 per command plus 8 per bucket read and 4 per level answer, depth 35). The 402-cycle sum for one emptied level of two buckets also uses the level proof's 56 and 59 cycles and port waits that are stated, not proven (a level port wait of 45 cycles among them). See Verification, Walk response time |
+| The level answer bound leaves out ECC hold cycles | A burst of level ECC events, or a damaged hash set met by a lookup (up to about 10 cycles while it is written back), holds issue, so no fixed bound holds then |
+| The top level cannot reach the level server's starving pattern | Two walk contexts send a level next only every 12 to 15 cycles, so `top_level_age` bounds the create latency under load (worst 46 cycles against 188) but passes with and without the age hold. `make test-level_starve` is the test of the rule and fails without it |
 | A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until the recovery of its instrument (`make test-update_fault_deletes`) |
 | A recovery stops the purge's other work while it cleans | Its cleanup runs through the purge's level port, so the scan and the worker wait, and an instrument that the worker holds waits with them |
-| A recovery of a full book takes longer than the architecture's rates give | `make test-top_recover_cycles` measures 25,640 cycles from the mass cancel to `MASS_DONE` at the test sizes (512 levels, 2,560 orders), against 23,507 summed from the rates, so it is a known failure. Scaled by the same ratio, a full-size recovery takes about 615,000 cycles (1.9 ms), an estimate that was not run |
+| A recovery of a full book takes longer than the architecture's rates give | `make test-top_recover_cycles` measures 25,640 cycles from the mass cancel to `MASS_DONE` at the test sizes (512 levels, 2,560 orders), against 23,507 summed from the rates, so it is a known failure. Scaled by the same ratio a full-size recovery takes about 615,000 cycles (1.9 ms), an estimate that was not run |
 | `top_shared_delete_queue` turns every design assertion off while the delete queue holds flipped words | Verilator 5.052 ignores the scope of `$assertoff`, and the queue's data checker would otherwise stop the test at the flip |
 | A lost mark can be overwritten by its owner | A record marked lost by a recovery that did not cover its owner is written whole by the owner's next write and is counted lost although in use (specification, Recovery) |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark |
-| The walk bound with the level server's age hold is derived, not proven | The walk proof keeps the level window without an age hold (110 cycles), and the wider window gives 206 cycles by summation. The proof at that depth did not finish in 94 minutes |
-| The level answer bound leaves out ECC hold cycles | A burst of level ECC events, or a damaged hash set met by a lookup (up to about 10 cycles while it is written back), holds issue, so no fixed bound holds then |
-| The level age test does not reach the starving pattern at the top level | `top_level_age` gives the same latencies with and without the age hold. `make test-level_starve` fails without it |
+| Held levels are tested only as a mass cancel leaves them | No test cuts a chain by compaction or clears a fault halt before the recovery, and the book model does not count held records against `LEVEL_COUNT` |
+| No test checks the counter lag cycle by cycle | A record reaches its counter from the fourth cycle after it is sent, as the specification gives, and only the counts at the end of each test are checked |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | The report port takes two records a cycle for both contexts (`make test-walk_skip_rate`) |
-| The scoreboard widens a level's covered-order states after 16,384 search steps or 1,024 states | Long stretches of open background deltas are then checked against bounds on the orders that may rest, not against exact states. `top_purge_load_back_to_back` widens 6,721 searches. With the earlier limit of 1,048,576 steps, that test stalled on the current RTL |
+| The scoreboard widens a level's covered-order states after 16,384 search steps or 1,024 states | Long stretches of open background deltas are then checked against bounds on the orders that may rest, not against exact states. `top_purge_load_back_to_back` widens 6,721 searches |
 | The book model cannot tell whether a participant, firm or STP-key mass cancel passes over a level where it covers no order | The storage-error tests rest a covered order beside the damaged one to avoid the case |
-| The dispatch recovery wait compares three generations in series in one stage | It reuses the re-anchor's oldest-filter search, which breaks the rule of at most two 32-bit adds per stage |
-| The update glue's part of the bucket ready is checked before placement only | The glue is not laid out on its own (`make pnr-synth PART=update`) |
-| The bucket and walk proofs need long time limits on a loaded machine | Their limits are 2,400 s and 3,600 s, and the level proof's 5,400 s |
+| The proofs need long time limits on a loaded machine | The level proof's limit is 5,400 s, the bucket proof's 2,400 s and the walk proof's 1,800 s |
 | Verilator 5.052 draws `dist` buckets as hard constraints | Derived stimulus classes set weights instead |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
