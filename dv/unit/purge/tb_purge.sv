@@ -1490,6 +1490,16 @@ module tb_purge;
   endtask
 
   // One more round of purging on the book the last one left
+  // Records, deltas and filters seen so far
+  task automatic forget_observed();
+    got_records.delete();
+    got_deltas.delete();
+    active_at_delta.delete();
+    opened.delete();
+    opened_mask.delete();
+    opened_at.delete();
+  endtask
+
   task automatic another_round(mc_scope_e scope, logic [15:0] value, instr_t instrument,
                                gen_t generation);
     for (int l = 0; l < TB_LEVEL_COUNT; l++) start_orders[l] = left_orders[l];
@@ -1499,12 +1509,7 @@ module tb_purge;
     oid_sweep_end.delete();
     level_sweep_end.delete();
     cleanup_end.delete();
-    got_records.delete();
-    got_deltas.delete();
-    active_at_delta.delete();
-    opened.delete();
-    opened_mask.delete();
-    opened_at.delete();
+    forget_observed();
     hazard.oldest_valid = 1'b1;
     hazard.oldest_generation = generation - 1;
     open_filter(scope, value, instrument, generation);
@@ -1758,12 +1763,7 @@ module tb_purge;
         hazard.oldest_valid = 1'b1;
         build_book();
         clear_damage();
-        got_records.delete();
-        got_deltas.delete();
-        active_at_delta.delete();
-        opened.delete();
-        opened_mask.delete();
-        opened_at.delete();
+        forget_observed();
         done_cycle.delete();
         grants = 0;
         merges = 0;
@@ -1800,12 +1800,7 @@ module tb_purge;
         rst_n = 1'b0;
         hazard.oldest_valid = 1'b1;
         build_book();
-        got_records.delete();
-        got_deltas.delete();
-        active_at_delta.delete();
-        opened.delete();
-        opened_mask.delete();
-        opened_at.delete();
+        forget_observed();
         grants = 0;
         merges = 0;
         handle_moves = 0;
@@ -1897,12 +1892,7 @@ module tb_purge;
     // Second round on the slots the first one freed
     if (scenario == "reuse") begin
       for (int l = 0; l < TB_LEVEL_COUNT; l++) start_orders[l] = left_orders[l];
-      got_records.delete();
-      got_deltas.delete();
-      active_at_delta.delete();
-      opened.delete();
-      opened_mask.delete();
-      opened_at.delete();
+      forget_observed();
       hazard.oldest_valid = 1'b1;
       hazard.oldest_generation = 32'd15;
       open_filter(MC_FIRM, 16'd10, '0, 32'd20);
@@ -1970,12 +1960,7 @@ module tb_purge;
       bit gone_delta;
       if (deletes_faulted != 1) fail($sformatf("%0d deletes faulted, want 1", deletes_faulted));
       for (int l = 0; l < TB_LEVEL_COUNT; l++) start_orders[l] = left_orders[l];
-      got_records.delete();
-      got_deltas.delete();
-      active_at_delta.delete();
-      opened.delete();
-      opened_mask.delete();
-      opened_at.delete();
+      forget_observed();
       hazard.oldest_valid = 1'b1;
       hazard.oldest_generation = 32'd15;
       open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd20);
