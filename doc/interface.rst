@@ -134,7 +134,7 @@ block. Any message, record or delta that was in flight is lost, and the book
 is empty afterwards.
 
 After reset each storage unit clears the valid state that it keeps in RAM.
-This takes about ``OID_ROWS`` cycles at most. ``s_axis_msg_tready`` stays low
+This takes ``OID_ROWS`` cycles. ``s_axis_msg_tready`` stays low
 until the clear is done, and ``STATUS.CLEAR_DONE`` then reads 1. A message beat
 offered before that is not taken, and it is taken normally on the first cycle
 in which ``tready`` is high. AXI4-Lite accesses are answered from the first
@@ -235,8 +235,9 @@ beat, and the next beat starts a new message. When the fourth beat lacks
 ``tlast``, beats are discarded up to and including the next beat with
 ``tlast``, and the beat after it starts a new message. A broken message
 produces one ``REJECT`` record with code ``FRAMING``, with instrument, order ID,
-sequence and ``detail`` all 0 and the active epoch. It is logged and counted, and it does
-not change the sequence state. Its fields are never trusted, so its record is
+sequence and ``detail`` all 0 and the active epoch. It does not change the sequence state.
+The error is counted, logged and reported at the beat that ends the
+four-beat frame: the beat with an early ``tlast``, or the fourth beat. Its fields are never trusted, so its record is
 outside every instrument's order and may appear anywhere among other records.
 
 Field checks
@@ -363,8 +364,8 @@ Fields not named for a type below are 0.
        aggressor's side
    * - 8
      - ``MASS_CANCEL``
-     - ``order_id`` = removed order, ``other`` = generation of the mass cancel
-       that covered it, ``price``, ``quantity`` = quantity removed,
+     - ``order_id`` = removed order, ``other`` = generation of the oldest
+       open mass cancel that covers it, ``price``, ``quantity`` = quantity removed,
        ``TERMINAL``, ``SIDE``
    * - 9
      - ``MASS_ACK``
@@ -373,8 +374,9 @@ Fields not named for a type below are 0.
    * - 10
      - ``MASS_DONE``
      - ``other`` = generation, ``quantity`` = number of orders it removed,
-       ``code`` = scope, ``aux`` = value, with the instrument and epoch of
-       the mass cancel
+       ``code`` = scope, ``aux`` = ``mc_value`` as sent, or the instrument
+       for instrument scope, with the instrument and epoch of the mass
+       cancel
    * - 11
      - ``FAULT``
      - ``order_id``, ``other`` = sequence, ``code`` = ``ENGINE_FAULT``,
@@ -702,16 +704,19 @@ Epochs
 The participant table (valid, default policy) and the instrument table (state,
 scope) each have an active copy and a shadow copy. Software writes the shadow
 copy and then writes ``CTRL.COMMIT``. At the next message boundary, within 64
-cycles, the whole shadow copy becomes active and the epoch increments by one,
-wrapping at 256.
+cycles from the cycle before ``s_axil_bvalid`` of the commit write, the whole
+shadow copy becomes active and the epoch increments by one, wrapping at 256.
+A commit written while another is pending joins it, and the two give one
+epoch step.
 
-A message takes a snapshot when it is sequenced into the engine: the epoch,
-its instrument's effective state and scope, its participant's valid bit and
-default policy, and the mass-cancel generation. Everything it does uses the
-snapshot, and every record and delta it produces carries the snapshot epoch.
-A sweep in flight when a commit lands finishes under its own epoch. Messages
-are sequenced into the engine in arrival order, so every message before the
-commit point uses the old tables and every message after it the new ones.
+A message takes a snapshot when it is sequenced into the engine, in arrival
+order, before any wait for its instrument: the epoch, its instrument's
+effective state and scope, its participant's valid bit and default policy,
+and the mass-cancel generation. Everything it does uses the snapshot, and
+every record and delta it produces carries the snapshot epoch. A sweep in
+flight when a commit lands finishes under its own epoch. Every message before
+the commit point therefore uses the old tables and every message after it the
+new ones.
 
 A commit written after a ``REANCHOR_CTRL.GO`` write lands after that
 re-anchor has been sequenced, so the re-anchor sees the tables from before
@@ -763,6 +768,12 @@ that entered again through a modify counts as entered by that modify. At most
 four filters are open. A fifth mass cancel waits at the sequence point, with
 backpressure, until a filter closes.
 
+A mass cancel takes one pass of the background scan over the ``LEVEL_COUNT``
+level records, at about 2.3 cycles for each record that needs no work, plus
+the removal of its covered orders. On an empty book that is about 38,000
+cycles at the full sizes, and 55,000 for scope 4. No bound is promised, and a
+fifth mass cancel holds the ingress for as long.
+
 The mass cancel itself gets ``MASS_ACK`` in its instrument's order. Covered
 orders are removed in the background, and a message sequenced after the mass
 cancel that meets a covered order removes it first. In both cases the order
@@ -786,7 +797,7 @@ Cancelled orders leave holes in their bucket, which are reused by the next
 order at that level's tail or reclaimed when the whole bucket empties.
 Because of holes and hash placement, a capacity reject can happen before the
 nominal sizes are reached. A held record (see Storage errors) counts against
-``LEVEL_COUNT`` until the recovery of its instrument. Below 90% of
+``LEVEL_COUNT`` until the recovery of its instrument. Below 0.9 x
 ``BUCKET_COUNT`` resting orders and below 90% of ``LEVEL_COUNT`` levels,
 ``LEVEL_FULL`` and ``BUCKET_FULL`` are not expected, and below 50% of the
 order-ID entries ``OID_FULL`` is not expected. Near full, which of two adds on
@@ -945,8 +956,7 @@ left with no order and would have left the book, and a cancel of an order of
 the third bucket would then be rejected with ``UNKNOWN_ID``.
 
 The dispatch payload store holds the messages that wait for their instrument,
-one slot each, and a message is read from it once, when it is sequenced into
-the engine. Each slot holds two words: the whole message, and a copy of its
+one slot each, and a message is read from it once, when it starts. Each slot holds two words: the whole message, and a copy of its
 order ID, sequence number and snapshot epoch. The kind, the re-anchor flag and
 the snapshot generation are held outside the RAM. One word that does not
 decode therefore never loses what the message needs to end.
@@ -1081,8 +1091,9 @@ These rules hold between the streams and within them:
   messages of that instrument, at any boundary after the mass cancel was
   sequenced. ``MASS_DONE`` comes after every ``MASS_CANCEL`` record of its
   generation.
-* A ``MASS_CANCEL`` record produced by a post-only order or by an order on a
-  halted instrument comes before that order's ``ACK_ADD`` or ``ACK_MODIFY``.
+* A ``MASS_CANCEL`` record produced by a post-only order, by an order on a
+  halted instrument, or by an add that reuses the ID of the covered order,
+  comes before that order's ``ACK_ADD`` or ``ACK_MODIFY``.
   One produced by a sweep comes after it, in sweep order. An add or modify
   that is then rejected with ``POST_ONLY`` or ``HALTED`` has still removed
   the covered orders it met before the live order it crosses, and their
@@ -1129,7 +1140,8 @@ map.
      - RO
      - 0
      - Bit 0 ``CLEAR_DONE``, bit 1 ``COMMIT_PENDING``, bit 2 ``OID_LOST``
-       (sticky until reset), bit 3 ``ERRLOG_OVERFLOW``, bit 4
+       (sticky until reset), bit 3 ``ERRLOG_OVERFLOW`` (stays set until
+       ``INT_STATUS.ERRLOG_OVERFLOW`` is cleared), bit 4
        ``SHARED_FAULT`` (sticky until reset)
    * - 0x000C
      - ``EPOCH``
@@ -1147,8 +1159,9 @@ map.
      - ``INT_ENABLE``
      - RW
      - 0
-     - Same bits. ``irq_error`` is the OR of ``INT_STATUS`` and
-       ``INT_ENABLE``
+     - Same bits. ``irq_error`` is high when a bit is set in both
+       ``INT_STATUS`` and ``INT_ENABLE``, from the cycle after
+       ``INT_STATUS`` changes
    * - 0x0018
      - ``GENERATION``
      - RO
@@ -1181,8 +1194,9 @@ map.
      - 0
      - Write bit 0 ``GO`` to start (``SLVERR`` while busy). Reads: bit 0
        ``BUSY``, bit 1 ``DONE`` (cleared by ``GO``), bits 6:4 ``RESULT``
-       (1 applied, 2 refused as not halted, 3 refused as out of band, 4 fault
-       in the dispatch payload store)
+       (1 applied, 2 refused as not halted, also when an order lies outside
+       the new band, 3 refused as out of band, 4 fault in the dispatch
+       payload store)
    * - 0x0040
      - ``ERRLOG_COUNT``
      - RO
@@ -1194,18 +1208,19 @@ map.
      - 0
      - Oldest entry: bits 7:0 kind (1 ECC corrected, 2 ECC uncorrectable,
        3 sequence gap, 4 framing, 5 background loss), bits 15:8 RAM ID, bits
-       23:16 instrument, bit 24 instrument valid. 0 when empty
+       23:16 instrument, bit 24 instrument valid (clear for a gap or
+       framing entry). 0 when empty
    * - 0x0048
      - ``ERRLOG_DATA1``
      - RO
      - 0
-     - Oldest entry: RAM address, or bits 31:0 of the sequence number for a
-       gap
+     - Oldest entry: RAM address, or for a gap bits 31:0 of the sequence
+       number of the message that showed the gap
    * - 0x004C
      - ``ERRLOG_POP``
      - WO
      - n/a
-     - Any write drops the oldest entry
+     - Any write drops the oldest entry. A read returns 0
    * - 0x0050
      - ``LOST_BUCKETS``
      - RO
@@ -1334,16 +1349,19 @@ Table registers exist for i below ``INSTR_COUNT`` and p below ``PART_COUNT``,
 and higher indices are unmapped. Counters from 0x0200 up are 32 bits and
 wrap. Every one of them counts at the report output, at ingress or at an ECC
 event, so a record is counted when it is sent and a message when its last
-beat is taken. The count lags the event by a few cycles. A counter includes
-a record from the fourth cycle after the cycle in which the record was sent,
-and a message, a framing error, a sequence gap or an ECC event from the
-second cycle after it. A read taken in that cycle or later returns it. The four loss counters at 0x0050 to
+beat is taken. The count lags the event by a few cycles. A counter includes a record, a
+message, a framing error or a sequence gap from the third cycle after it,
+and an ECC event from the second cycle after it. A read whose AR handshake
+is in that cycle or later returns it. The four loss counters at 0x0050 to
 0x005C saturate instead, and only a reset clears them.
 
 ``COUNTER_CLEAR`` takes effect in the cycle before ``s_axil_bvalid`` is
 asserted for its write. Events still on their way to a counter at that point
 are dropped with the counts. These are the records sent in the three cycles
-before it, and the other events of that cycle and the one before. For
+before it, the messages, framing errors and sequence gaps of the second and
+third cycles before it, and the ECC events of that cycle and the one before.
+A record sent in the clear's own cycle, and a message, framing error or gap
+of the cycle before it, are counted. For
 example, when nothing is sent while the write is answered, every counter
 reads 0 afterwards and counts from the next event on.
 

@@ -87,8 +87,9 @@ storage for tests and layout.
 | `LEVEL_SETS` (per bank) | 4,096 | 64 | 128 | 16 |
 | `OID_ROWS` | 16,384 | 512 | 1,024 | 64 |
 
-So `make pnr` works on 16 instruments and 1,024 resting orders (256 buckets
-of four slots). `top_sustained_rate_full` uses the full sizes.
+So `make pnr` works on 16 instruments and holds 256 resting orders in 256
+buckets of four slots. Its order-ID table has 2 x 64 x 4 = 512 entries and
+the stash, and `OID_FULL` is not expected below 256 orders. `top_sustained_rate_full` uses the full sizes.
 
 ## Results
 
@@ -101,7 +102,7 @@ the current RTL.
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
 | 200,000 messages, one per 8 cycles, 256 instruments, full sizes | no ingress backpressure | 0 cycles in 1,617,044 (69ebbcb) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
 | 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
-| Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles (the FOK version, with no requirement, 1,076) | `make test-top_sweep_target` |
+| Sweep of 1,000 orders over four levels, a quarter own under skip, aggressor's last ingress beat to its last report record | within 700 cycles | 551 cycles (the FOK version, with no requirement, 1,076) | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
 | Tests | all pass | 338 passed, 1 known failure (`top_recover_cycles`) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | line 98.6% (1,092 of 1,107), branch 98.9% (1,469 of 1,486) | `make coverage` |
@@ -132,6 +133,9 @@ Every port delay is given against the clock at one register of the partition
 insertion nor its neighbour's. A port's class is the time after the edge by
 which the sender drives it. A plain port is driven by 1,375 ps and the
 receiver allows for 325 ps of wire and the skew, which leaves it 1,375 ps.
+The reset must reach every partition by 1,000 ps after the clock edge,
+earlier than a plain port, because several outputs are gated by `rst_n`
+without a register so that they are idle in the first cycle of a reset.
 The table lookups and commit through cfg and dispatch, the fault halt mask
 through cfg and the bucket store handshakes pass through a unit without a
 register, so their ports have earlier and later classes that add up to one
