@@ -191,7 +191,7 @@ unit through global routing. That run has not been made.
 | A lost mark can be overwritten by its owner | A record marked lost by a recovery that did not cover its owner is written whole by the owner's next write and is counted lost although in use (specification, Recovery) |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark |
 | Held levels are tested only as a mass cancel leaves them | No test cuts a chain by compaction or clears a fault halt before the recovery, and the book model does not count held records against `LEVEL_COUNT` |
-| No test checks the counter lag cycle by cycle | A record reaches its counter from the fourth cycle after it is sent, as the specification gives, and only the counts at the end of each test are checked |
+| No test checks the counter lag cycle by cycle | A record or a message reaches its counter from the third cycle after it, as the specification gives, and only the counts at the end of each test are checked |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | The report port takes two records a cycle for both contexts (`make test-walk_skip_rate`) |
 | The scoreboard widens a level's covered-order states after 16,384 search steps or 1,024 states | Long stretches of open background deltas are then checked against bounds on the orders that may rest, not against exact states. `top_purge_load_back_to_back` widens 6,721 searches |
 | The book model cannot tell whether a participant, firm or STP-key mass cancel passes over a level where it covers no order | The storage-error tests rest a covered order beside the damaged one to avoid the case |
