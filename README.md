@@ -87,8 +87,9 @@ storage for tests and layout.
 | `LEVEL_SETS` (per bank) | 4,096 | 64 | 128 | 16 |
 | `OID_ROWS` | 16,384 | 512 | 1,024 | 64 |
 
-So `make pnr` works on 16 instruments and 1,024 resting orders (256 buckets
-of four slots). `top_sustained_rate_full` uses the full sizes.
+So `make pnr` works on 16 instruments and holds 256 resting orders in 256
+buckets of four slots. Its order-ID table has 2 x 64 x 4 = 512 entries and
+the stash, and `OID_FULL` is not expected below 256 orders. `top_sustained_rate_full` uses the full sizes.
 
 ## Results
 
@@ -101,7 +102,7 @@ the current RTL.
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
 | 200,000 messages, one per 8 cycles, 256 instruments, full sizes | no ingress backpressure | 0 cycles in 1,617,044 (69ebbcb) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
 | 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
-| Sweep of 1,000 orders over four levels, a quarter own under skip | within 700 cycles | 551 cycles (the FOK version, with no requirement, 1,076) | `make test-top_sweep_target` |
+| Sweep of 1,000 orders over four levels, a quarter own under skip, aggressor's last ingress beat to its last report record | within 700 cycles | 551 cycles (the FOK version, with no requirement, 1,076) | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
 | Tests | all pass | 338 passed, 1 known failure (`top_recover_cycles`) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | line 98.6% (1,092 of 1,107), branch 98.9% (1,469 of 1,486) | `make coverage` |
@@ -132,6 +133,9 @@ Every port delay is given against the clock at one register of the partition
 insertion nor its neighbour's. A port's class is the time after the edge by
 which the sender drives it. A plain port is driven by 1,375 ps and the
 receiver allows for 325 ps of wire and the skew, which leaves it 1,375 ps.
+The reset must reach every partition by 1,000 ps after the clock edge,
+earlier than a plain port, because several outputs are gated by `rst_n`
+without a register so that they are idle in the first cycle of a reset.
 The table lookups and commit through cfg and dispatch, the fault halt mask
 through cfg and the bucket store handshakes pass through a unit without a
 register, so their ports have earlier and later classes that add up to one
@@ -187,7 +191,7 @@ unit through global routing. That run has not been made.
 | A lost mark can be overwritten by its owner | A record marked lost by a recovery that did not cover its owner is written whole by the owner's next write and is counted lost although in use (specification, Recovery) |
 | Compaction keeps one may-merge bit per instrument | A marked instrument's levels can each be taken twice per mark |
 | Held levels are tested only as a mass cancel leaves them | No test cuts a chain by compaction or clears a fault halt before the recovery, and the book model does not count held records against `LEVEL_COUNT` |
-| No test checks the counter lag cycle by cycle | A record reaches its counter from the fourth cycle after it is sent, as the specification gives, and only the counts at the end of each test are checked |
+| No test checks the counter lag cycle by cycle | A record or a message reaches its counter from the third cycle after it, as the specification gives, and only the counts at the end of each test are checked |
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | The report port takes two records a cycle for both contexts (`make test-walk_skip_rate`) |
 | The scoreboard widens a level's covered-order states after 16,384 search steps or 1,024 states | Long stretches of open background deltas are then checked against bounds on the orders that may rest, not against exact states. `top_purge_load_back_to_back` widens 6,721 searches |
 | The book model cannot tell whether a participant, firm or STP-key mass cancel passes over a level where it covers no order | The storage-error tests rest a covered order beside the damaged one to avoid the case |
