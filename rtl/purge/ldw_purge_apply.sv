@@ -80,27 +80,42 @@ module ldw_purge_apply
     return result;
   endfunction
 
+  // Filter fields of each slot, taken as the plan is made. The plan, word
+  // and level record hold until the last hand-off, but a MASS_DONE can free a
+  // filter slot and a new mass cancel open in it while a beat waits for the
+  // report port.
+  epoch_t [SLOT_COUNT-1:0] slot_epoch;
+  gen_t   [SLOT_COUNT-1:0] slot_generation;
+
+  always_ff @(posedge clk) begin
+    if (planning) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        slot_epoch[s] <= filters[cover_filter[s]].epoch;
+        slot_generation[s] <= filters[cover_filter[s]].generation;
+      end
+    end
+  end
+
+  // Records past the count are zero
   always_comb begin
     slot_count_t first;
     first = slot_count_t'({rec_sent, 1'b0});
     rec_beat = '0;
+    rec_beat.count = (first + 1'b1 < plan.record_count) ? 2'd2 : 2'd1;
     for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
       slot_t slot;
       slot = plan.record_slot[first[SLOT_W-1:0]+SLOT_W'(r)];
-      rec_beat.records[r] = cancel_record(
-        filters[cover_filter[slot]].epoch,
-        filters[cover_filter[slot]].generation,
-        record.side,
-        record.price,
-        level_instrument,
-        word.attr[slot].order_id,
-        word.status[slot].quantity
-      );
-    end
-    if (first + 1'b1 < plan.record_count) begin
-      rec_beat.count = 2'd2;
-    end else begin
-      rec_beat.count = 2'd1;
+      if (2'(r) < rec_beat.count) begin
+        rec_beat.records[r] = cancel_record(
+          slot_epoch[slot],
+          slot_generation[slot],
+          record.side,
+          record.price,
+          level_instrument,
+          word.attr[slot].order_id,
+          word.status[slot].quantity
+        );
+      end
     end
   end
 
