@@ -702,8 +702,9 @@ module tb_purge;
   longint  done_cycle     [gen_t];
   delta_t  got_deltas     [    $];
   epoch_t  active_at_delta[    $];
+  bit      rec_hold;
 
-  assign rec_bus.ready = !rec_stall;
+  assign rec_bus.ready = !rec_stall && !rec_hold;
   assign dlt_bus.ready = !dlt_stall;
 
   always_comb begin
@@ -734,6 +735,78 @@ module tb_purge;
       active_at_delta.push_back(active_epoch);
     end
   end
+
+  // Report beats against the beat first offered, until taken
+  bit        beat_waiting;
+  rec_beat_t waiting_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_waiting <= 0;
+    end else begin
+      if (beat_waiting && (!rec_bus.valid || rec_bus.beat != waiting_beat)) begin
+        fail($sformatf(
+             "record beat changed while it waited: offered %h, now %h", waiting_beat, rec_bus.beat
+             ));
+      end
+      if (rec_bus.valid && !rec_bus.ready) begin
+        if (!beat_waiting) waiting_beat <= rec_bus.beat;
+        beat_waiting <= 1;
+      end else begin
+        beat_waiting <= 0;
+      end
+    end
+  end
+
+  // Beat held while a filter slot turns over. Filter slot 0 has a filter
+  // that covers nothing, and slot 1 a filter that covers one order, placed
+  // outside slot 0 of its bucket so that the unused record of its beat falls
+  // on an uncovered slot. The first filter runs its pass and closes, then the
+  // second joins and its one-record beat is held at the report port while a
+  // new filter opens in the freed slot.
+  localparam part_t LONE_PARTICIPANT = 7;
+  localparam part_t NO_PARTICIPANT = 9;
+
+  task automatic beat_hold_setup();
+    int level;
+    int index;
+    level = -1;
+    index = -1;
+    for (int l = 0; l < TB_LEVEL_COUNT && level < 0; l++) begin
+      foreach (start_orders[l][i]) begin
+        if (level < 0 && start_orders[l][i].slot != '0) begin
+          level = l;
+          index = i;
+        end
+      end
+    end
+    need_level(level, "an order outside slot 0");
+    start_orders[level][index].attr.participant = LONE_PARTICIPANT;
+    start_orders[level][index].attr.stamp = gen_t'(1);
+    bucket_mem[start_orders[level][index].bucket].attr[start_orders[level][index].slot] =
+        start_orders[level][index].attr;
+    open_filter(MC_PARTICIPANT, 16'(NO_PARTICIPANT), '0, 32'd10);
+    open_filter(MC_PARTICIPANT, 16'(LONE_PARTICIPANT), '0, 32'd12);
+  endtask
+
+  task automatic beat_hold_run();
+    int waited;
+    hazard.oldest_generation = 32'd10;
+    for (waited = 0; waited < 100000 && !done_cycle.exists(32'd10); waited++) @(negedge clk);
+    if (!done_cycle.exists(32'd10)) fail("first filter did not close");
+    rec_hold = 1;
+    hazard.oldest_valid = 1'b0;
+    for (waited = 0; waited < 100000; waited++) begin
+      @(negedge clk);
+      if (rec_bus.valid && rec_bus.beat.records[0].rec_type == REC_MASS_CANCEL) break;
+    end
+    if (!rec_bus.valid || rec_bus.beat.count != 2'd1) fail("no one-record beat to hold");
+    open_filter(MC_PARTICIPANT, 16'(NO_PARTICIPANT), '0, 32'd20);
+    if (!filters[0].valid || filters[0].generation != 32'd20) fail("freed filter slot not reused");
+    repeat (20) @(negedge clk);
+    if (!rec_bus.valid) fail("held beat left the port");
+    rec_hold = 0;
+  endtask
 
   // Reference book
   level_rec_t                      start_level       [TB_LEVEL_COUNT];
@@ -1577,6 +1650,7 @@ module tb_purge;
     force_two = scenario == "ecc_link";
     inject_valid = 1'b0;
     inject_generation = '0;
+    rec_hold = 0;
     hole_valid = 1'b0;
     hole_req = '0;
     hazard.open_valid = 1'b0;
@@ -1841,6 +1915,9 @@ module tb_purge;
         open_filter(MC_FIRM, 16'd11, '0, 32'd6);
         open_filter(MC_INSTRUMENT, 16'd3, 8'd3, 32'd7);
       end
+      "beat_hold": begin
+        beat_hold_setup();
+      end
       "watermark": begin
         open_filter(MC_STP_KEY, 16'd10, '0, 32'd11);
         open_filter(MC_INSTRUMENT, 16'd1, 8'd1, 32'd13);
@@ -1870,6 +1947,7 @@ module tb_purge;
       hazard.oldest_generation = 32'd15;
       repeat (120) @(negedge clk);
     end
+    if (scenario == "beat_hold") beat_hold_run();
     hazard.oldest_valid = 1'b0;
     released_at = cycle;
 

@@ -50,3 +50,7 @@ $(call add_test,purge_hold_delete_fault,tb_purge,+seed=1 +test=delete_fault +hol
 $(call add_test,purge_hold_ecc,tb_purge,+seed=1 +test=ecc +hold)
 $(call add_test,purge_hold_ecc_link,tb_purge,+seed=1 +test=ecc_link +hold)
 $(call add_test,purge_hold_reset,tb_purge,+seed=1 +test=hold_reset)
+
+# A one-record beat held at the report port while a freed filter slot opens
+# again with a new generation
+$(call add_test,purge_beat_hold,tb_purge,+test=beat_hold)
