@@ -10,7 +10,8 @@ module ldw_level_checker
     parameter  int RSP_COUNT_W  = 4,
     parameter  int SHORT_LIMIT  = 56,
     parameter  int LONG_LIMIT   = 59,
-    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1)
+    localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
+    localparam int INSTR_CODES  = 1 << INSTR_W
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -44,7 +45,10 @@ module ldw_level_checker
     input logic                                           next_done,
     input logic                                           next_found,
     input logic                                           next_level_hit,
-    input logic                                           set_repair,
+    input instr_t                                         next_instrument,
+    input logic                                           hash_repair,
+    input logic                                           sweep_set,
+    input logic       [ INSTR_CODES-1:0]                  sweep_mask,
     input logic                                           ecc_hold,
     input logic                                           repair_hold,
     input logic                                           repair_write,
@@ -175,21 +179,26 @@ module ldw_level_checker
   a_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
 
-  // Every bit in a bitmap has a hash entry, until a damaged hash set is
-  // written back empty and takes the entries of its levels with it
-  logic sets_lost;
+  // Every bit in a bitmap has a hash entry, except on instruments that can
+  // have lost entries. A damaged hash set can hold entries of any instrument,
+  // so its empty write-back takes every instrument out of the check, and the
+  // set sweep of a recovery takes out the masked instruments. The end of a
+  // sweep puts its masked instruments back, because by then they have no hash
+  // entry and their side rows are empty.
+  logic [INSTR_CODES-1:0] entries_lost;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sets_lost <= 1'b0;
-    end else if (set_repair || repair_push) begin
-      sets_lost <= 1'b1;
+      entries_lost <= '0;
+    end else begin
+      entries_lost <= (entries_lost | {INSTR_CODES{hash_repair}} | (sweep_set ? sweep_mask : '0))
+          & ~(sweep_done && sweep_client_active ? sweep_mask : '0);
     end
   end
 
   a_next_finds_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_done && next_found && !sets_lost |-> next_level_hit);
+      next_done && next_found && !entries_lost[next_instrument] |-> next_level_hit);
 
   // ECC events
   a_no_issue_on_ecc_hold :
@@ -316,8 +325,10 @@ bind ldw_level ldw_level_checker #(
     .next_done(stages[9].valid && stages[9].op.op == LVL_NEXT && !track[9].fault),
     .next_found(track[9].found),
     .next_level_hit(track[9].lookup_hit),
-    .set_repair    (hash_repair4 != '0 ||
-                    (stages[4].valid && stages[4].op.op == ldw_level_pkg::LVL_SWEEP_SET)),
+    .next_instrument(stages[9].op.instrument),
+    .hash_repair(hash_repair4 != '0 || repair_valid),
+    .sweep_set(stages[4].valid && stages[4].op.op == ldw_level_pkg::LVL_SWEEP_SET),
+    .sweep_mask(sweep.mask),
     .ecc_hold(ecc_hold),
     .repair_hold(repair_hold),
     .repair_write(u_ports.repair_write),
