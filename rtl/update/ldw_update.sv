@@ -24,7 +24,8 @@ module ldw_update
     ldw_dlt_if.producer    dlt,
     ldw_reanchor_if.update reanchor,
 
-    input filter_t filters[FILTER_COUNT]
+    input  filter_t                 filters[FILTER_COUNT],
+    output logic    [TAG_COUNT-1:0] busy
 );
 
   // Context table
@@ -33,10 +34,10 @@ module ldw_update
   order_t           [TAG_COUNT-1:0] ctx_order;
   kept_t            [TAG_COUNT-1:0] ctx_kept;
   logic             [TAG_COUNT-1:0] ctx_fault_seen;
+  logic             [TAG_COUNT-1:0] ctx_idle;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic             [TAG_COUNT-1:0] ctx_settled;
-  logic             [TAG_COUNT-1:0] ctx_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   pending_t         [TAG_COUNT-1:0] ctx_pending;
   logic             [TAG_COUNT-1:0] ctx_lvl_second;
@@ -487,6 +488,15 @@ module ldw_update
 
   assign token.release_valid = release_grant_valid;
   assign token.release_tag   = release_grant;
+
+  // Contexts in use, a cycle late, for the purge's MASS_DONE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      busy <= ~ctx_idle;
+    end
+  end
 
   // Walk ports
   ldw_update_walk_port u_walk_port (
