@@ -37,6 +37,7 @@ module ldw_purge
 
     input logic   [SEEN_LANES-1:0] seen_valid,
     input gen_t   [SEEN_LANES-1:0] seen_generation,
+    input logic   [ TAG_COUNT-1:0] busy,
     input logic   [    BUCKET_W:0] free_count,
     input epoch_t                  active_epoch,
 
@@ -125,6 +126,7 @@ module ldw_purge
       .level_done_index (level_done_index),
       .level_done_mask  (level_done_mask),
       .retire           (retire),
+      .busy             (busy),
       .seen_valid       (seen_valid),
       .seen_generation  (seen_generation),
       .done_valid       (done_valid),

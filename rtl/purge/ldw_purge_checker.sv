@@ -40,10 +40,12 @@ module ldw_purge_checker
 
     input epoch_t active_epoch,
 
-    input filter_mask_t                finished,
-    input filter_mask_t                joined,
-    input logic                        done_valid,
-    input logic         [FILTER_W-1:0] done_slot,
+    input filter_mask_t                 finished,
+    input filter_mask_t                 joined,
+    input filter_mask_t                 retire,
+    input logic         [TAG_COUNT-1:0] busy,
+    input logic                         done_valid,
+    input logic         [ FILTER_W-1:0] done_slot,
 
     input filter_mask_t recovery,
     input filter_mask_t cleaning,
@@ -202,6 +204,21 @@ module ldw_purge_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       finished[done_slot] && done_valid |-> filters[done_slot].valid);
 
+  // MASS_DONE after every context busy at the retire has been idle
+  logic [FILTER_COUNT-1:0][TAG_COUNT-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        in_flight[f] <= retire[f] ? busy : in_flight[f] & busy;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> in_flight[done_slot] == '0);
+
   // Compaction delta epoch. With no filter joined the pass cannot be a mass
   // cancel's, so a new delta shows the epoch active in the cycle before.
   logic   dlt_valid_q;
@@ -277,6 +294,8 @@ bind ldw_purge ldw_purge_checker u_purge_checker (
     .active_epoch      (active_epoch),
     .finished          (finished),
     .joined            (joined),
+    .retire            (retire),
+    .busy              (busy),
     .done_valid        (done_valid),
     .done_slot         (done_slot),
     .recovery          (recovery),

@@ -1,7 +1,8 @@
 // Mass-cancel filter slots. A filter joins the scan once no older message is
 // queued or in flight and retires when the scan is back at its join position.
 // A recovery filter then waits for its cleanup before it finishes. MASS_DONE
-// waits a few cycles after that so the last record counts have landed.
+// also waits for every message that was in flight at the retire to end, and
+// then a few cycles more so that the last record counts have landed.
 module ldw_purge_filters
   import ldw_pkg::*;
   import ldw_purge_pkg::*;
@@ -34,10 +35,11 @@ module ldw_purge_filters
     output filter_age_t  older,
     input  level_t       scan_position,
 
-    input  logic         level_done,
-    input  level_t       level_done_index,
-    input  filter_mask_t level_done_mask,
-    output filter_mask_t retire,
+    input  logic                         level_done,
+    input  level_t                       level_done_index,
+    input  filter_mask_t                 level_done_mask,
+    output filter_mask_t                 retire,
+    input  logic         [TAG_COUNT-1:0] busy,
 
     input logic [SEEN_LANES-1:0] seen_valid,
     input gen_t [SEEN_LANES-1:0] seen_generation,
@@ -53,21 +55,22 @@ module ldw_purge_filters
 
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
-  filter_t                                       slot              [FILTER_COUNT];
-  filter_mask_t                                  joined_q;
-  filter_mask_t                                  allowed_q;
-  filter_mask_t                                  joining;
-  level_t       [FILTER_COUNT-1:0]               last_position;
-  logic         [FILTER_COUNT-1:0][   QTY_W-1:0] count;
-  logic         [FILTER_COUNT-1:0][SETTLE_W-1:0] settle;
-  logic                                          open_fire;
-  logic         [    FILTER_W-1:0]               open_slot;
-  logic         [  SEEN_LANES-1:0]               seen_valid_q;
-  gen_t         [  SEEN_LANES-1:0]               seen_generation_q;
-  filter_mask_t                                  done_candidate;
-  logic                                          done_active;
-  logic         [    FILTER_W-1:0]               done_pick;
-  logic         [       QTY_W-1:0]               done_count;
+  filter_t                                        slot              [FILTER_COUNT];
+  filter_mask_t                                   joined_q;
+  filter_mask_t                                   allowed_q;
+  filter_mask_t                                   joining;
+  level_t       [FILTER_COUNT-1:0]                last_position;
+  logic         [FILTER_COUNT-1:0][    QTY_W-1:0] count;
+  logic         [FILTER_COUNT-1:0][ SETTLE_W-1:0] settle;
+  logic         [FILTER_COUNT-1:0][TAG_COUNT-1:0] waiting;
+  logic                                           open_fire;
+  logic         [    FILTER_W-1:0]                open_slot;
+  logic         [  SEEN_LANES-1:0]                seen_valid_q;
+  gen_t         [  SEEN_LANES-1:0]                seen_generation_q;
+  filter_mask_t                                   done_candidate;
+  logic                                           done_active;
+  logic         [    FILTER_W-1:0]                done_pick;
+  logic         [       QTY_W-1:0]                done_count;
 
   // Free slot for the next mass cancel
   always_comb begin
@@ -173,8 +176,29 @@ module ldw_purge_filters
           settle[f]   <= SETTLE_W'(SETTLE_CYCLES);
         end else if (done_valid && done_ready && done_slot == FILTER_W'(f)) begin
           finished[f] <= 1'b0;
+        end else if (waiting[f] != '0) begin
+          settle[f] <= SETTLE_W'(SETTLE_CYCLES);
         end else if (settle[f] != '0) begin
           settle[f] <= settle[f] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Messages in flight at the retire. One of them can have removed a covered
+  // order from a level the scan then found empty, and its MASS_CANCEL records
+  // can still be on their way to the report. Each context is let go once it
+  // has been idle for a cycle, and a tag used again after that is not waited
+  // for.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= '0;
+    end else begin
+      for (int f = 0; f < FILTER_COUNT; f++) begin
+        if (retire[f]) begin
+          waiting[f] <= busy;
+        end else begin
+          waiting[f] <= waiting[f] & busy;
         end
       end
     end
@@ -250,7 +274,7 @@ module ldw_purge_filters
   // MASS_DONE, one retired filter at a time, count frozen while offered
   always_comb begin
     for (int f = 0; f < FILTER_COUNT; f++) begin
-      done_candidate[f] = finished[f] && settle[f] == '0;
+      done_candidate[f] = finished[f] && settle[f] == '0 && waiting[f] == '0;
     end
     done_pick = '0;
     for (int f = FILTER_COUNT - 1; f >= 0; f--) begin

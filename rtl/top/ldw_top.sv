@@ -115,6 +115,7 @@ module ldw_top
   rec_beat_t                               rpt_snoop_beat;
   logic      [             SEEN_LANES-1:0] mc_seen_valid;
   gen_t      [             SEEN_LANES-1:0] mc_seen_generation;
+  logic      [              TAG_COUNT-1:0] update_busy;
 
   assign clear_done = oid_clear_done && level_clear_done && bucket_clear_done;
 
@@ -245,7 +246,8 @@ module ldw_top
       .rec     (update_rec),
       .dlt     (update_dlt),
       .reanchor(reanchor),
-      .filters (filters)
+      .filters (filters),
+      .busy    (update_busy)
   );
 
   ldw_walk u_walk (
@@ -295,6 +297,7 @@ module ldw_top
       .level_sweep      (level_sweep),
       .seen_valid       (mc_seen_valid),
       .seen_generation  (mc_seen_generation),
+      .busy             (update_busy),
       .free_count       (free_count),
       .active_epoch     (tables.epoch),
       .upd_bucket_valid (upd_bucket_fire),
