@@ -87,6 +87,7 @@ module tb_purge;
       .level_sweep      (level_sweep.client),
       .seen_valid       (seen_valid),
       .seen_generation  (seen_generation),
+      .busy             (busy),
       .free_count       (free_count),
       .active_epoch     (active_epoch),
       .upd_bucket_valid (hole_valid),
@@ -716,7 +717,75 @@ module tb_purge;
       seen_valid[0] = 1'b1;
       seen_generation[0] = inject_generation;
     end
+    if (inject_pair) begin
+      seen_valid[1] = 1'b1;
+      seen_generation[1] = inject_generation;
+    end
   end
+
+  // Update contexts in use, and the MASS_CANCEL records that a message in
+  // flight at the retire hands to the report after it
+  logic   [TAG_COUNT-1:0] busy;
+  logic                   inject_pair;
+  int                     swept_orders;
+  longint                 retired_at;
+  longint                 injected_at;
+  longint                 swept_idle_at;
+  longint                 reused_idle_at;
+
+  localparam int SWEEP_TAG = 2;
+  localparam int REUSED_TAG = 5;
+  localparam int LATER_TAG = 6;
+
+  // A younger message has emptied and deleted a level before the scan gets
+  // there, so the scan finds its record free. Its orders leave the book now.
+  task automatic sweep_level(int l);
+    bucket_t b;
+    b = level_mem[l].head;
+    for (int c = 0; c < int'(level_mem[l].bucket_count); c++) begin
+      bucket_free[b] = 1;
+      b = bucket_mem[b].link.next;
+    end
+    foreach (start_orders[l][i]) begin
+      oid_table.delete(oid_key(level_mem[l].instrument, start_orders[l][i].id));
+    end
+    swept_orders = start_orders[l].size();
+    start_orders[l].delete();
+    level_mem[l] = '0;
+  endtask
+
+  // The sweeping message stays busy past the retire and sends its records
+  // in pairs 30 cycles later. Another tag goes idle for one cycle after the
+  // retire and is used again, and a third is loaded after the retire. Both
+  // stay busy until MASS_DONE, which must not wait for them.
+  task automatic late_records(gen_t generation);
+    do @(negedge clk); while (dut.retire == '0);
+    retired_at = cycle;
+    repeat (10) @(negedge clk);
+    busy[REUSED_TAG] = 1'b0;
+    @(negedge clk);
+    busy[REUSED_TAG] = 1'b1;
+    busy[LATER_TAG]  = 1'b1;
+    repeat (30) @(negedge clk);
+    for (int n = 0; n < swept_orders; n += 2) begin
+      inject_generation = generation;
+      inject_valid = 1'b1;
+      inject_pair = n + 1 < swept_orders;
+      @(negedge clk);
+      inject_valid = 1'b0;
+      inject_pair  = 1'b0;
+      @(negedge clk);
+    end
+    injected_at = cycle;
+    injected[generation] = swept_orders;
+    repeat (6) @(negedge clk);
+    busy[SWEEP_TAG] = 1'b0;
+    swept_idle_at   = cycle;
+    for (int c = 0; c < 5000 && !done_cycle.exists(generation); c++) @(negedge clk);
+    busy[REUSED_TAG] = 1'b0;
+    busy[LATER_TAG]  = 1'b0;
+    reused_idle_at   = cycle;
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && rec_bus.valid && rec_bus.ready) begin
@@ -1577,6 +1646,8 @@ module tb_purge;
     force_two = scenario == "ecc_link";
     inject_valid = 1'b0;
     inject_generation = '0;
+    inject_pair = 1'b0;
+    busy = '0;
     hole_valid = 1'b0;
     hole_req = '0;
     hazard.open_valid = 1'b0;
@@ -1841,6 +1912,26 @@ module tb_purge;
         open_filter(MC_FIRM, 16'd11, '0, 32'd6);
         open_filter(MC_INSTRUMENT, 16'd3, 8'd3, 32'd7);
       end
+      "in_flight": begin
+        // The sweeping message took a level of instrument 0 with two or
+        // more orders, all covered by the instrument mass cancel
+        int swept;
+        swept = -1;
+        for (int l = 0; l < TB_LEVEL_COUNT; l++) begin
+          if (swept < 0 && level_mem[l].valid && level_mem[l].instrument == '0
+              && start_orders[l].size() >= 2) begin
+            swept = l;
+          end
+        end
+        need_level(swept, "a swept level");
+        busy[SWEEP_TAG]  = 1'b1;
+        busy[REUSED_TAG] = 1'b1;
+        sweep_level(swept);
+        open_filter(MC_INSTRUMENT, 16'd0, 8'd0, 32'd15);
+        fork
+          late_records(32'd15);
+        join_none
+      end
       "watermark": begin
         open_filter(MC_STP_KEY, 16'd10, '0, 32'd11);
         open_filter(MC_INSTRUMENT, 16'd1, 8'd1, 32'd13);
@@ -1950,6 +2041,27 @@ module tb_purge;
     end
     if (scenario == "recovery_instrument" && marks_sent != 0)
       fail("lost mark with no lost identity");
+
+    // MASS_DONE after the records of the message in flight at the retire,
+    // and without waiting for tags loaded again after it
+    if (scenario == "in_flight") begin
+      if (!done_cycle.exists(32'd15)) begin
+        fail("no MASS_DONE");
+      end else begin
+        $display("%s: retire %0d, records %0d, sweep idle %0d, MASS_DONE %0d, reused idle %0d",
+                 test_name, retired_at, injected_at, swept_idle_at, done_cycle[32'd15],
+                 reused_idle_at);
+        if (done_cycle[32'd15] <= injected_at) begin
+          fail("MASS_DONE ahead of records from a message in flight at the retire");
+        end
+        if (done_cycle[32'd15] <= swept_idle_at) begin
+          fail("MASS_DONE while a message in flight at the retire was busy");
+        end
+        if (done_cycle[32'd15] >= reused_idle_at) begin
+          fail("MASS_DONE waited for a tag loaded after the retire");
+        end
+      end
+    end
 
     if (scenario == "empty_level" && level_mem[empty_level].valid) begin
       fail("level with no bucket not deleted");

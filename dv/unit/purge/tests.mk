@@ -31,6 +31,7 @@ PURGE_TESTS := basic scopes compact compact_only watermark reuse ecc compact_idl
 PURGE_TESTS += delete_fault link_cut link_cut_empty attr_bad empty_level
 PURGE_TESTS += recovery recovery_delete_twice recovery_instrument recovery_slow recovery_twice
 PURGE_TESTS += recovery_reset recovery_busy held_keep held_empty held_damaged
+PURGE_TESTS += in_flight
 
 $(call add_tests,purge,tb_purge,$(PURGE_TESTS))
 $(call add_test,purge_scopes_seed2,tb_purge,+seed=2 +test=scopes)
