@@ -61,6 +61,17 @@ class ldw_price_list;
   endfunction
 endclass
 
+// A requeued order as it stood before its modify, so that a capacity reject
+// by the block can put it back
+class ldw_requeue;
+  ldw_order        order;
+  bit       [31:0] price;
+  bit       [31:0] remaining;
+  bit       [ 7:0] order_type;
+  bit       [31:0] stamp;
+  int              position;
+endclass
+
 // Quantity removed by a mass cancel from one level, for the delta check
 class ldw_covered;
   bit [40:0] level;
@@ -158,6 +169,9 @@ class ldw_model;
   bit                   held_levels[bit               [40:0]];
   bit            [40:0] cut_ids[bit                   [71:0]];
 
+  // Requeued modifies that the block may refuse for capacity, by sequence number
+  ldw_requeue           requeues[bit                  [63:0]];
+
   // Instruments covered by the mass cancel being modelled
   bit                   mask_now               [256];
   bit                   shared_fault_seen;
@@ -246,6 +260,7 @@ class ldw_model;
     forgiven_levels.delete();
     held_levels.delete();
     cut_ids.delete();
+    requeues.delete();
     shared_fault_seen = 1'b0;
     lost_levels       = 0;
     level_faulted     = 1'b0;
@@ -607,12 +622,14 @@ class ldw_model;
     return 0;
   endfunction
 
-  // Inside the band where the specification allows a capacity reject
-  function bit capacity_allowed(bit [7:0] instrument, bit side, bit [31:0] price);
+  // Inside the band where the specification allows a capacity reject. A
+  // modify keeps its order-ID entry, so only an add can meet OID_FULL.
+  function bit capacity_allowed(bit [7:0] instrument, bit side, bit [31:0] price,
+                                bit needs_id = 1'b1);
     bit new_level = !levels.exists(level_key(instrument, side, price));
     if (new_level && levels.num() * 10 >= int'(level_count) * 9) return 1'b1;
     if (resting_count() * 10 >= int'(bucket_count) * 9) return 1'b1;
-    return orders.num() * 2 >= 2 * int'(oid_rows) * 4 + 8;
+    return needs_id && orders.num() * 2 >= 2 * int'(oid_rows) * 4 + 8;
   endfunction
 
   // The block refused an add that the model rested: take it out again,
@@ -629,6 +646,50 @@ class ldw_model;
     forget(o);
     if (lvl.orders.size() == 0) drop_level(lvl);
     cnt_acks--;
+    cnt_reject[code[4:0]]++;
+  endfunction
+
+  // The block refused a requeue that the model carried out: the order goes
+  // back to its old level and place with its old price and quantity
+  function void undo_requeue(bit [63:0] seq_num, bit [7:0] code);
+    ldw_requeue u;
+    ldw_order o;
+    bit [40:0] k;
+    ldw_level lvl;
+    if (!requeues.exists(seq_num)) begin
+      open_cases.push_back($sformatf("capacity reject of modify %0d, no longer held", seq_num));
+      return;
+    end
+    u = requeues[seq_num];
+    o = u.order;
+    k = level_key(o.instrument, o.side, o.price);
+    requeues.delete(seq_num);
+    if (levels.exists(k)) begin
+      lvl = levels[k];
+      foreach (lvl.orders[i]) begin
+        if (lvl.orders[i] == o) begin
+          lvl.orders.delete(i);
+          break;
+        end
+      end
+      if (lvl.orders.size() == 0) drop_level(lvl);
+    end
+
+    o.price      = u.price;
+    o.remaining  = u.remaining;
+    o.order_type = u.order_type;
+    o.stamp      = u.stamp;
+    k = level_key(o.instrument, o.side, o.price);
+    if (!levels.exists(k)) begin
+      lvl            = new();
+      lvl.instrument = o.instrument;
+      lvl.side       = o.side;
+      lvl.price      = o.price;
+      add_level(lvl);
+    end
+    lvl = levels[k];
+    lvl.orders.insert(u.position < lvl.orders.size() ? u.position : lvl.orders.size(), o);
+    orders[o.key()] = o;
     cnt_reject[code[4:0]]++;
   endfunction
 
@@ -1209,6 +1270,21 @@ class ldw_model;
     r.quantity = msg.quantity;
     r.code     = MOD_REQUEUED;
     r.flags    = side_flag(o.side);
+    if (!crossing && capacity_allowed(o.instrument, o.side, msg.price, 1'b0)) begin
+      ldw_requeue u = new();
+      bit [63:0] oldest;
+      lvl          = levels[level_key(o.instrument, o.side, o.price)];
+      u.order      = o;
+      u.price      = o.price;
+      u.remaining  = o.remaining;
+      u.order_type = o.order_type;
+      u.stamp      = o.stamp;
+      foreach (lvl.orders[i]) if (lvl.orders[i] == o) u.position = i;
+      if (requeues.num() > 1024 && requeues.first(oldest)) requeues.delete(oldest);
+      requeues[msg.seq_num] = u;
+      r.capacity_optional   = 1'b1;
+      r.optional_order      = o;
+    end
     emit(r);
 
     take_out_order(o);

@@ -601,12 +601,16 @@ class ldw_scoreboard;
           ));
   endfunction
 
-  // Near full, a resting add may be refused for capacity instead
+  // Near full, a resting add or a requeued modify may be refused for
+  // capacity instead. A refused modify leaves its order as it was, so its
+  // reject does not carry TERMINAL, and it cannot meet OID_FULL.
   function bit capacity_reject_allowed(ldw_record e, ldw_record r);
     ldw_record refused;
     string     d;
+    bit        requeue = e.rec_type == REC_ACK_MODIFY;
     if (!e.capacity_optional || r.rec_type != REC_REJECT) return 1'b0;
     if (r.code != RJ_OID_FULL && r.code != RJ_LEVEL_FULL && r.code != RJ_BUCKET_FULL) return 1'b0;
+    if (requeue && r.code == RJ_OID_FULL) return 1'b0;
     if (r.order_id != e.order_id || r.other != e.other) return 1'b0;
 
     // The rest of the record is checked as the reject the model would send
@@ -616,8 +620,8 @@ class ldw_scoreboard;
     refused.order_id   = e.order_id;
     refused.other      = e.other;
     refused.code       = r.code;
-    refused.detail     = MSG_ADD;
-    refused.flags      = FLAG_TERMINAL;
+    refused.detail     = requeue ? MSG_MODIFY : MSG_ADD;
+    refused.flags      = requeue ? 8'h00 : FLAG_TERMINAL;
     d                  = refused.diff(r);
     if (d != "" || !epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch))
       error($sformatf(
@@ -630,7 +634,8 @@ class ldw_scoreboard;
             r.describe()
             ));
 
-    model.undo_add(e.optional_order, r.code);
+    if (requeue) model.undo_requeue(e.other, r.code);
+    else model.undo_add(e.optional_order, r.code);
     capacity_rejects++;
     foreach (groups[r.instrument].items[i]) begin
       if (groups[r.instrument].items[i].msg_index == e.msg_index) begin
