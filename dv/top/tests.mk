@@ -199,3 +199,9 @@ HELD_TESTS := held_emptied held_orders
 TESTS += $(HELD_TESTS:%=top_%)
 $(foreach t,$(HELD_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(HELD_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Covered orders met with the level pool full, and a commit behind GO under load
+COVERED_CROSS_TESTS := cross_covered_full requeue_covered_full commit_after_go_load
+TESTS += $(COVERED_CROSS_TESTS:%=top_%)
+$(foreach t,$(COVERED_CROSS_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(COVERED_CROSS_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
