@@ -48,6 +48,7 @@ rtl/walk/ldw_walk_emit.sv
 rtl/walk/ldw_walk_ports.sv
 rtl/walk/ldw_walk_context.sv
 rtl/walk/ldw_walk_share.sv
+rtl/walk/ldw_walk_shares.sv
 rtl/walk/ldw_walk.sv
 rtl/oid/ldw_oid_pkg.sv
 rtl/oid/ldw_oid_hash.sv

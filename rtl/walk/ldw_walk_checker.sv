@@ -19,45 +19,79 @@ module ldw_walk_checker
     parameter int OWN_BUCKET = 8,
     parameter int OWN_LEVEL = 4
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             cmd_valid,
-    input logic             cmd_ready,
-    input logic             rsp_valid,
-    input logic             rsp_ready,
-    input walk_rsp_t        rsp,
-    input logic             busy,
-    input logic             dry,
-    input logic             bkt_valid,
-    input logic             bkt_ready,
-    input bucket_walk_req_t bkt_req,
-    input logic             bkt_rsp_valid,
-    input logic             level_enter,
-    input logic             lvl_valid,
-    input logic             lvl_ready,
-    input level_req_t       lvl_req,
-    input logic             lvl_rsp_valid,
-    input logic             expect_valid,
-    input logic             del_valid,
-    input logic             del_ready,
-    input oid_delete_row_t  del_row,
-    input logic             rec_valid,
-    input logic             rec_ready,
-    input rec_beat_t        rec_beat,
-    input logic             dlt_valid,
-    input logic             dlt_ready,
-    input delta_t           dlt_delta,
-    input logic             token_valid,
-    input logic             token_count,
-    input logic             drained
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   cmd_valid,
+    input logic                   cmd_ready,
+    input logic                   rsp_valid,
+    input logic                   rsp_ready,
+    input walk_rsp_t              rsp,
+    input logic                   busy,
+    input logic                   dry,
+    input logic                   bkt_valid,
+    input logic                   bkt_ready,
+    input bucket_walk_req_t       bkt_req,
+    input logic                   bkt_rsp_valid,
+    input logic                   level_enter,
+    input logic                   lvl_valid,
+    input logic                   lvl_ready,
+    input level_req_t             lvl_req,
+    input logic                   lvl_rsp_valid,
+    input logic                   lvl_rsp_ready,
+    input logic                   expect_valid,
+    input logic                   del_valid,
+    input logic                   del_ready,
+    input oid_delete_row_t        del_row,
+    input logic                   rec_valid,
+    input logic                   rec_ready,
+    input rec_beat_t              rec_beat,
+    input logic                   dlt_valid,
+    input logic                   dlt_ready,
+    input delta_t                 dlt_delta,
+    input logic                   token_valid,
+    input logic                   token_count,
+    input logic                   drained,
+    input logic                   local_drained,
+    input logic                   shares_idle,
+    input logic             [3:0] share_valid,
+    input logic             [3:0] share_ready,
+    input logic             [3:0] share_full,
+    input logic             [3:0] share_grant,
+    input logic                   server_lvl_valid,
+    input logic                   server_lvl_ready,
+    input level_req_t             server_lvl_req,
+    input logic                   server_del_valid,
+    input logic                   server_del_ready,
+    input oid_delete_row_t        server_del_row,
+    input logic                   server_rec_valid,
+    input logic                   server_rec_ready,
+    input rec_beat_t              server_rec_beat,
+    input logic                   server_dlt_valid,
+    input logic                   server_dlt_ready,
+    input delta_t                 server_dlt_delta
 );
 
-  logic bkt_read_fire;
-  logic progress;
-  logic waiting;
-  int   quiet_cycles;
+  logic       bkt_read_fire;
+  logic       progress;
+  logic       waiting;
+  int         quiet_cycles;
+  logic [3:0] share_wait;
+  logic [3:0] share_sent;
+  logic       share_drain;
+  logic       lvl_sent;
 
   assign bkt_read_fire = bkt_valid && bkt_ready && bkt_req.op == BW_READ;
+
+  // The shared ports take the context's level requests, deletes, records and
+  // deltas into skids (bits 3 to 0 in that order) and hand them to the
+  // servers later. A skid head that a server refuses is a port wait of the
+  // context, as a refusal at the context's own port is, and a head that a
+  // server takes is a handshake. Once the context is drained but for its
+  // entries in the skids, it waits on the servers.
+  assign share_wait = share_valid & ~share_ready;
+  assign share_sent = share_valid & share_ready;
+  assign share_drain = local_drained && !shares_idle;
+  assign lvl_sent = share_sent[3];
 
   // Ports quiet in reset
   assert property (@(posedge clk) !rst_n |-> !cmd_ready && !rsp_valid && !lvl_valid
@@ -99,8 +133,10 @@ module ldw_walk_checker
   assert property (@(posedge clk) disable iff (!rst_n) bkt_rsp_valid |-> $past(bkt_read_fire));
   assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> token_count == 1'b0);
 
-  // Level answers belong to a request of this context
+  // Level answers belong to a request of this context, and every answer is
+  // taken, because the level server's ready is tied high
   assert property (@(posedge clk) disable iff (!rst_n) lvl_rsp_valid |-> expect_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_rsp_ready);
   assert property (@(posedge clk) disable iff (!rst_n) lvl_valid |-> lvl_req.tag == tag_t'(CONTEXT));
 
   // What the walk may send
@@ -121,12 +157,132 @@ module ldw_walk_checker
       busy && dry |-> !(bkt_valid && bkt_req.op != BW_READ) && !rec_valid && !dlt_valid
           && !del_valid && !(lvl_valid && lvl_req.op inside {LVL_WRITE, LVL_DELETE}));
 
+  // Shared ports
+  logic [3:0] server_valid;
+  logic [3:0] server_fire;
+  logic [3:0] context_fire;
+  logic [3:0] context_ready;
+  logic [3:0] stable_data;
+  level_req_t last_lvl_req;
+  oid_delete_row_t last_del_row;
+  rec_beat_t last_rec_beat;
+  delta_t last_dlt_delta;
+
+  assign server_valid = {server_lvl_valid, server_del_valid, server_rec_valid, server_dlt_valid};
+  assign server_fire = server_valid
+      & {server_lvl_ready, server_del_ready, server_rec_ready, server_dlt_ready};
+  assign context_ready = {lvl_ready, del_ready, rec_ready, dlt_ready};
+  assign context_fire = {lvl_valid, del_valid, rec_valid, dlt_valid} & context_ready;
+
+  always_ff @(posedge clk) begin
+    last_lvl_req   <= server_lvl_req;
+    last_del_row   <= server_del_row;
+    last_rec_beat  <= server_rec_beat;
+    last_dlt_delta <= server_dlt_delta;
+  end
+
+  assign stable_data = {
+    server_lvl_req == last_lvl_req,
+    server_del_row == last_del_row,
+    server_rec_beat == last_rec_beat,
+    server_dlt_delta == last_dlt_delta
+  };
+
+  assert property (@(posedge clk) !rst_n |-> server_valid == '0 && context_ready == '0);
+
+  for (genvar p = 0; p < 4; p++) begin : g_share
+    // The context's ready is its skid's registered room, so a skid of one
+    // entry still takes a beat every cycle
+    assert property (@(posedge clk) disable iff (!rst_n) context_ready[p] == !share_full[p]);
+
+    // A head is shown whenever one waits, a shown head stays with its data
+    // until taken, and it goes next after the other context's turn
+    assert property (@(posedge clk) disable iff (!rst_n) share_valid[p] |-> server_valid[p]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        share_sent[p] |-> share_grant[p] && server_fire[p]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        share_grant[p] && !server_fire[p] |=> share_grant[p] && stable_data[p]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        share_valid[p] && server_fire[p] && !share_grant[p] |=> share_grant[p]);
+  end
+
+  // Every entry the context hands over reaches its server once, in order and
+  // unchanged, and the context is idle in the shares exactly when none is
+  // left. Its response waits for that, so that nothing of its sweep is still
+  // on the way when update sends the next record or delta of the instrument.
+  level_req_t      kept_lvl[$];
+  oid_delete_row_t kept_del[$];
+  rec_beat_t       kept_rec[$];
+  delta_t          kept_dlt[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_lvl.delete();
+      kept_del.delete();
+      kept_rec.delete();
+      kept_dlt.delete();
+    end else begin
+      a_share_idle :
+      assert (shares_idle == (kept_lvl.size() == 0 && kept_del.size() == 0
+          && kept_rec.size() == 0 && kept_dlt.size() == 0))
+      else
+        $error(
+            "context %0d idle in the shares is %0d, with %0d, %0d, %0d and %0d kept",
+            CONTEXT,
+            shares_idle,
+            kept_lvl.size(),
+            kept_del.size(),
+            kept_rec.size(),
+            kept_dlt.size()
+        );
+
+      if (share_sent[3]) begin
+        a_share_lvl :
+        assert (kept_lvl.size() != 0 && kept_lvl[0] == server_lvl_req)
+        else $error("context %0d level request reached the server out of order", CONTEXT);
+        if (kept_lvl.size() != 0) void'(kept_lvl.pop_front());
+      end
+      if (share_sent[2]) begin
+        a_share_del :
+        assert (kept_del.size() != 0 && kept_del[0] == server_del_row)
+        else $error("context %0d delete row reached the server out of order", CONTEXT);
+        if (kept_del.size() != 0) void'(kept_del.pop_front());
+      end
+      if (share_sent[1]) begin
+        a_share_rec :
+        assert (kept_rec.size() != 0 && kept_rec[0] == server_rec_beat)
+        else $error("context %0d record beat reached the server out of order", CONTEXT);
+        if (kept_rec.size() != 0) void'(kept_rec.pop_front());
+      end
+      if (share_sent[0]) begin
+        a_share_dlt :
+        assert (kept_dlt.size() != 0 && kept_dlt[0] == server_dlt_delta)
+        else $error("context %0d delta reached the server out of order", CONTEXT);
+        if (kept_dlt.size() != 0) void'(kept_dlt.pop_front());
+      end
+
+      if (rsp_valid && !$past(rsp_valid)) begin
+        a_share_answer :
+        assert (kept_lvl.size() == 0 && kept_del.size() == 0 && kept_rec.size() == 0
+            && kept_dlt.size() == 0)
+        else $error("context %0d answered with entries still in the shares", CONTEXT);
+      end
+
+      if (context_fire[3]) kept_lvl.push_back(lvl_req);
+      if (context_fire[2]) kept_del.push_back(del_row);
+      if (context_fire[1]) kept_rec.push_back(rec_beat);
+      if (context_fire[0]) kept_dlt.push_back(dlt_delta);
+    end
+  end
+
   // Progress: a busy context that waits on no port does something within
   // PROGRESS_BOUND cycles
   assign progress = bkt_valid && bkt_ready || lvl_valid && lvl_ready || lvl_rsp_valid
-      || del_valid && del_ready || rec_valid && rec_ready || dlt_valid && dlt_ready || rsp_valid;
+      || del_valid && del_ready || rec_valid && rec_ready || dlt_valid && dlt_ready || rsp_valid
+      || share_sent != '0;
   assign waiting = bkt_valid && !bkt_ready || lvl_valid && !lvl_ready || expect_valid
-      || del_valid && !del_ready || rec_valid && !rec_ready || dlt_valid && !dlt_ready;
+      || del_valid && !del_ready || rec_valid && !rec_ready || dlt_valid && !dlt_ready
+      || share_wait != '0 || share_drain;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !busy || progress || waiting) begin
@@ -150,10 +306,11 @@ module ldw_walk_checker
 
   assign step_pending = busy && !cmd_ready && !rsp_valid;
   assign step_refused = bkt_valid && !bkt_ready || lvl_valid && !lvl_ready
-      || del_valid && !del_ready || rec_valid && !rec_ready || dlt_valid && !dlt_ready;
+      || del_valid && !del_ready || rec_valid && !rec_ready || dlt_valid && !dlt_ready
+      || share_wait != '0 || share_drain;
   assign step_event = bkt_valid && bkt_ready || bkt_rsp_valid || lvl_valid && lvl_ready
       || lvl_rsp_valid || del_valid && del_ready || rec_valid && rec_ready
-      || dlt_valid && dlt_ready;
+      || dlt_valid && dlt_ready || share_sent != '0;
   assign step_own = step_pending && !expect_valid && !step_refused;
 
   always_ff @(posedge clk) begin
@@ -216,10 +373,10 @@ module ldw_walk_checker
 
   assign waiting_now = {
     bkt_valid && !bkt_ready,
-    lvl_valid && !lvl_ready,
-    del_valid && !del_ready,
-    rec_valid && !rec_ready,
-    dlt_valid && !dlt_ready
+    lvl_valid && !lvl_ready || share_wait[3],
+    del_valid && !del_ready || share_wait[2],
+    rec_valid && !rec_ready || share_wait[1],
+    dlt_valid && !dlt_ready || share_wait[0]
   };
 
   always_comb begin
@@ -270,8 +427,8 @@ module ldw_walk_checker
         port_wait[p] <= waiting_now[p] ? port_wait[p] + 1 : 0;
       end
 
-      // Level answers in order
-      if (lvl_valid && lvl_ready) begin
+      // Level answers in order, timed from the level server's handshake
+      if (lvl_sent) begin
         level_taken.push_back(cycle);
         level_ops.push_back(lvl_req.op);
       end
@@ -311,38 +468,153 @@ module ldw_walk_checker
 
 endmodule
 
-bind ldw_walk_context ldw_walk_checker #(
-    .CONTEXT(CONTEXT)
-) u_walk_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cmd_valid    (cmd.cmd_valid),
-    .cmd_ready    (cmd.cmd_ready),
-    .rsp_valid    (cmd.rsp_valid),
-    .rsp_ready    (cmd.rsp_ready),
-    .rsp          (cmd.rsp),
-    .busy         (busy),
-    .dry          (command.dry),
-    .bkt_valid    (bkt.req_valid),
-    .bkt_ready    (bkt.req_ready),
-    .bkt_req      (bkt.req),
-    .bkt_rsp_valid(bkt.rsp_valid),
-    .level_enter  (u_front.enter),
-    .lvl_valid    (lvl.req_valid),
-    .lvl_ready    (lvl.req_ready),
-    .lvl_req      (lvl.req),
-    .lvl_rsp_valid(lvl.rsp_valid),
-    .expect_valid (u_ports.expect_valid),
-    .del_valid    (del.valid),
-    .del_ready    (del.ready),
-    .del_row      (del.row),
-    .rec_valid    (rec.valid),
-    .rec_ready    (rec.ready),
-    .rec_beat     (rec.beat),
-    .dlt_valid    (dlt.valid),
-    .dlt_ready    (dlt.ready),
-    .dlt_delta    (dlt.delta),
-    .token_valid  (token_valid),
-    .token_count  (token_count),
-    .drained      (drained)
+bind ldw_walk ldw_walk_checker #(
+    .CONTEXT(0)
+) u_walk_checker0 (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_valid(cmd0.cmd_valid),
+    .cmd_ready(cmd0.cmd_ready),
+    .rsp_valid(cmd0.rsp_valid),
+    .rsp_ready(cmd0.rsp_ready),
+    .rsp(cmd0.rsp),
+    .busy(u_context0.busy),
+    .dry(u_context0.command.dry),
+    .bkt_valid(bkt0.req_valid),
+    .bkt_ready(bkt0.req_ready),
+    .bkt_req(bkt0.req),
+    .bkt_rsp_valid(bkt0.rsp_valid),
+    .level_enter(u_context0.u_front.enter),
+    .lvl_valid(lvl_ctx0.req_valid),
+    .lvl_ready(lvl_ctx0.req_ready),
+    .lvl_req(lvl_ctx0.req),
+    .lvl_rsp_valid(u_context0.u_ports.answer_valid),
+    .lvl_rsp_ready(lvl_ctx0.rsp_ready),
+    .expect_valid(u_context0.u_ports.expect_valid),
+    .del_valid(del_ctx0.valid),
+    .del_ready(del_ctx0.ready),
+    .del_row(del_ctx0.row),
+    .rec_valid(rec_ctx0.valid),
+    .rec_ready(rec_ctx0.ready),
+    .rec_beat(rec_ctx0.beat),
+    .dlt_valid(dlt_ctx0.valid),
+    .dlt_ready(dlt_ctx0.ready),
+    .dlt_delta(dlt_ctx0.delta),
+    .token_valid(u_context0.token_valid),
+    .token_count(u_context0.token_count),
+    .drained(u_context0.drained),
+    .local_drained(u_context0.local_drained),
+    .shares_idle(shares_idle[0]),
+    .share_valid({
+      u_shares.u_lvl_share.head_valid[0],
+      u_shares.u_del_share.head_valid[0],
+      u_shares.u_rec_share.head_valid[0],
+      u_shares.u_dlt_share.head_valid[0]
+    }),
+    .share_ready({
+      u_shares.u_lvl_share.head_ready[0],
+      u_shares.u_del_share.head_ready[0],
+      u_shares.u_rec_share.head_ready[0],
+      u_shares.u_dlt_share.head_ready[0]
+    }),
+    .share_full({
+      u_shares.u_lvl_share.skid_count[0] == 2'd2,
+      u_shares.u_del_share.skid_count[0] == 2'd2,
+      u_shares.u_rec_share.skid_count[0] == 2'd2,
+      u_shares.u_dlt_share.skid_count[0] == 2'd2
+    }),
+    .share_grant({
+      u_shares.u_lvl_share.grant_onehot[0],
+      u_shares.u_del_share.grant_onehot[0],
+      u_shares.u_rec_share.grant_onehot[0],
+      u_shares.u_dlt_share.grant_onehot[0]
+    }),
+    .server_lvl_valid(lvl.req_valid),
+    .server_lvl_ready(lvl.req_ready),
+    .server_lvl_req(lvl.req),
+    .server_del_valid(del.valid),
+    .server_del_ready(del.ready),
+    .server_del_row(del.row),
+    .server_rec_valid(rec.valid),
+    .server_rec_ready(rec.ready),
+    .server_rec_beat(rec.beat),
+    .server_dlt_valid(dlt.valid),
+    .server_dlt_ready(dlt.ready),
+    .server_dlt_delta(dlt.delta)
 );
+
+bind ldw_walk ldw_walk_checker #(
+    .CONTEXT(1)
+) u_walk_checker1 (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_valid(cmd1.cmd_valid),
+    .cmd_ready(cmd1.cmd_ready),
+    .rsp_valid(cmd1.rsp_valid),
+    .rsp_ready(cmd1.rsp_ready),
+    .rsp(cmd1.rsp),
+    .busy(u_context1.busy),
+    .dry(u_context1.command.dry),
+    .bkt_valid(bkt1.req_valid),
+    .bkt_ready(bkt1.req_ready),
+    .bkt_req(bkt1.req),
+    .bkt_rsp_valid(bkt1.rsp_valid),
+    .level_enter(u_context1.u_front.enter),
+    .lvl_valid(lvl_ctx1.req_valid),
+    .lvl_ready(lvl_ctx1.req_ready),
+    .lvl_req(lvl_ctx1.req),
+    .lvl_rsp_valid(u_context1.u_ports.answer_valid),
+    .lvl_rsp_ready(lvl_ctx1.rsp_ready),
+    .expect_valid(u_context1.u_ports.expect_valid),
+    .del_valid(del_ctx1.valid),
+    .del_ready(del_ctx1.ready),
+    .del_row(del_ctx1.row),
+    .rec_valid(rec_ctx1.valid),
+    .rec_ready(rec_ctx1.ready),
+    .rec_beat(rec_ctx1.beat),
+    .dlt_valid(dlt_ctx1.valid),
+    .dlt_ready(dlt_ctx1.ready),
+    .dlt_delta(dlt_ctx1.delta),
+    .token_valid(u_context1.token_valid),
+    .token_count(u_context1.token_count),
+    .drained(u_context1.drained),
+    .local_drained(u_context1.local_drained),
+    .shares_idle(shares_idle[1]),
+    .share_valid({
+      u_shares.u_lvl_share.head_valid[1],
+      u_shares.u_del_share.head_valid[1],
+      u_shares.u_rec_share.head_valid[1],
+      u_shares.u_dlt_share.head_valid[1]
+    }),
+    .share_ready({
+      u_shares.u_lvl_share.head_ready[1],
+      u_shares.u_del_share.head_ready[1],
+      u_shares.u_rec_share.head_ready[1],
+      u_shares.u_dlt_share.head_ready[1]
+    }),
+    .share_full({
+      u_shares.u_lvl_share.skid_count[1] == 2'd2,
+      u_shares.u_del_share.skid_count[1] == 2'd2,
+      u_shares.u_rec_share.skid_count[1] == 2'd2,
+      u_shares.u_dlt_share.skid_count[1] == 2'd2
+    }),
+    .share_grant({
+      u_shares.u_lvl_share.grant_onehot[1],
+      u_shares.u_del_share.grant_onehot[1],
+      u_shares.u_rec_share.grant_onehot[1],
+      u_shares.u_dlt_share.grant_onehot[1]
+    }),
+    .server_lvl_valid(lvl.req_valid),
+    .server_lvl_ready(lvl.req_ready),
+    .server_lvl_req(lvl.req),
+    .server_del_valid(del.valid),
+    .server_del_ready(del.ready),
+    .server_del_row(del.row),
+    .server_rec_valid(rec.valid),
+    .server_rec_ready(rec.ready),
+    .server_rec_beat(rec.beat),
+    .server_dlt_valid(dlt.valid),
+    .server_dlt_ready(dlt.ready),
+    .server_dlt_delta(dlt.delta)
+);
+

@@ -1,7 +1,8 @@
 // One walk context: front end, token register, classification into stage A
 // of the fill, stage B into the back end, and the port FIFOs of
 // ldw_walk_ports. The context takes one command at a time and answers it once
-// the sweep is over and every FIFO has drained.
+// the sweep is over, every FIFO has drained and the shared ports hold none of
+// its entries.
 module ldw_walk_context
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
@@ -16,7 +17,8 @@ module ldw_walk_context
           ldw_oid_del_if.client     del,
           ldw_rec_if.producer       rec,
           ldw_dlt_if.producer       dlt,
-    input filter_t                  filters[FILTER_COUNT]
+    input logic                     shares_idle,
+    input filter_t                  filters    [FILTER_COUNT]
 );
 
   localparam int TOKEN_DEPTH = 1;
@@ -32,6 +34,7 @@ module ldw_walk_context
   logic                                          finish;
   logic                                          sweep_over;
   logic                                          drained;
+  logic                                          local_drained;
   logic                                          rsp_valid;
   walk_rsp_t                                     rsp;
 
@@ -115,8 +118,9 @@ module ldw_walk_context
   assign cmd.rsp = rsp;
 
   assign sweep_over = stopped || front_done;
-  assign drained = front_idle && token_count == '0 && !fill_busy && !emit_busy
+  assign local_drained = front_idle && token_count == '0 && !fill_busy && !emit_busy
       && queue_count == '0 && ports_idle;
+  assign drained = local_drained && shares_idle;
   assign finish = busy && !rsp_valid && !start && sweep_over && drained;
 
   // Entries for levels the sweep never reached are dropped once it is over

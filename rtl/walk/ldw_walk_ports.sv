@@ -1,11 +1,11 @@
 // Ports of one walk context. Small FIFOs in front of every port let a
 // stalled port hold the pipeline without losing a read response. The bucket
 // port carries the chain reads and the write-backs of the same context. The
-// level port tags its requests with the context number and routes each
-// response to the front end, to the held chain frees or nowhere, by the order
-// in which they were sent. The chain of an emptied level waits in a two-entry
-// store until its delete is answered, and goes to the bucket port only on
-// LVL_OK.
+// level port tags its requests with the context number, takes the answers
+// with that tag and routes each to the front end, to the held chain frees or
+// nowhere, by the order in which they were sent. The chain of an emptied
+// level waits in a two-entry store until its delete is answered, and goes to
+// the bucket port only on LVL_OK.
 module ldw_walk_ports
   import ldw_pkg::*;
   import ldw_walk_pkg::*;
@@ -119,6 +119,7 @@ module ldw_walk_ports
   logic                                           expect_front;
   logic                                           expect_delete;
   logic                                           lvl_fire;
+  logic                                           answer_valid;
 
   assign idle = rec_count == '0 && del_count == '0 && op_count == '0 && lvl_count == '0
       && dlt_count == '0 && expect_count == '0 && hold_empty;
@@ -176,7 +177,7 @@ module ldw_walk_ports
   assign hold_empty = hold_write == hold_release;
   assign hold_full = hold_write == {~hold_release[HOLD_INDEX_W], hold_release[HOLD_INDEX_W-1:0]};
   assign emit_free_ready = !hold_full;
-  assign delete_answered = lvl.rsp_valid && expect_valid && expect_delete;
+  assign delete_answered = answer_valid && expect_valid && expect_delete;
   assign release_valid = hold_answer != hold_release;
   assign release_push = release_valid && hold_ok[hold_release[HOLD_INDEX_W-1:0]];
   assign release_fire = release_valid && (!release_push || op_in_ready);
@@ -416,6 +417,10 @@ module ldw_walk_ports
     end
   end
 
+  // Both contexts see every level answer, and each takes those with its own
+  // tag
+  assign answer_valid = lvl.rsp_valid && lvl.rsp.tag == tag_t'(CONTEXT);
+
   // Who sent each level request still waiting for its response, and whether
   // it was a delete
   ldw_fifo #(
@@ -428,12 +433,12 @@ module ldw_walk_ports
       .s_ready(expect_ready),
       .s_data ({!lvl_pick_back, lvl_pick_back && lvl_head.remove}),
       .m_valid(expect_valid),
-      .m_ready(lvl.rsp_valid),
+      .m_ready(answer_valid),
       .m_data ({expect_front, expect_delete}),
       .count  (expect_count)
   );
 
   assign lvl.rsp_ready   = 1'b1;
-  assign front_rsp_valid = lvl.rsp_valid && expect_valid && expect_front;
+  assign front_rsp_valid = answer_valid && expect_valid && expect_front;
 
 endmodule

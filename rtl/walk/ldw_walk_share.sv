@@ -1,4 +1,7 @@
-// Round-robin share of one outgoing port among the walk contexts
+// Round-robin share of one outgoing port among the walk contexts. Each
+// context sends into a two-entry skid of its own, so its ready comes from the
+// skid's registered room, and the arbiter and payload mux work from the skid
+// heads. The server's ready goes only to the arbiter and the skid pops.
 module ldw_walk_share #(
     parameter  int COUNT   = 2,
     parameter  int WIDTH   = 1,
@@ -11,27 +14,57 @@ module ldw_walk_share #(
     input  logic [COUNT-1:0][WIDTH-1:0] in_data,
     output logic                        out_valid,
     input  logic                        out_ready,
-    output logic [WIDTH-1:0]            out_data
+    output logic [WIDTH-1:0]            out_data,
+    output logic [COUNT-1:0]            empty
 );
 
-  logic               grant_valid;
-  logic [INDEX_W-1:0] grant_index;
-  logic [  COUNT-1:0] grant_onehot;
+  localparam int SKID_DEPTH = 2;
+  localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+
+  logic [  COUNT-1:0]                   head_valid;
+  logic [  COUNT-1:0]                   head_ready;
+  logic [  COUNT-1:0][       WIDTH-1:0] head_data;
+  logic [  COUNT-1:0][SKID_COUNT_W-1:0] skid_count;
+  logic                                 grant_valid;
+  logic [INDEX_W-1:0]                   grant_index;
+  logic [  COUNT-1:0]                   grant_onehot;
+
+  // Two entries let a push and a pop pass in one cycle with a registered ready
+  for (genvar c = 0; c < COUNT; c++) begin : g_skid
+    ldw_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(SKID_DEPTH)
+    ) u_skid (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(in_valid[c]),
+        .s_ready(in_ready[c]),
+        .s_data (in_data[c]),
+        .m_valid(head_valid[c]),
+        .m_ready(head_ready[c]),
+        .m_data (head_data[c]),
+        .count  (skid_count[c])
+    );
+
+    assign empty[c] = skid_count[c] == '0;
+  end
 
   ldw_rr_arbiter #(
       .COUNT(COUNT)
   ) u_arbiter (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (in_valid),
+      .request     (head_valid),
       .accept      (out_ready && grant_valid),
       .grant_valid (grant_valid),
       .grant_index (grant_index),
       .grant_onehot(grant_onehot)
   );
 
-  assign out_valid = grant_valid;
-  assign out_data  = in_data[grant_index];
-  assign in_ready  = out_ready ? grant_onehot : '0;
+  // The arbiter's held grant can outlive the skids in the first cycle of a
+  // reset, so the valid is gated to keep the server port quiet then.
+  assign out_valid  = grant_valid && rst_n;
+  assign out_data   = head_data[grant_index];
+  assign head_ready = out_ready ? grant_onehot : '0;
 
 endmodule

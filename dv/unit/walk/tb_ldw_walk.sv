@@ -1016,8 +1016,8 @@ module tb_ldw_walk;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_context0.u_walk_checker.checked) response_checked++;
-      if (dut.u_context1.u_walk_checker.checked) response_checked++;
+      if (dut.u_walk_checker0.checked) response_checked++;
+      if (dut.u_walk_checker1.checked) response_checked++;
     end
   end
 
@@ -1360,7 +1360,7 @@ module tb_ldw_walk;
 
   // Sweeps that empty two and three levels, with every delete answered at
   // the end of the level server's window. In the second run of each, the
-  // order-ID delete port is held while the best level's three buckets pass,
+  // order-ID delete port is held while the best level's five buckets pass,
   // so the front end runs two levels ahead and the back end reaches a third
   // emptied level while two deletes are still out.
   task automatic test_delete_delayed();
@@ -1376,7 +1376,7 @@ module tb_ldw_walk;
         for (int p = 0; p < 2; p++) begin
           tb_order_t orders[$][$];
           cmds[p] = emptying_book(p, instr_t'(10 + p), emptied + 1, emptied, orders, hold ? 1 : 4,
-                                  hold ? 3 : 1);
+                                  hold ? 5 : 1);
           expected_frees += emptied;
         end
         frees_after_ok  = 0;

@@ -27,6 +27,7 @@ WALK_RTL_FILES := \
   rtl/walk/ldw_walk_ports.sv \
   rtl/walk/ldw_walk_context.sv \
   rtl/walk/ldw_walk_share.sv \
+  rtl/walk/ldw_walk_shares.sv \
   rtl/walk/ldw_walk.sv \
   rtl/walk/ldw_walk_checker.sv \
   rtl/stp/ldw_stp_checker.sv
