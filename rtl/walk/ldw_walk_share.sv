@@ -29,8 +29,11 @@ module ldw_walk_share #(
   logic [INDEX_W-1:0]                   grant_index;
   logic [  COUNT-1:0]                   grant_onehot;
 
-  // Two entries let a push and a pop pass in one cycle with a registered ready
+  // Two entries let a push and a pop pass in one cycle with a registered
+  // ready. The arbiter reads the count in place of m_valid, which is gated by
+  // reset, because rst_n arrives too late to steer the payload mux.
   for (genvar c = 0; c < COUNT; c++) begin : g_skid
+    /* verilator lint_off PINCONNECTEMPTY */
     ldw_fifo #(
         .WIDTH(WIDTH),
         .DEPTH(SKID_DEPTH)
@@ -40,12 +43,14 @@ module ldw_walk_share #(
         .s_valid(in_valid[c]),
         .s_ready(in_ready[c]),
         .s_data (in_data[c]),
-        .m_valid(head_valid[c]),
+        .m_valid(),
         .m_ready(head_ready[c]),
         .m_data (head_data[c]),
         .count  (skid_count[c])
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
+    assign head_valid[c] = skid_count[c] != '0;
     assign empty[c] = skid_count[c] == '0;
   end
 
@@ -61,8 +66,8 @@ module ldw_walk_share #(
       .grant_onehot(grant_onehot)
   );
 
-  // The arbiter's held grant can outlive the skids in the first cycle of a
-  // reset, so the valid is gated to keep the server port quiet then.
+  // The counts and the held grant can still be set in the first cycle of a
+  // reset, so the valid is gated to keep the server port quiet then
   assign out_valid  = grant_valid && rst_n;
   assign out_data   = head_data[grant_index];
   assign head_ready = out_ready ? grant_onehot : '0;
