@@ -10,10 +10,11 @@ SYN_DIR := $(abspath syn)
 # at the reduced sizes: PART names it. ldw_update is over the partition
 # limit, so its engine, its load step and one of its eight identical context
 # entries are laid out instead, and PART=update gives the whole unit for
-# make pnr-synth. Routing takes about an hour per 30,000 cells and 18 GB per
+# make pnr-synth. The walk unit is laid out as one of its two identical
+# contexts and the block of its shared ports. Routing takes about an hour per 30,000 cells and 18 GB per
 # 60,000, so a larger partition is stopped before floorplan.
 PARTS := ingress dispatch cfg report oid level bucket purge update_context update_engine \
-  update_start walk_context
+  update_start walk_context walk_share
 PART_PATH_ingress := u_ingress
 PART_PATH_dispatch := u_dispatch
 PART_PATH_cfg := u_cfg
@@ -27,6 +28,7 @@ PART_PATH_update_context := u_update.g_context[0].u_context
 PART_PATH_update_engine := u_update.u_engine
 PART_PATH_update_start := u_update.u_start
 PART_PATH_walk_context := u_walk.u_context0
+PART_PATH_walk_share := u_walk.u_shares
 PART ?= cfg
 SYN_CELL_LIMIT ?= 60000
 
