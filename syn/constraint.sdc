@@ -127,6 +127,27 @@ dict for {delay ports} $output_groups {
   set_output_delay -max $delay -clock clk -reference_pin $reference $ports
 }
 
+# Port drive and load
+#
+# The 325 ps of wire stand for a top-level route with a BUFx4f repeater every
+# 100 um of the platform's signal wire (0.173 fF and 32 ohm per um). At the
+# slow corner a segment costs 74 ps in its repeater and 0.5 x 3.2 kohm x
+# 17.3 fF + 3.2 kohm x 0.95 fF = 31 ps in the wire, so three segments (316 ps)
+# fit the share. An output drives the first segment and a repeater input
+# (100 x 0.173 + 0.95 = 18.25 fF). An input is driven by the last repeater,
+# which sees the 100 ps slew found at the end of a segment, and no port may be
+# slower than those 100 ps, because the segment delays above assume them.
+set repeater_cell BUFx4f_ASAP7_75t_R
+set repeater_spacing 100
+set wire_cap_per_um 0.173
+set repeater_input_cap 0.95
+set port_slew_max 100
+set port_load [expr { $repeater_spacing * $wire_cap_per_um + $repeater_input_cap }]
+set_driving_cell -lib_cell $repeater_cell -pin Y -input_transition_rise $port_slew_max \
+  -input_transition_fall $port_slew_max $inputs
+set_load $port_load $outputs
+set_max_transition $port_slew_max [concat $inputs $outputs]
+
 # Minimum delays
 #
 # Every output holds its value 25 ps past the edge at its own registers, and
