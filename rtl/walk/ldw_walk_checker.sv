@@ -1,4 +1,4 @@
-// Walk context assertions
+// Walk context assertions, with the context's traffic through the shared ports
 module ldw_walk_checker
   import ldw_pkg::*;
 #(
