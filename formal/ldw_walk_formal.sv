@@ -58,18 +58,20 @@ module ldw_walk_formal
   assign rec_if.ready = rec_ready;
   assign dlt_if.ready = dlt_ready;
 
+  // The share skids count as server time here, so the context sees them empty
   ldw_walk_context #(
       .CONTEXT(0)
   ) u_context (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cmd    (cmd_if),
-      .bkt    (bkt_if),
-      .lvl    (lvl_if),
-      .del    (del_if),
-      .rec    (rec_if),
-      .dlt    (dlt_if),
-      .filters(filters)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd        (cmd_if),
+      .bkt        (bkt_if),
+      .lvl        (lvl_if),
+      .del        (del_if),
+      .rec        (rec_if),
+      .dlt        (dlt_if),
+      .shares_idle(1'b1),
+      .filters    (filters)
   );
 
   // Bucket store: read data in the next cycle
