@@ -757,10 +757,26 @@ the next level, so level changes overlap the sweep. A FOK order runs the same
 pipeline with write-back and records suppressed before it executes.
 
 Each context has its own bucket port. The level, order-ID delete, record and
-delta ports are shared by the two contexts through one ``ldw_walk_share``
-each, which is a round-robin arbiter with the winner's payload mux. A grant
-that was shown and not taken is held. Level answers go back to the context
-named by the request tag.
+delta ports are shared by the two contexts in ``ldw_walk_shares``, which
+holds one ``ldw_walk_share`` per port. A share gives each context a skid of
+two entries, so the context's ready is the skid's registered room and a
+context alone still sends one beat per cycle. A round-robin arbiter with the
+winner's payload mux works from the skid heads, and a grant that was shown
+and not taken is held. The skids add one cycle to every level request,
+record, delete and delta. No gate is left between the contexts, the shares
+and the servers, so the shares are laid out as a partition of their own
+(``walk_share``). Both contexts see every level answer, and each takes the
+answers that carry its tag. The server's answer ready is tied high, because
+both contexts take every answer. A context answers its command only once the
+shares hold none of its entries, so that no record, delete or delta of its
+sweep is still on the way when update sends the next one for the
+instrument.
+
+The skids cost about 4,900 flops (two entries of the widened beat per
+context and port, 1,219 bits in all), and ``walk_share`` synthesizes to
+27,951 cells as a partition, in which no constant field can be pruned. The
+extra cycle on each level request slows sweeps over many small levels, which
+are paced by the next-level requests, by about one cycle in 13.
 
 Each bucket passes three registers on its way through a context:
 
@@ -893,7 +909,11 @@ the pool ahead of the worker, and ``ldw_purge_holes`` keeps the
 per-instrument bits described below. Inside the worker the apply step's
 records, order-ID deletes and handle moves are sent by ``ldw_purge_apply``,
 the bucket requests by ``ldw_purge_bucket_req``, and the level record, the
-delta and the loss counts by ``ldw_purge_writeback``.
+delta and the loss counts by ``ldw_purge_writeback``. The apply step takes
+the epoch and generation of each covering filter as the plan is made, and a
+beat's records past its count are zero, so a beat that waits for the report
+port stays as it was offered even when a ``MASS_DONE`` frees a filter slot
+and a new mass cancel opens in it.
 
 The worker's bucket requests leave through a one-entry output register, and
 ``bkt.req_valid`` and ``bkt.req`` come straight from its flops. We added it
@@ -963,6 +983,27 @@ it offers the delta, and holds it while the delta port stalls. A commit that
 lands while the worker holds the level is therefore seen in the delta. For example, a compaction pass that starts in epoch 7 and meets a
 commit before its totals step sends its delta with epoch 8.
 
+A filter retires when the worker is done with the level just before the
+position at which it joined, but a message can still hold ``MASS_CANCEL``
+records of its generation at that point. A sweep or covered-order check that
+emptied and deleted a level before the scan got there leaves a free record,
+which the scan passes without taking the instrument. The filter therefore
+latches, as it retires, which update contexts are busy (``busy`` from
+``ldw_update``, a register one cycle behind the context states), and drops
+each one once it has been idle for a cycle. A context goes idle only after
+the report has taken every record of its message, the records of its walk
+included. A message loaded after the retire cannot meet a covered order,
+because by then the worker has visited, under its instrument's hazard, every
+level that still held one. Once no latched context is left, the filter waits
+``SETTLE_CYCLES`` (4) more cycles, which covers the three cycles from a
+record's push to its count, and then offers ``MASS_DONE`` with the count
+frozen. For example, a buy that removes two covered asks of generation 82 and
+deletes their level while its records wait behind report backpressure holds
+back ``MASS_DONE`` of 82 until its tag is released, so the count includes
+both records and ``MASS_DONE`` leaves after them. The latch takes every busy
+context whatever the filter's scope, so ``MASS_DONE`` can also wait for a
+long sweep on another instrument.
+
 Recovery
 ~~~~~~~~
 
@@ -1000,7 +1041,8 @@ oldest first: ``oid_sweep`` removes the order-ID entries and ``level_sweep``
 the hash entries and side summaries of the masked instruments. The level
 server runs its sweep through the purge's own level port, so the cleanup
 starts only when that port is idle and keeps the scan and worker stopped until
-it ends. The filter then retires and ``MASS_DONE`` follows as for any filter.
+it ends. The filter then finishes, and ``MASS_DONE`` follows once the
+messages that were in flight at its retire have ended, as for any filter.
 
 Dispatch notes, when it writes a slot whose instrument is fault-halted in
 its snapshot, which recovery filters are open at that moment (four bits per

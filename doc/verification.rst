@@ -704,7 +704,9 @@ response not yet valid) into three kinds:
 
 * Level cycles, in which a level request of the context is unanswered.
 * Port cycles, in which no level request is unanswered and a port refuses a
-  request of the context.
+  request of the context, a server refuses the context's entry at the head of
+  its skid in ``ldw_walk_shares``, or the context is drained but for its
+  entries in the skids.
 * Own cycles, which are all the others.
 
 The walk proof bounds the own cycles, and the servers' bounds give the rest.
@@ -721,15 +723,17 @@ actions, the stage B difference and the back end's slot and level decisions
 ``totals_changed`` in ``ldw_walk_emit``) are cut free as well, so any mix of
 trades, skips, stops and faults can occur, and nothing limits the length of a
 chain or the number of levels. Because no server time is counted, the result
-holds for any server bound.
+holds for any server bound. The skids belong to the servers, so the proof
+ties the context's ``shares_idle`` high.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Limit
-   * - Own cycles between two events, an event being a handshake at any port,
-       a bucket read answer or a level answer (``a_step_time``)
+   * - Own cycles between two events, an event being a handshake at any port
+       or at a skid head in the shares, a bucket read answer or a level
+       answer (``a_step_time``)
      - 14
    * - Own cycles of one command (``a_own_time``)
      - 4, plus 8 for every bucket read answer and 4 for every level answer
@@ -763,7 +767,7 @@ waits:
    * - Server
      - Longest wait
      - Source
-   * - Level answer, from the cycle the request was taken
+   * - Level answer, from the cycle the level server took the request
      - 56 cycles, 59 for a next or delete
      - The level proof (``a_answer_time``, bounded as given above), not
        counting ECC hold
@@ -799,13 +803,14 @@ level. The context sends a level read, a next and a delete (174 level
 cycles), reads two buckets, sends up to four record beats, two order-ID
 delete rows, one delta and three bucket writes and frees (195 port cycles,
 135 of them at the level port), and may spend 4 + 2 x 8 + 3 x 4 = 32 own
-cycles. It is answered within 402 cycles. ECC hold at the level server is
+cycles. Each of its ten level requests, record beats, delete rows and deltas
+also spends one cycle in a skid. It is answered within 412 cycles. ECC hold at the level server is
 not counted, as in the level proof.
 
 ``a_step_time`` and ``a_own_time`` check the same counts in every simulation.
 ``a_response_time`` keeps an older check. It counts the cycles from the
-command to its answer, leaving out those in which a port refuses the walk for
-longer than the waits of an earlier table (5 cycles at the level port) and
+command to its answer, leaving out those in which a port, or a server behind
+the context's skid, refuses the walk for longer than the waits of an earlier table (5 cycles at the level port) and
 those in which the oldest level request is older than 24 cycles (27 for a
 next or delete) and still unanswered. The count must stay below a bound that
 grows with the sweep's work:
