@@ -35,6 +35,8 @@ module ldw_update_checker
     input logic                      engine_lvl_valid,
     input level_op_e                 engine_lvl_op,
     input level_t                    engine_lvl_level,
+    input state_e                    engine_state,
+    input logic                      engine_any_filter,
 
     input logic        oid_valid,
     input logic        oid_ready,
@@ -124,6 +126,18 @@ module ldw_update_checker
       && (engine_held.fault_seen || engine_held.kept.bucket.status != BKT_OK)
       |-> engine_lvl_valid && engine_lvl_op == LVL_DELETE
       && engine_lvl_level == engine_held.order.own_level);
+
+  // With a filter open, a crossing add or requeue is acknowledged only after
+  // the covered-order check has found a live order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_go && engine_held.state == ST_PROBE && !engine_held.fault_seen && engine_any_filter
+      |-> !(engine_state inside {ST_ACK, ST_MOVE_OUT}));
+
+  // Only a requeue or an add that reused a covered order's ID parks a delta
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_go && engine_held.order.target_pending
+      |-> engine_held.tok.msg.msg_type == MSG_MODIFY
+      || engine_held.order.purpose == PURPOSE_DUPLICATE);
 
   // A load's record goes to its queue in the next cycle, and there is room for it
   assert property (@(posedge clk) disable iff (!rst_n) start_rec_valid |-> rec_room);
@@ -305,6 +319,8 @@ bind ldw_update ldw_update_checker u_update_checker (
     .engine_lvl_valid(engine_phase.lvl_valid),
     .engine_lvl_op(engine_phase.lvl.op),
     .engine_lvl_level(engine_phase.lvl.level),
+    .engine_state(engine_state),
+    .engine_any_filter(u_engine.any_filter),
     .oid_valid(oid.req_valid),
     .oid_ready(oid.req_ready),
     .oid_req(oid.req),

@@ -112,6 +112,7 @@ module ldw_update_context
       state <= ST_IDLE;
       order.fault_sent <= 1'b0;
       order.held_valid <= 1'b0;
+      order.target_pending <= 1'b0;
     end else begin
       if (load || step) begin
         state <= step_state;

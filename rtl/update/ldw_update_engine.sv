@@ -46,7 +46,9 @@ module ldw_update_engine
   logic halted;
   logic closed;
   logic market;
+  logic fok;
   logic can_rest;
+  logic cross_rejects;
   reject_e unknown_code;
   gen_t generation;
   logic any_filter;
@@ -62,8 +64,10 @@ module ldw_update_engine
   assign halted = tok.snapshot.state == INST_HALTED;
   assign closed = tok.snapshot.state == INST_CLOSED;
   assign market = is_add && (tok.msg.order_type == ORD_MARKET);
+  assign fok = is_add && (tok.msg.order_type == ORD_FOK);
   assign can_rest = !is_add || (tok.msg.order_type == ORD_LIMIT)
       || (tok.msg.order_type == ORD_POST_ONLY);
+  assign cross_rejects = halted || (tok.msg.order_type == ORD_POST_ONLY);
   assign generation = tok.snapshot.generation;
 
   assign unknown_code = (order.purpose == PURPOSE_DUPLICATE) ? RJ_DUPLICATE_ID : RJ_UNKNOWN_ID;
@@ -98,8 +102,30 @@ module ldw_update_engine
                                          : (probe_price <= probe_best_price)));
 
   assign held_side = side_e'(order.held_delta.side[0]);
-  assign held_may_meet = (order.purpose == PURPOSE_DUPLICATE) && ((held_side == order.order_side)
-      ? (order.held_delta.price == tok.msg.price) : probe_crossing);
+  assign held_may_meet = (held_side == order.order_side) ? (order.held_delta.price == tok.msg.price)
+      : probe_crossing;
+
+  // Target's level once the target has left it. When the held delta is taken
+  // by another level, the delta of a requeue at its own price or of a
+  // duplicate's covered target is parked (target_pending) and rebuilt from
+  // the target fields at the end.
+  removal_t target_removal;
+  delta_t   target_delta;
+  side_e    target_side;
+  logic     held_park;
+
+  assign target_removal = remove_order(
+      order.target_level, order.target_rec, order.target_handle, order.target_quantity
+  );
+  assign target_delta = level_delta(tok, target_removal.after, target_removal.emptied);
+  assign target_side = order.target_rec.side;
+
+  // A covered-order check that moves to another level parks a duplicate's
+  // held delta that the add can still rest at or sweep, instead of sending it.
+  // A held level on the far side that still has orders can only be the
+  // duplicate's, because the check holds only the best level or an emptied one.
+  assign held_park = (order.purpose == PURPOSE_DUPLICATE) && ((held_side == order.order_side)
+      ? (order.held_delta.price == tok.msg.price) : (order.held_delta.order_count != '0));
 
   assign order_attr = attr_of(tok, order);
 
@@ -118,15 +144,82 @@ module ldw_update_engine
       || ((state == ST_WALK) && !order.dry && kept.walk.aggressor_ended);
 
   // Held level after a sweep: unchanged totals mean the sweep never touched it
+  delta_t checked_delta;
+
+  assign checked_delta = order.held_valid ? order.held_delta : target_delta;
+
   always_comb begin
     unique case (kept.first.status)
       LVL_OK:
-      held_untouched = (kept.first.record.total_quantity == order.held_delta.total_quantity)
-          && (saturated_count(kept.first.record.order_count) == order.held_delta.order_count);
-      LVL_NOT_FOUND: held_untouched = order.held_delta.order_count == '0;
+      held_untouched = (kept.first.record.total_quantity == checked_delta.total_quantity)
+          && (saturated_count(kept.first.record.order_count) == checked_delta.order_count);
+      LVL_NOT_FOUND: held_untouched = checked_delta.order_count == '0;
       default: held_untouched = 1'b1;
     endcase
   end
+
+  // Crossing entry, from the probe or from a covered-order check that found a
+  // live order: the FOK dry run, ACK_ADD, or a requeue that leaves its old
+  // level first so it cannot self-match
+  state_e entry_state;
+  phase_t entry_phase;
+  logic   entry_hold;
+
+  always_comb begin
+    record_t record;
+    record = '0;
+    entry_phase = '0;
+    entry_hold = 1'b0;
+    if (fok) begin
+      entry_phase.walk = 1'b1;
+      entry_state = ST_WALK;
+    end else if (is_add) begin
+      record = message_record(REC_ACK_ADD, tok, order.order_side, 1'b0);
+      record.detail = tok.msg.order_type;
+      entry_phase.rec_valid = 1'b1;
+      entry_phase.rec = one_record(record);
+      entry_state = ST_ACK;
+    end else begin
+      entry_phase.lvl_valid = 1'b1;
+      entry_phase.lvl = target_removal.level_req;
+      entry_phase.bkt_valid = 1'b1;
+      entry_phase.bkt = target_removal.bucket_req;
+      entry_phase.free_valid = target_removal.emptied;
+      entry_phase.free = target_removal.chain;
+
+      // The order may rest at this level again after the sweep, so its delta
+      // waits until then and the level sends one delta with its final totals
+      entry_hold = tok.msg.price == order.target_rec.price;
+      entry_phase.dlt_valid = !entry_hold;
+      entry_phase.dlt = target_delta;
+      record = message_record(REC_ACK_MODIFY, tok, order.order_side, 1'b0);
+      record.code = MOD_REQUEUED;
+      entry_phase.rec_valid = 1'b1;
+      entry_phase.rec = one_record(record);
+      entry_state = ST_MOVE_OUT;
+    end
+  end
+
+  // Message state after the crossing entry. A requeue whose held delta is
+  // taken by a covered-order check parks its own level's delta instead.
+  function automatic order_t entered(order_t base, logic dry, logic requeue, logic hold,
+                                     delta_t delta);
+    order_t after;
+    after = base;
+    after.dry = dry;
+    after.acked = !dry;
+    if (requeue) begin
+      after.moved_out  = 1'b1;
+      after.owns_entry = 1'b1;
+      if (hold && base.held_valid) begin
+        after.target_pending = 1'b1;
+      end else if (hold) begin
+        after.held_valid = 1'b1;
+        after.held_delta = delta;
+      end
+    end
+    return after;
+  endfunction
 
   // Resting steps
   state_e rest_state;
@@ -230,55 +323,22 @@ module ldw_update_engine
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, RJ_OID_FULL));
           end else if (probe_crossing) begin
-            if (halted || (tok.msg.order_type == ORD_POST_ONLY)) begin
-              if (any_filter) begin
-                phase.lvl_valid = 1'b1;
-                phase.lvl = level_request(LVL_READ, tok.msg.instrument, opposite(order.order_side),
-                                          '0, kept.first.level, '0);
-                state_next = ST_CHECK_LEVEL;
-              end else begin
-                phase.rec_valid = 1'b1;
-                phase.rec = one_record(reject_record(tok, next.check_code));
-              end
-            end else if (is_add && tok.msg.order_type == ORD_FOK) begin
-              next.dry   = 1'b1;
-              phase.walk = 1'b1;
-              state_next = ST_WALK;
-            end else if (is_add) begin
-              next.acked = 1'b1;
-              phase.rec_valid = 1'b1;
-              phase.rec = one_record(message_record(REC_ACK_ADD, tok, order.order_side, 1'b0));
-              phase.rec.records[0].detail = tok.msg.order_type;
-              state_next = ST_ACK;
-            end else begin
-              // Crossing requeue: leave the old level first so it cannot self-match
-              removal = remove_order(order.target_level, order.target_rec, order.target_handle,
-                                     order.target_quantity);
+            // Covered orders never count, so with a filter open the best level's
+            // oldest order is checked first. The FOK dry run passes over them itself.
+            if (any_filter && (cross_rejects || !fok)) begin
               phase.lvl_valid = 1'b1;
-              phase.lvl = removal.level_req;
-              phase.bkt_valid = 1'b1;
-              phase.bkt = removal.bucket_req;
-              phase.free_valid = removal.emptied;
-              phase.free = removal.chain;
-              if (tok.msg.price == order.target_rec.price) begin
-                // The order may rest at this level again after the sweep. We hold the
-                // delta until then, so the level sends one delta with its final totals.
-                next.held_valid = 1'b1;
-                next.held_delta = level_delta(tok, removal.after, removal.emptied);
-              end else begin
-                phase.dlt_valid = 1'b1;
-                phase.dlt = level_delta(tok, removal.after, removal.emptied);
-              end
-              record = message_record(REC_ACK_MODIFY, tok, order.order_side, 1'b0);
-              record.code = MOD_REQUEUED;
+              phase.lvl = level_request(LVL_READ, tok.msg.instrument, opposite(order.order_side),
+                                        '0, kept.first.level, '0);
+              state_next = ST_CHECK_LEVEL;
+            end else if (cross_rejects) begin
               phase.rec_valid = 1'b1;
-              phase.rec = one_record(record);
-              next.acked = 1'b1;
-              next.moved_out = 1'b1;
-              next.owns_entry = 1'b1;
-              state_next = ST_MOVE_OUT;
+              phase.rec = one_record(reject_record(tok, next.check_code));
+            end else begin
+              phase = entry_phase;
+              next = entered(next, fok, !is_add, entry_hold, target_delta);
+              state_next = entry_state;
             end
-          end else if (is_add && tok.msg.order_type == ORD_FOK) begin
+          end else if (fok) begin
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, RJ_FOK_UNFILLABLE));
           end else if (!can_rest) begin
@@ -442,7 +502,7 @@ module ldw_update_engine
           end
         end
 
-        // Covered-order check behind a halted or post-only crossing test
+        // Covered-order check behind a crossing test with a filter open
         ST_CHECK_LEVEL: begin
           next.victim_bucket = kept.first.record.head;
           phase.bkt_valid = 1'b1;
@@ -477,6 +537,13 @@ module ldw_update_engine
             next.held_delta = level_delta(tok, removal.after, removal.emptied);
             phase.dlt_valid = order.held_valid && !same_level(order.held_delta, next.held_delta);
             phase.dlt = order.held_delta;
+            if (phase.dlt_valid && held_park) begin
+              phase.dlt_valid = 1'b0;
+              next.target_pending = 1'b1;
+            end
+            if (order.target_pending && same_level(target_delta, next.held_delta)) begin
+              next.target_pending = 1'b0;
+            end
 
             record = resting_record(
               REC_MASS_CANCEL,
@@ -489,7 +556,7 @@ module ldw_update_engine
             phase.rec_valid = 1'b1;
             phase.rec = one_record(record);
             state_next = ST_COVERED;
-          end else begin
+          end else if (cross_rejects) begin
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, order.check_code));
             if (order.owns_entry) begin
@@ -497,6 +564,10 @@ module ldw_update_engine
               phase.oid = oid_request(OID_DELETE, tok.msg.instrument, order_attr.order_id,
                                       order.entry_handle);
             end
+          end else begin
+            phase = entry_phase;
+            next = entered(next, fok, !is_add, entry_hold, target_delta);
+            state_next = entry_state;
           end
         end
 
@@ -588,7 +659,8 @@ module ldw_update_engine
           state_next = ST_FINISH;
         end
 
-        // Held delta out
+        // Held deltas out. A parked one on the order's own side is dropped when
+        // the order rests, because the rest delta carries both changes.
         ST_FINISH: begin
           state_next = ST_RELEASE;
           if (order.held_valid && order.walked && held_side != order.order_side) begin
@@ -601,15 +673,27 @@ module ldw_update_engine
             phase.dlt_valid = 1'b1;
             phase.dlt = order.held_delta;
             state_next = ST_FINISH;
+          end else if (order.target_pending && order.walked && target_side != order.order_side)
+          begin
+            phase.lvl_valid = 1'b1;
+            phase.lvl = level_request(LVL_LOOKUP, tok.msg.instrument, target_side,
+                                      order.target_rec.price, '0, '0);
+            state_next = ST_HELD_CHECK;
+          end else if (order.target_pending) begin
+            next.target_pending = 1'b0;
+            phase.dlt_valid = !(order.resting && target_side == order.order_side);
+            phase.dlt = target_delta;
+            state_next = ST_FINISH;
           end
         end
 
         // A sweep that changed the held level has sent its delta already
         ST_HELD_CHECK: begin
-          next.held_valid = 1'b0;
           next.fault_sent = 1'b1;
           phase.dlt_valid = held_untouched;
-          phase.dlt = order.held_delta;
+          phase.dlt = checked_delta;
+          if (order.held_valid) next.held_valid = 1'b0;
+          else next.target_pending = 1'b0;
           state_next = ST_FINISH;
         end
 

@@ -113,6 +113,7 @@ package ldw_update_pkg;
     reject_e    check_code;
     logic       held_valid;
     delta_t     held_delta;
+    logic       target_pending;
     price_t     best_price;
     level_t     best_level;
     level_t     own_level;
