@@ -662,6 +662,10 @@ module tb_ldw_update;
     end
   end
 
+  // A sweep that passes every order, as a skip policy would, so a crossing
+  // add can rest across the book
+  bit walk_passes;
+
   // Walk stand-in: plain price-time sweep with no STP and no filters
   function automatic walk_rsp_t sweep(walk_cmd_t cmd);
     walk_rsp_t rsp;
@@ -681,6 +685,10 @@ module tb_ldw_update;
       $display("ERROR walk command names level %0d at %0d, best is %0d", cmd.level,
                cmd.level_price, l);
       errors++;
+    end
+    if (walk_passes && !cmd.dry) begin
+      rsp.remaining = remaining;
+      return rsp;
     end
     if (cmd.dry) begin
       foreach (level_of[key]) begin
@@ -1881,6 +1889,22 @@ module tb_ldw_update;
     check_kept(tok.msg.instrument, side, price, injected, frees, removed);
   endtask
 
+  // A crossing limit add whose sweep passes every order, so it rests across the book
+  task automatic crossed_add(instr_t instrument, order_id_t id, side_e side, price_t price,
+                             qty_t quantity);
+    token_t  tok;
+    record_t ack;
+    tok = message(MSG_ADD, instrument, id, side, ORD_LIMIT, price, quantity);
+    ack = ref_record(REC_ACK_ADD, tok, side, 1'b0);
+    ack.detail = ORD_LIMIT;
+    expected_rec[instrument].push_back(ack);
+    ref_rest(tok, id, side, price, quantity, tok.msg.participant);
+    walk_passes = 1'b1;
+    issue(tok, 1'b0);
+    drain();
+    walk_passes = 1'b0;
+  endtask
+
   function automatic void expect_delta(instr_t instrument, side_e side, price_t price);
     expected_dlt[instrument].push_back(ref_delta(instrument, epoch, side, price));
   endfunction
@@ -2337,6 +2361,7 @@ module tb_ldw_update;
     same_tag_waits = 0;
     write_hold_armed = 1'b0;
     write_hold_from = -1;
+    walk_passes = 1'b0;
     overlap_cycles = 0;
     overlap_peak = 0;
     free_wait_peak = 0;
@@ -2598,8 +2623,7 @@ module tb_ldw_update;
       tok = message(MSG_ADD, 8'd21, 64'd2101, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd3);
       held_fault(tok, SIDE_SELL, 32'd100, 32'd4, g, 1'b1);
 
-      // Bucket error in the covered-order check of the best ask. A limit add
-      // would leave that check to the walk, so this one is post-only.
+      // Bucket error in the covered-order check of the best ask
       fault_server = FAULT_BUCKET;
       fault_instrument = 8'd22;
       fault_wait_removal = 1'b1;
@@ -2953,6 +2977,137 @@ module tb_ldw_update;
         errors++;
       end
       reset_drops_frees();
+    end
+
+    // Crossing tests that meet covered orders. Covered orders never count, so
+    // an add or requeue that reaches only covered orders does not cross. The
+    // covered orders are those of firm 1 (IDs of 1 modulo 3).
+    if (scenario == "covered_cross") begin
+      gen_t g;
+      int   saved_levels[$];
+
+      // Limit buy whose only ask is covered, with no level record left: the
+      // removal frees none, so the buy is rejected, not acknowledged and expired
+      add_wait(8'd70, 64'd7000, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd71, 64'd7102, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd72, 64'd7201, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd2);
+      add_wait(8'd72, 64'd7204, SIDE_SELL, ORD_LIMIT, 32'd1015, 32'd3);
+      add_wait(8'd73, 64'd7300, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd73, 64'd7302, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd4);
+      add_wait(8'd74, 64'd7401, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd5);
+      add_wait(8'd74, 64'd7402, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd74, 64'd7404, SIDE_BUY, ORD_LIMIT, 32'd990, 32'd5);
+      add_wait(8'd74, 64'd7405, SIDE_SELL, ORD_LIMIT, 32'd1011, 32'd5);
+      add_wait(8'd70, 64'd7003, SIDE_SELL, ORD_LIMIT, 32'd1020, 32'd6);
+      crossed_add(8'd75, 64'd7500, SIDE_BUY, 32'd1000, 32'd5);
+      crossed_add(8'd75, 64'd7503, SIDE_SELL, 32'd1000, 32'd9);
+      crossed_add(8'd75, 64'd7501, SIDE_SELL, 32'd999, 32'd2);
+      crossed_add(8'd76, 64'd7602, SIDE_BUY, 32'd1000, 32'd5);
+      crossed_add(8'd76, 64'd7600, SIDE_SELL, 32'd1000, 32'd2);
+      crossed_add(8'd76, 64'd7605, SIDE_SELL, 32'd1000, 32'd9);
+      crossed_add(8'd77, 64'd7699, SIDE_BUY, 32'd1000, 32'd4);
+      crossed_add(8'd77, 64'd7702, SIDE_SELL, 32'd999, 32'd2);
+      crossed_add(8'd77, 64'd7701, SIDE_SELL, 32'd1000, 32'd3);
+      for (int i = 78; i < 80; i++) begin
+        order_id_t base;
+        base = 64'(i * 102);
+        add_wait(instr_t'(i), base + 1, SIDE_SELL, ORD_LIMIT, 32'd1005, 32'd4);
+        add_wait(instr_t'(i), base + 3, SIDE_SELL, ORD_LIMIT, 32'd1005, 32'd3);
+        add_wait(instr_t'(i), base + 4, SIDE_SELL, ORD_LIMIT, 32'd1002, 32'd2);
+        add_wait(instr_t'(i), base + 6, SIDE_SELL, ORD_LIMIT, 32'd1002, 32'd1);
+      end
+      g = generation + 1;
+      filters[0] = firm_filter(8'd0, g);
+      generation = g;
+
+      recycle = 1'b0;
+      saved_levels = level_free;
+      level_free.delete();
+      tok = message(MSG_ADD, 8'd70, 64'd7002, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd14);
+      expect_covered(tok, 64'd7000, SIDE_SELL, 32'd1010, 32'd5, g);
+      expect_delta(8'd70, SIDE_SELL, 32'd1010);
+      reject_wait(tok, RJ_LEVEL_FULL);
+
+      // A requeue that meets only a covered order and then finds no level
+      // record is rejected and leaves its order as it was
+      tok = message(MSG_MODIFY, 8'd74, 64'd7401, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd5);
+      expect_covered(tok, 64'd7402, SIDE_SELL, 32'd1010, 32'd5, g);
+      expect_delta(8'd74, SIDE_SELL, 32'd1010);
+      reject_wait(tok, RJ_LEVEL_FULL);
+
+      // The removal frees a record, which the buy then takes and rests on
+      recycle = 1'b1;
+      tok = message(MSG_ADD, 8'd70, 64'd7005, SIDE_BUY, ORD_LIMIT, 32'd1025, 32'd6);
+      expect_covered(tok, 64'd7003, SIDE_SELL, 32'd1020, 32'd6, g);
+      expect_delta(8'd70, SIDE_SELL, 32'd1020);
+      issue(tok);
+      drain();
+      tok = message(MSG_MODIFY, 8'd74, 64'd7404, SIDE_BUY, ORD_LIMIT, 32'd1013, 32'd5);
+      expect_covered(tok, 64'd7405, SIDE_SELL, 32'd1011, 32'd5, g);
+      expect_delta(8'd74, SIDE_SELL, 32'd1011);
+      issue(tok);
+      drain();
+      level_free = saved_levels;
+
+      // IOC and market orders that meet only covered orders expire whole.
+      // The market order empties two levels, one delta each.
+      tok = message(MSG_ADD, 8'd71, 64'd7101, SIDE_BUY, ORD_IOC, 32'd1012, 32'd14);
+      expect_covered(tok, 64'd7102, SIDE_SELL, 32'd1010, 32'd5, g);
+      expect_delta(8'd71, SIDE_SELL, 32'd1010);
+      issue(tok);
+      drain();
+      tok = message(MSG_ADD, 8'd72, 64'd7202, SIDE_BUY, ORD_MARKET, 32'd0, 32'd3);
+      expect_covered(tok, 64'd7201, SIDE_SELL, 32'd1010, 32'd2, g);
+      expect_covered(tok, 64'd7204, SIDE_SELL, 32'd1015, 32'd3, g);
+      expect_delta(8'd72, SIDE_SELL, 32'd1010);
+      expect_delta(8'd72, SIDE_SELL, 32'd1015);
+      issue(tok);
+      drain();
+
+      // A live order behind the covered one: the add crosses, and the walk
+      // sends the level's delta
+      tok = message(MSG_ADD, 8'd73, 64'd7301, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd2);
+      expect_covered(tok, 64'd7300, SIDE_SELL, 32'd1010, 32'd5, g);
+      issue(tok);
+      drain();
+
+      // Requeues at their own price across the book, so the covered-order
+      // check holds one delta and the old level's waits as well. The first
+      // is filled, the second rests again at its old level.
+      tok = message(MSG_MODIFY, 8'd75, 64'd7500, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd8);
+      expect_covered(tok, 64'd7501, SIDE_SELL, 32'd999, 32'd2, g);
+      expect_delta(8'd75, SIDE_SELL, 32'd999);
+      issue(tok);
+      drain();
+      tok = message(MSG_MODIFY, 8'd76, 64'd7602, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd12);
+      expect_covered(tok, 64'd7600, SIDE_SELL, 32'd1000, 32'd2, g);
+      issue(tok);
+      drain();
+
+      // An add reusing a covered bid's ID at its price, across a covered ask:
+      // the bid level's delta waits for the rest, whose delta carries it
+      tok = message(MSG_ADD, 8'd77, 64'd7699, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd5);
+      expect_covered(tok, 64'd7699, SIDE_BUY, 32'd1000, 32'd4, g);
+      expect_covered(tok, 64'd7702, SIDE_SELL, 32'd999, 32'd2, g);
+      issue(tok);
+      expect_delta(8'd77, SIDE_SELL, 32'd999);
+      drain();
+
+      // An add reusing a covered ask's ID, where a nearer level starts with a
+      // covered order too. The first sweep reaches the reused order's level,
+      // the second stops short of it, which then gets its delta at the end.
+      for (int i = 78; i < 80; i++) begin
+        order_id_t base;
+        base = 64'(i * 102);
+        tok = message(MSG_ADD, instr_t'(i), base + 1, SIDE_BUY, ORD_LIMIT, 32'd1005,
+                      (i == 78) ? 32'd3 : 32'd1);
+        expect_covered(tok, base + 1, SIDE_SELL, 32'd1005, 32'd4, g);
+        expect_covered(tok, base + 4, SIDE_SELL, 32'd1002, 32'd2, g);
+        if (i == 79) expect_delta(instr_t'(i), SIDE_SELL, 32'd1005);
+        issue(tok);
+        drain();
+      end
+      filters[0] = '0;
     end
 
     // Capacity: no level record, no bucket, and a remainder that cannot rest

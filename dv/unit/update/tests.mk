@@ -94,3 +94,6 @@ $(call add_test,update_free_write_requeue,tb_ldw_update,+seed=1 +test=free_write
 
 # Reset while several contexts hold a free and a waiting write, then normal traffic
 $(call add_test,update_free_write_reset,tb_ldw_update,+seed=1 +test=free_write_reset)
+
+# Adds and requeues whose crossing test meets covered orders, of every kind
+$(call add_test,update_covered_cross,tb_ldw_update,+seed=1 +test=covered_cross)
