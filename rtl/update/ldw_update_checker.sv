@@ -127,17 +127,26 @@ module ldw_update_checker
       |-> engine_lvl_valid && engine_lvl_op == LVL_DELETE
       && engine_lvl_level == engine_held.order.own_level);
 
-  // With a filter open, a crossing add or requeue is acknowledged only after
-  // the covered-order check has found a live order
+  // With a filter open, a crossing add or requeue is acknowledged only once a
+  // walk or the covered-order check has met a live order
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_go && engine_held.state == ST_PROBE && !engine_held.fault_seen && engine_any_filter
       |-> !(engine_state inside {ST_ACK, ST_MOVE_OUT}));
 
-  // Only a requeue or an add that reused a covered order's ID parks a delta
+  // The walk that clears covered orders meets no live order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_go && engine_held.state == ST_CLEAR && !engine_held.fault_seen
+      |-> engine_held.kept.walk.remaining == engine_held.order.quantity
+      && !engine_held.kept.walk.aggressor_ended);
+
+  // A crossing requeue holds its old level's delta in a free slot, and only an
+  // add that reused a covered order's ID parks one
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_go && engine_state == ST_MOVE_OUT |-> !engine_held.order.held_valid);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_go && engine_held.order.target_pending
-      |-> engine_held.tok.msg.msg_type == MSG_MODIFY
-      || engine_held.order.purpose == PURPOSE_DUPLICATE);
+      |-> engine_held.order.purpose == PURPOSE_DUPLICATE);
 
   // A load's record goes to its queue in the next cycle, and there is room for it
   assert property (@(posedge clk) disable iff (!rst_n) start_rec_valid |-> rec_room);

@@ -29,8 +29,8 @@ module ldw_update_engine
   // The copy and the filters come from registers, so the step logic starts
   // from a flop. The filters are one cycle old. A filter opens at least two
   // cycles before the first step of a message it applies to, and closes only
-  // once no order it covers is left, so the old copy can cost a check that
-  // finds nothing but never changes a record.
+  // once no order it covers is left, so the old copy can cost a check or a
+  // crossing walk that finds nothing but never changes a record.
   always_ff @(posedge clk) begin
     if (take) held <= taken;
     held_filters <= filters;
@@ -102,30 +102,25 @@ module ldw_update_engine
                                          : (probe_price <= probe_best_price)));
 
   assign held_side = side_e'(order.held_delta.side[0]);
-  assign held_may_meet = (held_side == order.order_side) ? (order.held_delta.price == tok.msg.price)
-      : probe_crossing;
+  assign held_may_meet = (order.purpose == PURPOSE_DUPLICATE) && ((held_side == order.order_side)
+      ? (order.held_delta.price == tok.msg.price) : probe_crossing);
 
-  // Target's level once the target has left it. When the held delta is taken
-  // by another level, the delta of a requeue at its own price or of a
-  // duplicate's covered target is parked (target_pending) and rebuilt from
-  // the target fields at the end.
+  // Target's level once the target has left it
   removal_t target_removal;
   delta_t   target_delta;
-  side_e    target_side;
   logic     held_park;
 
   assign target_removal = remove_order(
       order.target_level, order.target_rec, order.target_handle, order.target_quantity
   );
   assign target_delta = level_delta(tok, target_removal.after, target_removal.emptied);
-  assign target_side = order.target_rec.side;
 
-  // A covered-order check that moves to another level parks a duplicate's
-  // held delta that the add can still rest at or sweep, instead of sending it.
-  // A held level on the far side that still has orders can only be the
-  // duplicate's, because the check holds only the best level or an emptied one.
-  assign held_park = (order.purpose == PURPOSE_DUPLICATE) && ((held_side == order.order_side)
-      ? (order.held_delta.price == tok.msg.price) : (order.held_delta.order_count != '0));
+  // A covered-order check that moves to another level would send the held
+  // delta of a duplicate's covered target at the add's own price, and the add
+  // may still rest there. That delta is parked (target_pending) instead and
+  // rebuilt from the target fields at the end.
+  assign held_park = (order.purpose == PURPOSE_DUPLICATE) && (held_side == order.order_side)
+      && (order.held_delta.price == tok.msg.price);
 
   assign order_attr = attr_of(tok, order);
 
@@ -144,23 +139,19 @@ module ldw_update_engine
       || ((state == ST_WALK) && !order.dry && kept.walk.aggressor_ended);
 
   // Held level after a sweep: unchanged totals mean the sweep never touched it
-  delta_t checked_delta;
-
-  assign checked_delta = order.held_valid ? order.held_delta : target_delta;
-
   always_comb begin
     unique case (kept.first.status)
       LVL_OK:
-      held_untouched = (kept.first.record.total_quantity == checked_delta.total_quantity)
-          && (saturated_count(kept.first.record.order_count) == checked_delta.order_count);
-      LVL_NOT_FOUND: held_untouched = checked_delta.order_count == '0;
+      held_untouched = (kept.first.record.total_quantity == order.held_delta.total_quantity)
+          && (saturated_count(kept.first.record.order_count) == order.held_delta.order_count);
+      LVL_NOT_FOUND: held_untouched = order.held_delta.order_count == '0;
       default: held_untouched = 1'b1;
     endcase
   end
 
-  // Crossing entry, from the probe or from a covered-order check that found a
-  // live order: the FOK dry run, ACK_ADD, or a requeue that leaves its old
-  // level first so it cannot self-match
+  // Crossing entry, from the probe or from a crossing walk that met a live
+  // order: the FOK dry run, ACK_ADD, or a requeue that leaves its old level
+  // first so it cannot self-match
   state_e entry_state;
   phase_t entry_phase;
   logic   entry_hold;
@@ -200,8 +191,8 @@ module ldw_update_engine
     end
   end
 
-  // Message state after the crossing entry. A requeue whose held delta is
-  // taken by a covered-order check parks its own level's delta instead.
+  // Message state after the crossing entry. A requeue never finds the held
+  // delta taken, because only a halted or post-only one runs the check.
   function automatic order_t entered(order_t base, logic dry, logic requeue, logic hold,
                                      delta_t delta);
     order_t after;
@@ -211,9 +202,7 @@ module ldw_update_engine
     if (requeue) begin
       after.moved_out  = 1'b1;
       after.owns_entry = 1'b1;
-      if (hold && base.held_valid) begin
-        after.target_pending = 1'b1;
-      end else if (hold) begin
+      if (hold) begin
         after.held_valid = 1'b1;
         after.held_delta = delta;
       end
@@ -323,9 +312,11 @@ module ldw_update_engine
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, RJ_OID_FULL));
           end else if (probe_crossing) begin
-            // Covered orders never count, so with a filter open the best level's
-            // oldest order is checked first. The FOK dry run passes over them itself.
-            if (any_filter && (cross_rejects || !fok)) begin
+            // Covered orders never count. With a filter open a halted or
+            // post-only order checks the best level's oldest order first, and
+            // any other order but FOK, whose dry run passes over covered orders
+            // itself, has a dry walk find out whether a live order crosses.
+            if (cross_rejects && any_filter) begin
               phase.lvl_valid = 1'b1;
               phase.lvl = level_request(LVL_READ, tok.msg.instrument, opposite(order.order_side),
                                         '0, kept.first.level, '0);
@@ -333,6 +324,11 @@ module ldw_update_engine
             end else if (cross_rejects) begin
               phase.rec_valid = 1'b1;
               phase.rec = one_record(reject_record(tok, next.check_code));
+            end else if (any_filter && !fok) begin
+              next.dry = 1'b1;
+              next.cross_probe = 1'b1;
+              phase.walk = 1'b1;
+              state_next = ST_CROSS_PROBE;
             end else begin
               phase = entry_phase;
               next = entered(next, fok, !is_add, entry_hold, target_delta);
@@ -367,8 +363,10 @@ module ldw_update_engine
           end
 
           // Covered-order delta out once the check has moved on. A delta held for a
-          // duplicate order ID waits while the add can still rest at or sweep its level.
-          if (order.held_valid && state_next != ST_CHECK_LEVEL && !held_may_meet) begin
+          // duplicate order ID waits while the add can still rest at or sweep its
+          // level, and after a walk that may have sent it already.
+          if (order.held_valid && state_next != ST_CHECK_LEVEL && !held_may_meet
+              && !(order.walked && held_side != order.order_side)) begin
             next.held_valid = 1'b0;
             if (phase.dlt_valid) begin
               phase.dlt_next_valid = 1'b1;
@@ -502,7 +500,7 @@ module ldw_update_engine
           end
         end
 
-        // Covered-order check behind a crossing test with a filter open
+        // Covered-order check behind a halted or post-only crossing test
         ST_CHECK_LEVEL: begin
           next.victim_bucket = kept.first.record.head;
           phase.bkt_valid = 1'b1;
@@ -541,9 +539,6 @@ module ldw_update_engine
               phase.dlt_valid = 1'b0;
               next.target_pending = 1'b1;
             end
-            if (order.target_pending && same_level(target_delta, next.held_delta)) begin
-              next.target_pending = 1'b0;
-            end
 
             record = resting_record(
               REC_MASS_CANCEL,
@@ -556,7 +551,7 @@ module ldw_update_engine
             phase.rec_valid = 1'b1;
             phase.rec = one_record(record);
             state_next = ST_COVERED;
-          end else if (cross_rejects) begin
+          end else begin
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, order.check_code));
             if (order.owns_entry) begin
@@ -564,15 +559,28 @@ module ldw_update_engine
               phase.oid = oid_request(OID_DELETE, tok.msg.instrument, order_attr.order_id,
                                       order.entry_handle);
             end
-          end else begin
+          end
+        end
+
+        // Crossing walk return. With no live order met, a second walk takes
+        // the covered orders in reach out of the book, and the order is then
+        // probed again as one that does not cross.
+        ST_CROSS_PROBE: begin
+          next.dry = 1'b0;
+          next.cross_probe = 1'b0;
+          if (kept.walk.fillable) begin
             phase = entry_phase;
-            next = entered(next, fok, !is_add, entry_hold, target_delta);
+            next = entered(next, 1'b0, !is_add, entry_hold, target_delta);
             state_next = entry_state;
+          end else begin
+            next.walked = 1'b1;
+            phase.walk  = 1'b1;
+            state_next  = ST_CLEAR;
           end
         end
 
         // A covered order is gone, so run the probe again
-        ST_COVERED: begin
+        ST_COVERED, ST_CLEAR: begin
           next.probe_insert = is_add && !order.owns_entry;
           if (is_add && !order.owns_entry) begin
             phase.oid_valid = 1'b1;
@@ -659,8 +667,8 @@ module ldw_update_engine
           state_next = ST_FINISH;
         end
 
-        // Held deltas out. A parked one on the order's own side is dropped when
-        // the order rests, because the rest delta carries both changes.
+        // Held deltas out. A parked one is dropped when the order rests, because
+        // the rest delta carries both changes.
         ST_FINISH: begin
           state_next = ST_RELEASE;
           if (order.held_valid && order.walked && held_side != order.order_side) begin
@@ -673,15 +681,9 @@ module ldw_update_engine
             phase.dlt_valid = 1'b1;
             phase.dlt = order.held_delta;
             state_next = ST_FINISH;
-          end else if (order.target_pending && order.walked && target_side != order.order_side)
-          begin
-            phase.lvl_valid = 1'b1;
-            phase.lvl = level_request(LVL_LOOKUP, tok.msg.instrument, target_side,
-                                      order.target_rec.price, '0, '0);
-            state_next = ST_HELD_CHECK;
           end else if (order.target_pending) begin
             next.target_pending = 1'b0;
-            phase.dlt_valid = !(order.resting && target_side == order.order_side);
+            phase.dlt_valid = !order.resting;
             phase.dlt = target_delta;
             state_next = ST_FINISH;
           end
@@ -689,11 +691,10 @@ module ldw_update_engine
 
         // A sweep that changed the held level has sent its delta already
         ST_HELD_CHECK: begin
+          next.held_valid = 1'b0;
           next.fault_sent = 1'b1;
           phase.dlt_valid = held_untouched;
-          phase.dlt = checked_delta;
-          if (order.held_valid) next.held_valid = 1'b0;
-          else next.target_pending = 1'b0;
+          phase.dlt = order.held_delta;
           state_next = ST_FINISH;
         end
 

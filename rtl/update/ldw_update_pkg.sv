@@ -27,6 +27,8 @@ package ldw_update_pkg;
     ST_CHECK_LEVEL,
     ST_CHECK_BUCKET,
     ST_COVERED,
+    ST_CROSS_PROBE,
+    ST_CLEAR,
     ST_ACK,
     ST_WALK,
     ST_MOVE_OUT,
@@ -108,6 +110,7 @@ package ldw_update_pkg;
     logic       resting;
     logic       moved_out;
     logic       dry;
+    logic       cross_probe;
     logic       walked;
     logic       fault_sent;
     reject_e    check_code;

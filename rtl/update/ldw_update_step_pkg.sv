@@ -276,6 +276,14 @@ package ldw_update_step_pkg;
     cmd.quantity = order.quantity;
     cmd.level = order.best_level;
     cmd.level_price = order.best_price;
+
+    // A crossing probe of one lot with no own order: it is fillable exactly
+    // when a live order within the limit is reached
+    if (order.cross_probe) begin
+      cmd.quantity = QTY_W'(1);
+      cmd.scope = SCOPE_STP_GROUP;
+      cmd.stp_key = '0;
+    end
     return cmd;
   endfunction
 

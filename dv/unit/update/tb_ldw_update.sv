@@ -666,7 +666,25 @@ module tb_ldw_update;
   // add can rest across the book
   bit walk_passes;
 
-  // Walk stand-in: plain price-time sweep with no STP and no filters
+  // An open filter that applies to the walk's message covers the order
+  function automatic logic walk_covers(walk_cmd_t cmd, slot_attr_t attr);
+    foreach (filters[f]) begin
+      logic in_scope;
+      if (!filters[f].valid || cmd.generation < filters[f].generation) continue;
+      unique case (filters[f].scope)
+        MC_PARTICIPANT: in_scope = attr.participant == filters[f].value;
+        MC_FIRM: in_scope = attr.firm == filters[f].value;
+        MC_STP_KEY: in_scope = attr.stp_key == filters[f].value;
+        MC_FAULTED: in_scope = 1'b0;
+        default: in_scope = cmd.instrument == filters[f].instrument;
+      endcase
+      if (in_scope && attr.stamp < filters[f].generation) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Walk stand-in: plain price-time sweep with no STP. Covered orders count
+  // for nothing in a dry pass and are taken out where the sweep meets them.
   function automatic walk_rsp_t sweep(walk_cmd_t cmd);
     walk_rsp_t rsp;
     side_e other;
@@ -697,7 +715,14 @@ module tb_ldw_update;
         if (key_instrument(key) != cmd.instrument || key[PRICE_W] != other) continue;
         if (cmd.order_type == ORD_MARKET
             || (cmd.side == SIDE_BUY ? p <= cmd.limit_price : p >= cmd.limit_price)) begin
-          available += longint'(pool[level_of[key]].total_quantity);
+          chain_t chain;
+          chain = level_chain(level_of[key]);
+          foreach (chain[n]) begin
+            for (int s = 0; s < SLOT_COUNT; s++) begin
+              if (store[chain[n]].status[s].valid && !walk_covers(cmd, store[chain[n]].attr[s]))
+                available += longint'(store[chain[n]].status[s].quantity);
+            end
+          end
         end
       end
       rsp.fillable  = available >= longint'(cmd.quantity);
@@ -723,7 +748,13 @@ module tb_ldw_update;
         for (int p = 0; p < SLOT_COUNT && remaining != 0; p++) begin
           slot_t s;
           s = store[b].link.order[p];
-          if (store[b].status[s].valid) begin
+          if (store[b].status[s].valid && walk_covers(cmd, store[b].attr[s])) begin
+            pool[l].total_quantity -= LEVEL_TOTAL_W'(store[b].status[s].quantity);
+            pool[l].order_count -= 1'b1;
+            if (b == pool[l].tail) pool[l].tail_free[s] = 1'b1;
+            store[b].status[s] = '0;
+            oid_map.delete({cmd.instrument, store[b].attr[s].order_id});
+          end else if (store[b].status[s].valid) begin
             qty_t fill;
             fill = (remaining < store[b].status[s].quantity) ? remaining
                 : store[b].status[s].quantity;
@@ -1905,6 +1936,12 @@ module tb_ldw_update;
     walk_passes = 1'b0;
   endtask
 
+  // A covered order that a walk takes out leaves the reference book with no
+  // record or delta here, because the walk stand-in sends none
+  function automatic void walk_takes(instr_t instrument, order_id_t id);
+    book[instrument].delete(ref_find(instrument, id));
+  endfunction
+
   function automatic void expect_delta(instr_t instrument, side_e side, price_t price);
     expected_dlt[instrument].push_back(ref_delta(instrument, epoch, side, price));
   endfunction
@@ -2981,14 +3018,15 @@ module tb_ldw_update;
 
     // Crossing tests that meet covered orders. Covered orders never count, so
     // an add or requeue that reaches only covered orders does not cross. The
-    // covered orders are those of firm 1 (IDs of 1 modulo 3).
+    // covered orders are those of firm 1 (IDs of 1 modulo 3). The walk's own
+    // records and deltas are not modelled, so a covered order that a walk
+    // takes out only leaves the reference book.
     if (scenario == "covered_cross") begin
       gen_t g;
       int   saved_levels[$];
 
-      // Limit buy whose only ask is covered, with no level record left: the
-      // removal frees none, so the buy is rejected, not acknowledged and expired
       add_wait(8'd70, 64'd7000, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd70, 64'd7003, SIDE_SELL, ORD_LIMIT, 32'd1020, 32'd6);
       add_wait(8'd71, 64'd7102, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
       add_wait(8'd72, 64'd7201, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd2);
       add_wait(8'd72, 64'd7204, SIDE_SELL, ORD_LIMIT, 32'd1015, 32'd3);
@@ -2998,7 +3036,6 @@ module tb_ldw_update;
       add_wait(8'd74, 64'd7402, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
       add_wait(8'd74, 64'd7404, SIDE_BUY, ORD_LIMIT, 32'd990, 32'd5);
       add_wait(8'd74, 64'd7405, SIDE_SELL, ORD_LIMIT, 32'd1011, 32'd5);
-      add_wait(8'd70, 64'd7003, SIDE_SELL, ORD_LIMIT, 32'd1020, 32'd6);
       crossed_add(8'd75, 64'd7500, SIDE_BUY, 32'd1000, 32'd5);
       crossed_add(8'd75, 64'd7503, SIDE_SELL, 32'd1000, 32'd9);
       crossed_add(8'd75, 64'd7501, SIDE_SELL, 32'd999, 32'd2);
@@ -3007,7 +3044,6 @@ module tb_ldw_update;
       crossed_add(8'd76, 64'd7605, SIDE_SELL, 32'd1000, 32'd9);
       crossed_add(8'd77, 64'd7699, SIDE_BUY, 32'd1000, 32'd4);
       crossed_add(8'd77, 64'd7702, SIDE_SELL, 32'd999, 32'd2);
-      crossed_add(8'd77, 64'd7701, SIDE_SELL, 32'd1000, 32'd3);
       for (int i = 78; i < 80; i++) begin
         order_id_t base;
         base = 64'(i * 102);
@@ -3016,97 +3052,86 @@ module tb_ldw_update;
         add_wait(instr_t'(i), base + 4, SIDE_SELL, ORD_LIMIT, 32'd1002, 32'd2);
         add_wait(instr_t'(i), base + 6, SIDE_SELL, ORD_LIMIT, 32'd1002, 32'd1);
       end
+      add_wait(8'd80, 64'd8161, SIDE_SELL, ORD_LIMIT, 32'd1005, 32'd4);
+      add_wait(8'd80, 64'd8164, SIDE_SELL, ORD_LIMIT, 32'd1005, 32'd3);
       g = generation + 1;
       filters[0] = firm_filter(8'd0, g);
       generation = g;
 
+      // Limit buy whose only crossing ask is covered, with no level record
+      // left. The walk's removal frees none, so the buy is rejected rather
+      // than acknowledged and expired.
       recycle = 1'b0;
       saved_levels = level_free;
       level_free.delete();
-      tok = message(MSG_ADD, 8'd70, 64'd7002, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd14);
-      expect_covered(tok, 64'd7000, SIDE_SELL, 32'd1010, 32'd5, g);
-      expect_delta(8'd70, SIDE_SELL, 32'd1010);
-      reject_wait(tok, RJ_LEVEL_FULL);
+      walk_takes(8'd70, 64'd7000);
+      reject_wait(message(MSG_ADD, 8'd70, 64'd7002, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd14),
+                  RJ_LEVEL_FULL);
 
       // A requeue that meets only a covered order and then finds no level
       // record is rejected and leaves its order as it was
-      tok = message(MSG_MODIFY, 8'd74, 64'd7401, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd5);
-      expect_covered(tok, 64'd7402, SIDE_SELL, 32'd1010, 32'd5, g);
-      expect_delta(8'd74, SIDE_SELL, 32'd1010);
-      reject_wait(tok, RJ_LEVEL_FULL);
+      walk_takes(8'd74, 64'd7402);
+      reject_wait(message(MSG_MODIFY, 8'd74, 64'd7401, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd5),
+                  RJ_LEVEL_FULL);
 
-      // The removal frees a record, which the buy then takes and rests on
+      // The removal frees a record, which the add or requeue then takes
       recycle = 1'b1;
-      tok = message(MSG_ADD, 8'd70, 64'd7005, SIDE_BUY, ORD_LIMIT, 32'd1025, 32'd6);
-      expect_covered(tok, 64'd7003, SIDE_SELL, 32'd1020, 32'd6, g);
-      expect_delta(8'd70, SIDE_SELL, 32'd1020);
-      issue(tok);
-      drain();
-      tok = message(MSG_MODIFY, 8'd74, 64'd7404, SIDE_BUY, ORD_LIMIT, 32'd1013, 32'd5);
-      expect_covered(tok, 64'd7405, SIDE_SELL, 32'd1011, 32'd5, g);
-      expect_delta(8'd74, SIDE_SELL, 32'd1011);
-      issue(tok);
-      drain();
+      walk_takes(8'd70, 64'd7003);
+      add_wait(8'd70, 64'd7005, SIDE_BUY, ORD_LIMIT, 32'd1025, 32'd6);
+      walk_takes(8'd74, 64'd7405);
+      modify_wait(8'd74, 64'd7404, 32'd1013, 32'd5);
       level_free = saved_levels;
 
-      // IOC and market orders that meet only covered orders expire whole.
-      // The market order empties two levels, one delta each.
-      tok = message(MSG_ADD, 8'd71, 64'd7101, SIDE_BUY, ORD_IOC, 32'd1012, 32'd14);
-      expect_covered(tok, 64'd7102, SIDE_SELL, 32'd1010, 32'd5, g);
-      expect_delta(8'd71, SIDE_SELL, 32'd1010);
-      issue(tok);
-      drain();
-      tok = message(MSG_ADD, 8'd72, 64'd7202, SIDE_BUY, ORD_MARKET, 32'd0, 32'd3);
-      expect_covered(tok, 64'd7201, SIDE_SELL, 32'd1010, 32'd2, g);
-      expect_covered(tok, 64'd7204, SIDE_SELL, 32'd1015, 32'd3, g);
-      expect_delta(8'd72, SIDE_SELL, 32'd1010);
-      expect_delta(8'd72, SIDE_SELL, 32'd1015);
-      issue(tok);
-      drain();
+      // IOC and market orders that meet only covered orders expire whole
+      walk_takes(8'd71, 64'd7102);
+      add_wait(8'd71, 64'd7101, SIDE_BUY, ORD_IOC, 32'd1012, 32'd14);
+      walk_takes(8'd72, 64'd7201);
+      walk_takes(8'd72, 64'd7204);
+      add_wait(8'd72, 64'd7202, SIDE_BUY, ORD_MARKET, 32'd0, 32'd3);
 
-      // A live order behind the covered one: the add crosses, and the walk
-      // sends the level's delta
-      tok = message(MSG_ADD, 8'd73, 64'd7301, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd2);
-      expect_covered(tok, 64'd7300, SIDE_SELL, 32'd1010, 32'd5, g);
-      issue(tok);
-      drain();
+      // A live order behind the covered one: the add crosses
+      walk_takes(8'd73, 64'd7300);
+      add_wait(8'd73, 64'd7301, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd2);
 
-      // Requeues at their own price across the book, so the covered-order
-      // check holds one delta and the old level's waits as well. The first
-      // is filled, the second rests again at its old level.
-      tok = message(MSG_MODIFY, 8'd75, 64'd7500, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd8);
-      expect_covered(tok, 64'd7501, SIDE_SELL, 32'd999, 32'd2, g);
-      expect_delta(8'd75, SIDE_SELL, 32'd999);
-      issue(tok);
-      drain();
-      tok = message(MSG_MODIFY, 8'd76, 64'd7602, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd12);
-      expect_covered(tok, 64'd7600, SIDE_SELL, 32'd1000, 32'd2, g);
-      issue(tok);
-      drain();
+      // Requeues at their own price across the book, past a covered ask. The
+      // first is filled, the second rests again at its old level.
+      walk_takes(8'd75, 64'd7501);
+      modify_wait(8'd75, 64'd7500, 32'd1000, 32'd8);
+      walk_takes(8'd76, 64'd7600);
+      modify_wait(8'd76, 64'd7602, 32'd1000, 32'd12);
 
-      // An add reusing a covered bid's ID at its price, across a covered ask:
-      // the bid level's delta waits for the rest, whose delta carries it
-      tok = message(MSG_ADD, 8'd77, 64'd7699, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd5);
+      // A post-only add that reuses a covered bid's ID at its price, across a
+      // covered ask: the bid level's delta waits for the rest, whose delta
+      // carries both changes
+      tok = message(MSG_ADD, 8'd77, 64'd7699, SIDE_BUY, ORD_POST_ONLY, 32'd1000, 32'd5);
       expect_covered(tok, 64'd7699, SIDE_BUY, 32'd1000, 32'd4, g);
       expect_covered(tok, 64'd7702, SIDE_SELL, 32'd999, 32'd2, g);
-      issue(tok);
       expect_delta(8'd77, SIDE_SELL, 32'd999);
+      issue(tok);
       drain();
 
       // An add reusing a covered ask's ID, where a nearer level starts with a
-      // covered order too. The first sweep reaches the reused order's level,
-      // the second stops short of it, which then gets its delta at the end.
+      // covered order. The first sweep reaches the reused order's level, the
+      // second stops short of it, which then gets its delta at the end.
       for (int i = 78; i < 80; i++) begin
         order_id_t base;
         base = 64'(i * 102);
         tok = message(MSG_ADD, instr_t'(i), base + 1, SIDE_BUY, ORD_LIMIT, 32'd1005,
                       (i == 78) ? 32'd3 : 32'd1);
         expect_covered(tok, base + 1, SIDE_SELL, 32'd1005, 32'd4, g);
-        expect_covered(tok, base + 4, SIDE_SELL, 32'd1002, 32'd2, g);
+        walk_takes(instr_t'(i), base + 4);
         if (i == 79) expect_delta(instr_t'(i), SIDE_SELL, 32'd1005);
         issue(tok);
         drain();
       end
+
+      // The same with only covered orders left at the reused order's level:
+      // the walk that takes them out sends the level's delta
+      tok = message(MSG_ADD, 8'd80, 64'd8161, SIDE_BUY, ORD_LIMIT, 32'd1005, 32'd2);
+      expect_covered(tok, 64'd8161, SIDE_SELL, 32'd1005, 32'd4, g);
+      walk_takes(8'd80, 64'd8164);
+      issue(tok);
+      drain();
       filters[0] = '0;
     end
 
