@@ -29,8 +29,8 @@ module ldw_update_engine
   // The copy and the filters come from registers, so the step logic starts
   // from a flop. The filters are one cycle old. A filter opens at least two
   // cycles before the first step of a message it applies to, and closes only
-  // once no order it covers is left, so the old copy can cost a check that
-  // finds nothing but never changes a record.
+  // once no order it covers is left, so the old copy can cost a check or a
+  // crossing walk that finds nothing but never changes a record.
   always_ff @(posedge clk) begin
     if (take) held <= taken;
     held_filters <= filters;
@@ -46,7 +46,9 @@ module ldw_update_engine
   logic halted;
   logic closed;
   logic market;
+  logic fok;
   logic can_rest;
+  logic cross_rejects;
   reject_e unknown_code;
   gen_t generation;
   logic any_filter;
@@ -62,8 +64,10 @@ module ldw_update_engine
   assign halted = tok.snapshot.state == INST_HALTED;
   assign closed = tok.snapshot.state == INST_CLOSED;
   assign market = is_add && (tok.msg.order_type == ORD_MARKET);
+  assign fok = is_add && (tok.msg.order_type == ORD_FOK);
   assign can_rest = !is_add || (tok.msg.order_type == ORD_LIMIT)
       || (tok.msg.order_type == ORD_POST_ONLY);
+  assign cross_rejects = halted || (tok.msg.order_type == ORD_POST_ONLY);
   assign generation = tok.snapshot.generation;
 
   assign unknown_code = (order.purpose == PURPOSE_DUPLICATE) ? RJ_DUPLICATE_ID : RJ_UNKNOWN_ID;
@@ -101,6 +105,23 @@ module ldw_update_engine
   assign held_may_meet = (order.purpose == PURPOSE_DUPLICATE) && ((held_side == order.order_side)
       ? (order.held_delta.price == tok.msg.price) : probe_crossing);
 
+  // Target's level once the target has left it
+  removal_t target_removal;
+  delta_t   target_delta;
+  logic     held_park;
+
+  assign target_removal = remove_order(
+      order.target_level, order.target_rec, order.target_handle, order.target_quantity
+  );
+  assign target_delta = level_delta(tok, target_removal.after, target_removal.emptied);
+
+  // A covered-order check that moves to another level would send the held
+  // delta of a duplicate's covered target at the add's own price, and the add
+  // may still rest there. That delta is parked (target_pending) instead and
+  // rebuilt from the target fields at the end.
+  assign held_park = (order.purpose == PURPOSE_DUPLICATE) && (held_side == order.order_side)
+      && (order.held_delta.price == tok.msg.price);
+
   assign order_attr = attr_of(tok, order);
 
   // The record of the order's own level is still in the response that found
@@ -127,6 +148,67 @@ module ldw_update_engine
       default: held_untouched = 1'b1;
     endcase
   end
+
+  // Crossing entry, from the probe or from a crossing walk that met a live
+  // order: the FOK dry run, ACK_ADD, or a requeue that leaves its old level
+  // first so it cannot self-match
+  state_e entry_state;
+  phase_t entry_phase;
+  logic   entry_hold;
+
+  always_comb begin
+    record_t record;
+    record = '0;
+    entry_phase = '0;
+    entry_hold = 1'b0;
+    if (fok) begin
+      entry_phase.walk = 1'b1;
+      entry_state = ST_WALK;
+    end else if (is_add) begin
+      record = message_record(REC_ACK_ADD, tok, order.order_side, 1'b0);
+      record.detail = tok.msg.order_type;
+      entry_phase.rec_valid = 1'b1;
+      entry_phase.rec = one_record(record);
+      entry_state = ST_ACK;
+    end else begin
+      entry_phase.lvl_valid = 1'b1;
+      entry_phase.lvl = target_removal.level_req;
+      entry_phase.bkt_valid = 1'b1;
+      entry_phase.bkt = target_removal.bucket_req;
+      entry_phase.free_valid = target_removal.emptied;
+      entry_phase.free = target_removal.chain;
+
+      // The order may rest at this level again after the sweep, so its delta
+      // waits until then and the level sends one delta with its final totals
+      entry_hold = tok.msg.price == order.target_rec.price;
+      entry_phase.dlt_valid = !entry_hold;
+      entry_phase.dlt = target_delta;
+      record = message_record(REC_ACK_MODIFY, tok, order.order_side, 1'b0);
+      record.code = MOD_REQUEUED;
+      entry_phase.rec_valid = 1'b1;
+      entry_phase.rec = one_record(record);
+      entry_state = ST_MOVE_OUT;
+    end
+  end
+
+  // Message state after the crossing entry. A requeue never finds the held
+  // delta taken, because only a halted or post-only one runs the check.
+  function automatic order_t entered(order_t base, logic dry, logic requeue, logic hold,
+                                     delta_t delta);
+    order_t after;
+    after = base;
+    after.dry = dry;
+    after.acked = !dry;
+    if (requeue) begin
+      after.moved_out  = 1'b1;
+      after.owns_entry = 1'b1;
+      if (hold) begin
+        after.held_valid = 1'b1;
+        after.held_delta = delta;
+      end
+    end
+    return after;
+  endfunction
 
   // Resting steps
   state_e rest_state;
@@ -230,55 +312,29 @@ module ldw_update_engine
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, RJ_OID_FULL));
           end else if (probe_crossing) begin
-            if (halted || (tok.msg.order_type == ORD_POST_ONLY)) begin
-              if (any_filter) begin
-                phase.lvl_valid = 1'b1;
-                phase.lvl = level_request(LVL_READ, tok.msg.instrument, opposite(order.order_side),
-                                          '0, kept.first.level, '0);
-                state_next = ST_CHECK_LEVEL;
-              end else begin
-                phase.rec_valid = 1'b1;
-                phase.rec = one_record(reject_record(tok, next.check_code));
-              end
-            end else if (is_add && tok.msg.order_type == ORD_FOK) begin
-              next.dry   = 1'b1;
-              phase.walk = 1'b1;
-              state_next = ST_WALK;
-            end else if (is_add) begin
-              next.acked = 1'b1;
-              phase.rec_valid = 1'b1;
-              phase.rec = one_record(message_record(REC_ACK_ADD, tok, order.order_side, 1'b0));
-              phase.rec.records[0].detail = tok.msg.order_type;
-              state_next = ST_ACK;
-            end else begin
-              // Crossing requeue: leave the old level first so it cannot self-match
-              removal = remove_order(order.target_level, order.target_rec, order.target_handle,
-                                     order.target_quantity);
+            // Covered orders never count. With a filter open a halted or
+            // post-only order checks the best level's oldest order first, and
+            // any other order but FOK, whose dry run passes over covered orders
+            // itself, has a dry walk find out whether a live order crosses.
+            if (cross_rejects && any_filter) begin
               phase.lvl_valid = 1'b1;
-              phase.lvl = removal.level_req;
-              phase.bkt_valid = 1'b1;
-              phase.bkt = removal.bucket_req;
-              phase.free_valid = removal.emptied;
-              phase.free = removal.chain;
-              if (tok.msg.price == order.target_rec.price) begin
-                // The order may rest at this level again after the sweep. We hold the
-                // delta until then, so the level sends one delta with its final totals.
-                next.held_valid = 1'b1;
-                next.held_delta = level_delta(tok, removal.after, removal.emptied);
-              end else begin
-                phase.dlt_valid = 1'b1;
-                phase.dlt = level_delta(tok, removal.after, removal.emptied);
-              end
-              record = message_record(REC_ACK_MODIFY, tok, order.order_side, 1'b0);
-              record.code = MOD_REQUEUED;
+              phase.lvl = level_request(LVL_READ, tok.msg.instrument, opposite(order.order_side),
+                                        '0, kept.first.level, '0);
+              state_next = ST_CHECK_LEVEL;
+            end else if (cross_rejects) begin
               phase.rec_valid = 1'b1;
-              phase.rec = one_record(record);
-              next.acked = 1'b1;
-              next.moved_out = 1'b1;
-              next.owns_entry = 1'b1;
-              state_next = ST_MOVE_OUT;
+              phase.rec = one_record(reject_record(tok, next.check_code));
+            end else if (any_filter && !fok) begin
+              next.dry = 1'b1;
+              next.cross_probe = 1'b1;
+              phase.walk = 1'b1;
+              state_next = ST_CROSS_PROBE;
+            end else begin
+              phase = entry_phase;
+              next = entered(next, fok, !is_add, entry_hold, target_delta);
+              state_next = entry_state;
             end
-          end else if (is_add && tok.msg.order_type == ORD_FOK) begin
+          end else if (fok) begin
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, RJ_FOK_UNFILLABLE));
           end else if (!can_rest) begin
@@ -307,8 +363,10 @@ module ldw_update_engine
           end
 
           // Covered-order delta out once the check has moved on. A delta held for a
-          // duplicate order ID waits while the add can still rest at or sweep its level.
-          if (order.held_valid && state_next != ST_CHECK_LEVEL && !held_may_meet) begin
+          // duplicate order ID waits while the add can still rest at or sweep its
+          // level, and after a walk that may have sent it already.
+          if (order.held_valid && state_next != ST_CHECK_LEVEL && !held_may_meet
+              && !(order.walked && held_side != order.order_side)) begin
             next.held_valid = 1'b0;
             if (phase.dlt_valid) begin
               phase.dlt_next_valid = 1'b1;
@@ -477,6 +535,10 @@ module ldw_update_engine
             next.held_delta = level_delta(tok, removal.after, removal.emptied);
             phase.dlt_valid = order.held_valid && !same_level(order.held_delta, next.held_delta);
             phase.dlt = order.held_delta;
+            if (phase.dlt_valid && held_park) begin
+              phase.dlt_valid = 1'b0;
+              next.target_pending = 1'b1;
+            end
 
             record = resting_record(
               REC_MASS_CANCEL,
@@ -500,8 +562,25 @@ module ldw_update_engine
           end
         end
 
+        // Crossing walk return. With no live order met, a second walk takes
+        // the covered orders in reach out of the book, and the order is then
+        // probed again as one that does not cross.
+        ST_CROSS_PROBE: begin
+          next.dry = 1'b0;
+          next.cross_probe = 1'b0;
+          if (kept.walk.fillable) begin
+            phase = entry_phase;
+            next = entered(next, 1'b0, !is_add, entry_hold, target_delta);
+            state_next = entry_state;
+          end else begin
+            next.walked = 1'b1;
+            phase.walk  = 1'b1;
+            state_next  = ST_CLEAR;
+          end
+        end
+
         // A covered order is gone, so run the probe again
-        ST_COVERED: begin
+        ST_COVERED, ST_CLEAR: begin
           next.probe_insert = is_add && !order.owns_entry;
           if (is_add && !order.owns_entry) begin
             phase.oid_valid = 1'b1;
@@ -588,7 +667,8 @@ module ldw_update_engine
           state_next = ST_FINISH;
         end
 
-        // Held delta out
+        // Held deltas out. A parked one is dropped when the order rests, because
+        // the rest delta carries both changes.
         ST_FINISH: begin
           state_next = ST_RELEASE;
           if (order.held_valid && order.walked && held_side != order.order_side) begin
@@ -600,6 +680,11 @@ module ldw_update_engine
             next.held_valid = 1'b0;
             phase.dlt_valid = 1'b1;
             phase.dlt = order.held_delta;
+            state_next = ST_FINISH;
+          end else if (order.target_pending) begin
+            next.target_pending = 1'b0;
+            phase.dlt_valid = !order.resting;
+            phase.dlt = target_delta;
             state_next = ST_FINISH;
           end
         end

@@ -27,6 +27,8 @@ package ldw_update_pkg;
     ST_CHECK_LEVEL,
     ST_CHECK_BUCKET,
     ST_COVERED,
+    ST_CROSS_PROBE,
+    ST_CLEAR,
     ST_ACK,
     ST_WALK,
     ST_MOVE_OUT,
@@ -108,11 +110,13 @@ package ldw_update_pkg;
     logic       resting;
     logic       moved_out;
     logic       dry;
+    logic       cross_probe;
     logic       walked;
     logic       fault_sent;
     reject_e    check_code;
     logic       held_valid;
     delta_t     held_delta;
+    logic       target_pending;
     price_t     best_price;
     level_t     best_level;
     level_t     own_level;
