@@ -679,7 +679,7 @@ class ldw_model;
     o.remaining  = u.remaining;
     o.order_type = u.order_type;
     o.stamp      = u.stamp;
-    k = level_key(o.instrument, o.side, o.price);
+    k            = level_key(o.instrument, o.side, o.price);
     if (!levels.exists(k)) begin
       lvl            = new();
       lvl.instrument = o.instrument;

@@ -36,15 +36,15 @@ virtual class ldw_test_covered_full extends ldw_test;
   localparam int LoadLevels = 6;
   localparam int LoadDepth = 4;
 
-  bit        [ 7:0] filler_instruments[$] = '{0, 1, 2, 3, 4, 5, 15};
-  bit        [ 7:0] load_instruments  [$] = '{12, 13, 14};
-  bit        [63:0] next_id = 1;
-  int               next_filler_price [bit [8:0]];
-  bit        [71:0] filler_orders     [$];
-  ldw_placement     book              [$];
-  ldw_cross_round   rounds            [$];
-  int               round_levels;
-  int               log_start;
+  bit             [ 7:0] filler_instruments   [$]          = '{0, 1, 2, 3, 4, 5, 15};
+  bit             [ 7:0] load_instruments     [$]          = '{12, 13, 14};
+  bit             [63:0] next_id                           = 1;
+  int                    next_filler_price[bit     [8:0]];
+  bit             [71:0] filler_orders        [$];
+  ldw_placement          book                 [$];
+  ldw_cross_round        rounds               [$];
+  int                    round_levels;
+  int                    log_start;
 
   function new(ldw_env env, string name);
     super.new(env, name);
@@ -69,7 +69,7 @@ virtual class ldw_test_covered_full extends ldw_test;
 
   // Bids from 100 up and asks from 1500 up, so fillers never cross
   function ldw_msg filler(int slot);
-    bit [7:0] instrument = filler_instruments[slot % filler_instruments.size()];
+    bit [7:0] instrument = filler_instruments[slot%filler_instruments.size()];
     bit [7:0] side = 8'((slot / filler_instruments.size()) % 2);
     bit [8:0] k = {instrument, side[0]};
     bit [31:0] price;
@@ -147,7 +147,8 @@ virtual class ldw_test_covered_full extends ldw_test;
     end
     env.settle();
     if (env.model.level_count_now() != int'(env.model.level_count))
-      env.error($sformatf("%0d levels in use before the mass cancels", env.model.level_count_now()));
+      env.error($sformatf("%0d levels in use before the mass cancels", env.model.level_count_now()
+                ));
     rejects_before = env.sb.reject_seen[RJ_LEVEL_FULL];
     env.send(filler(0));
     env.settle();
@@ -163,7 +164,7 @@ virtual class ldw_test_covered_full extends ldw_test;
 
     if (r.hold > 0) env.reports.ready.set(0);
     foreach (load_instruments[l])
-    env.send(builder.mass_cancel(load_instruments[l], SCOPE_PARTICIPANT, 16'(36 + l)));
+      env.send(builder.mass_cancel(load_instruments[l], SCOPE_PARTICIPANT, 16'(36 + l)));
     env.send(builder.mass_cancel(10, SCOPE_PARTICIPANT, Covered));
     if (r.delay > 0) begin
       while (env.ingress.busy()) @(posedge env.ctrl.clk);
@@ -199,7 +200,8 @@ virtual class ldw_test_covered_full extends ldw_test;
       if (a.rec_type == REC_MASS_CANCEL) continue;
       if (a.rec_type != REC_TRADE && a.other != seq_num) continue;
       text = {text, text == "" ? "" : ", ", rec_type_name(a.rec_type)};
-      if (a.rec_type == REC_REJECT || a.rec_type == REC_EXPIRE) text = {text, $sformatf(" %0d", a.code)};
+      if (a.rec_type == REC_REJECT || a.rec_type == REC_EXPIRE)
+        text = {text, $sformatf(" %0d", a.code)};
     end
     return text == "" ? "nothing" : text;
   endfunction
@@ -296,14 +298,17 @@ class ldw_test_cross_covered_full extends ldw_test_covered_full;
     foreach (r.targets[instrument]) begin
       ldw_msg m = sent[instrument];
       $display("cross_covered_full: round %0d (hold %0d, delay %0d, %0d fillers) i%0d %s: %s",
-               round, r.hold, r.delay, r.fillers, instrument, m.describe(),
-               records_of(m.instrument, m.order_id, m.seq_num));
+               round, r.hold, r.delay, r.fillers, instrument, m.describe(), records_of(
+               m.instrument, m.order_id, m.seq_num));
     end
 
     // With no other add in flight the sell finds either the level or its
     // freed record, so it must rest
-    if (r.targets.exists(6) && r.fillers == 0 && !env.loopback &&
-        find(REC_ACK_ADD, 6, sent[6].order_id, sent[6].seq_num) == null)
+    if (r.targets.exists(
+            6
+        ) && r.fillers == 0 && !env.loopback && find(
+            REC_ACK_ADD, 6, sent[6].order_id, sent[6].seq_num
+        ) == null)
       env.error($sformatf(
                 "add at the price of a level holding only covered orders did not rest: %s",
                 sent[6].describe()
@@ -313,10 +318,10 @@ endclass
 
 // Requeueing modifies whose new price reaches only covered orders
 class ldw_test_requeue_covered_full extends ldw_test_covered_full;
-  ldw_msg    sent[int];
-  bit [63:0] first[int];
-  bit [63:0] second[int];
-  int        old_price[int];
+  ldw_msg        sent[int];
+  bit     [63:0] first[int];
+  bit     [63:0] second[int];
+  int            old_price[int];
 
   function new(ldw_env env);
     ldw_cross_round r;
@@ -386,18 +391,25 @@ class ldw_test_requeue_covered_full extends ldw_test_covered_full;
       ldw_msg m = sent[instrument];
       bit [7:0] i = 8'(instrument);
       $display("requeue_covered_full: round %0d (hold %0d, delay %0d, %0d fillers) i%0d %s: %s",
-               round, r.hold, r.delay, r.fillers, instrument, m.describe(),
-               records_of(m.instrument, m.order_id, m.seq_num));
+               round, r.hold, r.delay, r.fillers, instrument, m.describe(), records_of(
+               m.instrument, m.order_id, m.seq_num));
       if (instrument == 8) continue;
-      probes[instrument] = builder.add(i, new_id(), instrument == 7 ? SIDE_BUY : SIDE_SELL,
-                                       32'(old_price[instrument]), 3, Aggressor, OT_IOC);
+      probes[instrument] = builder.add(
+          i,
+          new_id(),
+          instrument == 7 ? SIDE_BUY : SIDE_SELL,
+          32'(old_price[instrument]),
+          3,
+          Aggressor,
+          OT_IOC
+      );
       env.send(probes[instrument]);
     end
     env.settle();
 
     foreach (probes[instrument]) begin
-      ldw_msg   m = sent[instrument];
-      bit       refused = find(REC_REJECT, m.instrument, m.order_id, m.seq_num) != null;
+      ldw_msg    m = sent[instrument];
+      bit        refused = find(REC_REJECT, m.instrument, m.order_id, m.seq_num) != null;
       ldw_record trade = null;
       for (int n = log_start; n < env.sb.arrivals.size(); n++) begin
         ldw_record a = env.sb.arrivals[n];
@@ -437,8 +449,8 @@ class ldw_test_commit_after_go_load extends ldw_test_ports;
   // reject, all records that carry its sequence number have one epoch, and
   // the epoch steps once, in sequence order
   function void check_answers(bit [63:0] first_seq, bit [7:0] old_epoch);
-    int       answers[bit [63:0]];
-    bit [7:0] epochs [bit [63:0]];
+    int       answers          [bit [63:0]];
+    bit [7:0] epochs           [bit [63:0]];
     bit [7:0] last = old_epoch;
     int       stepped = 0;
     foreach (env.sb.arrivals[i]) begin
@@ -453,13 +465,15 @@ class ldw_test_commit_after_go_load extends ldw_test_ports;
         default: continue;
       endcase
       if (epochs.exists(a.other) && epochs[a.other] != a.epoch)
-        env.error($sformatf("message %0d has records in epochs %0d and %0d", a.other,
-                            epochs[a.other], a.epoch));
+        env.error($sformatf(
+                  "message %0d has records in epochs %0d and %0d", a.other, epochs[a.other], a.epoch
+                  ));
       epochs[a.other] = a.epoch;
     end
     for (bit [63:0] q = first_seq; q < builder.next_sequence; q++) begin
       if (!answers.exists(q) || answers[q] != 1) begin
-        env.error($sformatf("message %0d answered %0d times", q, answers.exists(q) ? answers[q] : 0));
+        env.error($sformatf("message %0d answered %0d times", q, answers.exists(q) ? answers[q] : 0
+                  ));
         continue;
       end
       if (epochs[q] != last) begin
@@ -549,8 +563,8 @@ class ldw_test_commit_after_go_load extends ldw_test_ports;
     reanchor_finish(ev);
     env.settle();
     for (int i = 0; i < env.sb.arrivals.size() && acknowledged < 0; i++)
-    if (env.sb.arrivals[i].rec_type == REC_MASS_ACK && env.sb.arrivals[i].price == 5)
-      acknowledged = env.sb.arrivals[i].seen_cycle;
+      if (env.sb.arrivals[i].rec_type == REC_MASS_ACK && env.sb.arrivals[i].price == 5)
+        acknowledged = env.sb.arrivals[i].seen_cycle;
     $display("commit_after_go_load: fifth MASS_ACK out %0d cycles after the commit write",
              acknowledged - response);
     check_answers(first_seq, 8'(epoch_before));
