@@ -359,6 +359,16 @@ before the first step of any message it applies to. It closes only after the
 purge has taken every order it covers, so the old copy can at most send a
 message through a covered-order check that finds nothing.
 
+Covered orders never count in the crossing test. With a filter open, a
+crossing limit, IOC or market add or a crossing requeue first sends a dry
+walk of one lot in which no order is its own, which is fillable exactly when
+a live order within the limit is reached. If it is, the order is acknowledged
+and sweeps as usual. Otherwise a second walk removes the covered orders in
+reach, and the order is probed again as one that does not cross, so it rests
+or is rejected for capacity whatever the background removal has reached. A
+halted or post-only order keeps the engine's covered-order check, and a FOK
+order's own dry run passes over covered orders.
+
 A token is loaded in the cycle it arrives, except right after a load that
 left a record in ``ldw_update_start``, when the port's ready is low for that
 one cycle. The token port's ready does not look at the tag, because dispatch
@@ -382,7 +392,7 @@ for the record.
    * - Control
      - State, fault seen and sent, the phase tracker's pending and wait flags,
        message flags
-     - 35
+     - 37
    * - Token
      - The token as loaded, written only by the load
      - 380
@@ -440,6 +450,10 @@ already. For example, a buy of 2 at 100 that reuses the ID of a covered ask at
 100 with a live ask of 5 behind it removes the covered ask (level 100, one
 order, 5 lots, held), trades 2 against the live ask, finds 3 lots at 100 and
 drops the held delta, so the only delta for the level is the walk's.
+When the check of a halted or post-only add that reused a covered order's ID
+moves to another level, that order's delta at the add's price is parked in a
+flag and rebuilt from the target fields at the end, unless the add rests
+there.
 
 An uncorrectable response marks its context. Once the phase has settled, the
 next step ends the message with a ``FAULT`` record and gives back an order-ID

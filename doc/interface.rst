@@ -1097,7 +1097,11 @@ These rules hold between the streams and within them:
   One produced by a sweep comes after it, in sweep order. An add or modify
   that is then rejected with ``POST_ONLY`` or ``HALTED`` has still removed
   the covered orders it met before the live order it crosses, and their
-  ``MASS_CANCEL`` records come before its ``REJECT``, in its epoch.
+  ``MASS_CANCEL`` records come before its ``REJECT``, in its epoch. A limit,
+  IOC or market add or a requeueing modify that meets only covered orders
+  does not cross. It removes the covered orders within its price limit
+  first, and their ``MASS_CANCEL`` records come before its ``ACK_ADD``,
+  ``ACK_MODIFY`` or ``REJECT``, in its epoch.
 * Records and deltas are on separate streams, and no order between them is
   given.
 * Messages on different instruments are processed in parallel, and their
