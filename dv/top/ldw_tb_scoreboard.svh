@@ -132,6 +132,12 @@ class ldw_scoreboard;
   ldw_record               mass_cancels[bit             [103:0]];
   ldw_record               mass_done[bit                [ 31:0]];
   int                      mass_open[bit                [ 31:0]];
+
+  // MASS_CANCEL records seen by the generation they name, those seen after
+  // that generation's MASS_DONE, and each MASS_DONE as it came
+  int                      mass_named[bit               [ 31:0]];
+  int                      mass_late[bit                [ 31:0]];
+  ldw_record               mass_done_seen[bit           [ 31:0]];
   ldw_group_queue          groups[int];
   bit               [47:0] published_total[bit          [ 40:0]];
   bit               [15:0] published_count[bit          [ 40:0]];
@@ -223,6 +229,9 @@ class ldw_scoreboard;
     mass_cancels.delete();
     mass_done.delete();
     mass_open.delete();
+    mass_named.delete();
+    mass_late.delete();
+    mass_done_seen.delete();
     groups.delete();
     published_total.delete();
     published_count.delete();
@@ -462,6 +471,7 @@ class ldw_scoreboard;
     type_seen[r.rec_type[3:0]]++;
     if (r.rec_type == REC_REJECT) reject_seen[r.code[4:0]]++;
     if (r.rec_type == REC_STP) policy_seen[r.code[2:0]]++;
+    if (r.rec_type == REC_MASS_CANCEL || r.rec_type == REC_MASS_DONE) count_mass(r);
     if (by_rule.exists(
             r.instrument
         ) && !(r.rec_type == REC_REJECT && (r.code == RJ_FRAMING || r.code == RJ_INSTRUMENT))) begin
@@ -515,7 +525,10 @@ class ldw_scoreboard;
               ));
       if (mass_open[g] != 0)
         error($sformatf(
-              "MASS_DONE for generation %0d before %0d of its MASS_CANCEL records", g, mass_open[g]
+              "MASS_DONE for generation %0d at cycle %0d before %0d of its MASS_CANCEL records",
+              g,
+              r.seen_cycle,
+              mass_open[g]
               ));
       mass_done.delete(g);
       return;
@@ -565,6 +578,46 @@ class ldw_scoreboard;
             r.describe()
             ));
     end
+  endfunction
+
+  // Every MASS_CANCEL record and MASS_DONE, of every instrument, for the
+  // count check at the end of the test
+  function void count_mass(ldw_record r);
+    bit [31:0] g = r.other[31:0];
+    if (r.rec_type == REC_MASS_CANCEL) begin
+      if (!mass_named.exists(g)) mass_named[g] = 0;
+      mass_named[g]++;
+      if (!mass_done_seen.exists(g)) return;
+      if (!mass_late.exists(g)) mass_late[g] = 0;
+      mass_late[g]++;
+      return;
+    end
+    if (mass_done_seen.exists(g))
+      error($sformatf("second MASS_DONE for generation %0d: %s", g, r.describe()));
+    else mass_done_seen[g] = r;
+  endfunction
+
+  // MASS_DONE must count every MASS_CANCEL record that names its generation,
+  // and none of them may follow it
+  function void check_mass_counts();
+    foreach (mass_done_seen[g]) begin
+      int named = mass_named.exists(g) ? mass_named[g] : 0;
+      int late = mass_late.exists(g) ? mass_late[g] : 0;
+      if (named != int'(mass_done_seen[g].quantity) || late != 0)
+        error($sformatf(
+              "MASS_DONE for generation %0d at cycle %0d counts %0d, %0d MASS_CANCEL records name it, %0d after it",
+              g,
+              mass_done_seen[g].seen_cycle,
+              mass_done_seen[g].quantity,
+              named,
+              late
+              ));
+    end
+    foreach (mass_named[g])
+    if (!mass_done_seen.exists(g))
+      error($sformatf(
+            "%0d MASS_CANCEL records name generation %0d, which sent no MASS_DONE", mass_named[g], g
+            ));
   endfunction
 
   // Records of an instrument that the model has given up on
@@ -1666,6 +1719,7 @@ class ldw_scoreboard;
     foreach (unordered[i]) error($sformatf("missing unordered %s", unordered[i].describe()));
     foreach (mass_cancels[k]) error($sformatf("missing %s", mass_cancels[k].describe()));
     foreach (mass_done[g]) error($sformatf("missing %s", mass_done[g].describe()));
+    check_mass_counts();
     foreach (groups[i])
     foreach (groups[i].items[j])
     foreach (groups[i].items[j].by_level[k])
