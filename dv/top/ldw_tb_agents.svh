@@ -178,10 +178,33 @@ class ldw_report_monitor;
     records++;
   endfunction
 
+  // A test can stop on an assertion before the verdict, so the first
+  // changed beat is also printed at once, record by record
+  function void changed_beat(bit [511:0] held_data, bit [63:0] held_keep, bit held_last);
+    string     text = $sformatf("cycle %0d: report beat changed before it was taken", ctrl.cycle);
+    ldw_record held_low = new();
+    ldw_record held_high = new();
+    ldw_record now_low = new();
+    ldw_record now_high = new();
+    if (protocol_errors.size() == 0) begin
+      held_low.unpack(held_data[255:0]);
+      held_high.unpack(held_data[511:256]);
+      now_low.unpack(vif.tdata[255:0]);
+      now_high.unpack(vif.tdata[511:256]);
+      $display("ERROR: %s", text);
+      $display("  held: tkeep %016h tlast %0d\n    %s\n    %s", held_keep, held_last,
+               held_low.describe(), held_high.describe());
+      $display("  now:  tvalid %0d tkeep %016h tlast %0d\n    %s\n    %s", vif.tvalid, vif.tkeep,
+               vif.tlast, now_low.describe(), now_high.describe());
+    end
+    protocol_errors.push_back(text);
+  endfunction
+
   task run();
     bit         held;
     bit [511:0] held_data;
     bit [ 63:0] held_keep;
+    bit         held_last;
 
     vif.tready = 1'b0;
     forever begin
@@ -189,9 +212,9 @@ class ldw_report_monitor;
       if (!vif.rst_n) begin
         held = 1'b0;
       end else begin
-        if (held && (!vif.tvalid || vif.tdata != held_data || vif.tkeep != held_keep))
-          protocol_errors.push_back(
-              $sformatf("cycle %0d: report beat changed before it was taken", ctrl.cycle));
+        if (held && (!vif.tvalid || vif.tdata != held_data || vif.tkeep != held_keep ||
+                     vif.tlast != held_last))
+          changed_beat(held_data, held_keep, held_last);
         if (vif.tvalid && vif.tready) begin
           beats++;
           last_beat_cycle = ctrl.cycle;
@@ -211,6 +234,7 @@ class ldw_report_monitor;
         held      = vif.tvalid && !vif.tready;
         held_data = vif.tdata;
         held_keep = vif.tkeep;
+        held_last = vif.tlast;
       end
       @(negedge vif.clk);
       vif.tready = ready.next();
