@@ -29,4 +29,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_shared.svh"
   `include "dv/top/ldw_tb_tests_recovery.svh"
   `include "dv/top/ldw_tb_tests_held.svh"
+  `include "dv/top/ldw_tb_tests_mass_done.svh"
 endpackage

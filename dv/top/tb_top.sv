@@ -286,6 +286,7 @@ module tb_top #(
     if (test == null) test = make_shared_test(test_name, env);
     if (test == null) test = make_recovery_test(test_name, env);
     if (test == null) test = make_held_test(test_name, env);
+    if (test == null) test = make_mass_done_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

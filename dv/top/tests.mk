@@ -199,3 +199,10 @@ HELD_TESTS := held_emptied held_orders
 TESTS += $(HELD_TESTS:%=top_%)
 $(foreach t,$(HELD_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(HELD_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# MASS_DONE against the MASS_CANCEL records of its generation, with the report
+# stream held while filters close and open
+MASS_DONE_TESTS := mass_done_order mass_done_random
+TESTS += $(MASS_DONE_TESTS:%=top_%)
+$(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
