@@ -1707,3 +1707,77 @@ to 87 are the findings.
      - The false path now ends at register data pins only. The two paths are
        registered in the RTL.
      - ``make pnr-synth-recheck PART=bucket``, ``make pnr-synth PART=walk_context``
+
+MASS_DONE wait and walk share review
+------------------------------------
+
+Two changes were reviewed from their plans and the RTL by a reviewer who had
+no part in them. The first holds ``MASS_DONE`` until every update context
+that was busy when its filter retired has gone idle, so that records of its
+generation still on their way to the report are counted and go first. The
+second puts each walk context's level, order-ID delete, record and delta
+entries into a two-entry skid in ``ldw_walk_shares``, so that no gate of glue
+is left between the walk contexts and their servers, and lets each context
+take its own level answers by tag. The cases were worked by hand against the
+RTL. No High or Medium fault was found, and rows 88 to 92 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 88
+     - ``MASS_DONE`` waits for every context that was busy at the retire,
+       whatever the filter's scope. An instrument mass cancel of instrument
+       5 that retires while a FOK sweep of about 16,000 orders runs on
+       instrument 9 sends ``MASS_DONE`` some 17,000 cycles later, although
+       that sweep cannot carry a record of its generation.
+     - Low
+     - Not changed. The wait costs latency only, and the architecture
+       states it.
+     - None. Listed in the README's known issues
+   * - 89
+     - The new purge assertion rebuilds the set of waited contexts from the
+       same ``retire`` and ``busy`` as the RTL, so it cannot fail, and a
+       wrong ``busy`` (one that left out a walk still draining) would pass.
+     - Low
+     - The top-level scoreboard counts every ``MASS_CANCEL`` per generation
+       over the whole run, and at the end each ``MASS_DONE`` must equal the
+       records naming its generation with none after it.
+     - ``top_mass_done_order``, ``top_mass_done_random``, ``purge_in_flight``
+       (fails with the old wait)
+   * - 90
+     - The plan did not state the cost of the skids: two entries of the
+       widened beat per context and port, 1,219 bits each way, about 4,900
+       flops.
+     - Low
+     - The architecture states the cost. ``walk_share`` synthesizes to
+       27,951 cells as a partition. The beats were not narrowed.
+     - ``make pnr-synth PART=walk_share``
+   * - 91
+     - Every level request spends one more cycle in a skid, so sweeps over
+       many one-bucket levels, which are paced by the next-level requests,
+       get about one cycle in 13 slower. The sweep target, four levels of 63
+       buckets, hides this.
+     - Low
+     - Stated in the architecture. The sweep target goes from 551 to 553
+       cycles.
+     - ``top_sweep_target``. No test measures sweeps over many small levels
+   * - 92
+     - The walk response bound counted a level request as unanswered from
+       its entry into the skid, while the level proof's 56 and 59 cycles
+       start at the server's take, and the architecture still described the
+       shares as an arbiter and mux. ``walk_delete_delayed`` no longer
+       reached its case, because the two delete skid entries absorbed its
+       held port.
+     - Low
+     - Level cycles start at the server's take, skid waits are port cycles,
+       the worked sum is 412 cycles, and the architecture describes the
+       skids. ``walk_delete_delayed`` holds the delete port for five head
+       buckets instead of three, with its check unchanged.
+     - Formal ``ldw_walk`` (``shares_idle`` tied high), ``walk_response_time``,
+       ``walk_delete_delayed``
