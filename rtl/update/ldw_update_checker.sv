@@ -36,7 +36,7 @@ module ldw_update_checker
     input level_op_e                 engine_lvl_op,
     input level_t                    engine_lvl_level,
     input state_e                    engine_state,
-    input logic                      engine_any_filter,
+    input logic                      engine_cross_filter,
 
     input logic        oid_valid,
     input logic        oid_ready,
@@ -130,8 +130,8 @@ module ldw_update_checker
   // With a filter open, a crossing add or requeue is acknowledged only once a
   // walk or the covered-order check has met a live order
   assert property (@(posedge clk) disable iff (!rst_n)
-      engine_go && engine_held.state == ST_PROBE && !engine_held.fault_seen && engine_any_filter
-      |-> !(engine_state inside {ST_ACK, ST_MOVE_OUT}));
+      engine_go && engine_held.state == ST_PROBE && !engine_held.fault_seen
+      && engine_cross_filter |-> !(engine_state inside {ST_ACK, ST_MOVE_OUT}));
 
   // The walk that clears covered orders meets no live order
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -329,7 +329,7 @@ bind ldw_update ldw_update_checker u_update_checker (
     .engine_lvl_op(engine_phase.lvl.op),
     .engine_lvl_level(engine_phase.lvl.level),
     .engine_state(engine_state),
-    .engine_any_filter(u_engine.any_filter),
+    .engine_cross_filter(u_engine.cross_filter),
     .oid_valid(oid.req_valid),
     .oid_ready(oid.req_ready),
     .oid_req(oid.req),

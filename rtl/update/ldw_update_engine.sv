@@ -52,6 +52,7 @@ module ldw_update_engine
   reject_e unknown_code;
   gen_t generation;
   logic any_filter;
+  logic cross_filter;
   cover_t target_cover;
   cover_t victim_cover;
   side_e held_side;
@@ -76,6 +77,18 @@ module ldw_update_engine
     any_filter = 1'b0;
     for (int f = 0; f < FILTER_COUNT; f++) begin
       any_filter = any_filter || filter_applies(held_filters[f], generation);
+    end
+  end
+
+  // Filters that can cover an order of this instrument. A recovery covers
+  // none in the crossing test, so it costs a crossing add no extra walk.
+  always_comb begin
+    cross_filter = 1'b0;
+    for (int f = 0; f < FILTER_COUNT; f++) begin
+      cross_filter = cross_filter ||
+          (filter_applies(held_filters[f], generation) && held_filters[f].scope != MC_FAULTED &&
+           (held_filters[f].scope != MC_INSTRUMENT ||
+            held_filters[f].instrument == tok.msg.instrument));
     end
   end
 
@@ -324,7 +337,7 @@ module ldw_update_engine
             end else if (cross_rejects) begin
               phase.rec_valid = 1'b1;
               phase.rec = one_record(reject_record(tok, next.check_code));
-            end else if (any_filter && !fok) begin
+            end else if (cross_filter && !fok) begin
               next.dry = 1'b1;
               next.cross_probe = 1'b1;
               phase.walk = 1'b1;
