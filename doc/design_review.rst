@@ -1781,3 +1781,57 @@ RTL. No High or Medium fault was found, and rows 88 to 92 are the findings.
        buckets instead of three, with its check unchanged.
      - Formal ``ldw_walk`` (``shares_idle`` tied high), ``walk_response_time``,
        ``walk_delete_delayed``
+
+Crossing test review
+--------------------
+
+The crossing test was changed so that covered orders never count. With a
+filter open, a crossing add or requeue first sends a dry walk of one lot in
+which no order is its own, and only when that walk reaches no live order does
+a second walk remove the covered orders before the order is probed again as
+one that does not cross. A reviewer who had no part in the change worked
+cases through the RTL by hand, among them filters opening and closing between
+the walks, own orders under every policy, market and IOC orders, requeues,
+duplicate IDs, faults in either walk and report backpressure. No functional
+fault was found. Rows 93 to 95 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 93
+     - Every crossing add pays the dry walk while any filter is open, also a
+       recovery (which covers nothing in the crossing test) or an instrument
+       mass cancel of another instrument. A crossing limit buy on instrument
+       3 during a recovery gets its ``ACK_ADD`` about 30 cycles later, and
+       each crossing add holds a walk context about twice as long.
+     - Medium
+     - The dry walk is sent only for filters that can cover an order of the
+       add's instrument. Under a participant, firm or STP-key filter every
+       crossing add still pays it. Running the engine's covered-order check
+       first and walking only when the oldest order is covered was not built.
+     - ``top_random_mass``, ``top_recover_*``. No test measures the rate of
+       crossing adds with a filter open. Listed in the README's known issues
+   * - 94
+     - A long run of covered orders is read twice. A market buy on an
+       instrument whose 1,000 asks are all covered walks them dry (about 550
+       cycles), finds nothing fillable and walks them again to remove them.
+       A live order behind a long covered run is also reached twice.
+     - Low
+     - Not changed. One clearing pass that stops at the first live order
+       would read the run once.
+     - None. Listed in the README's known issues
+   * - 95
+     - No test checks where the ``MASS_CANCEL`` records of a message go
+       against its ``ACK_ADD``, ``ACK_MODIFY`` or ``REJECT``. The scoreboard
+       matches them by key, so an RTL that acknowledged before the clearing
+       walk would pass, and the same holds for the older post-only, halted
+       and duplicate-ID rules.
+     - Low
+     - Not changed.
+     - None. Listed in the README's known issues
