@@ -140,28 +140,36 @@ The table lookups and commit through cfg and dispatch, the fault halt mask
 through cfg and the bucket store handshakes pass through a unit without a
 register, so their ports have earlier and later classes that add up to one
 cycle along each chain. Every output holds 25 ps past its own edge and every
-input may change 25 ps before it. The sign-off (`syn/pnr_check.tcl`) reports
+input may change 25 ps before it. Every input but the clock is driven by a
+BUFx4f from a 100 ps slew, every output drives 18.25 fF, and no port may be
+slower than 100 ps. These stand for the 325 ps of wire as a route with a
+BUFx4f every 100 µm, whose three segments take 316 ps at the slow corner.
+The sign-off fails unless this load, drive and limit are in force and no
+port is over its limit. The sign-off (`syn/pnr_check.tcl`) reports
 at both corners the late and early insertion at the reference register and
 the spread of the other clock pins around it. `make pnr-recheck` runs that sign-off again on a
 standing layout against the current SDC, and `make pnr-synth-recheck` does
 the same for the timing of a synthesized partition.
 
-The table gives each partition's last layout. A layout made under the
-earlier SDC (budgets from the clock port, "port" in the SDC column) must be
-made again under the current one (budgets from the reference register,
-"reference"), and a layout of older RTL again on the current RTL.
+The table gives each partition's last layout. The SDC column names the
+constraints it was made under: budgets from the clock port ("port"), from the
+reference register without port drive and load ("reference"), or the current
+SDC with them ("load"). Every layout in the table predates the current SDC,
+so each must be made again, and a layout of older RTL again on the current
+RTL.
 
 | Partition | Result | RTL | SDC | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) |
 |---|---|---|---|---|---|---|---|
 | `ingress` | PASS | 202eb45 (current) | reference | +133.6 / +261.3 | +43.0 / +7.1 | 29,609 | 1,708.3 |
 | `update_start` | PASS | 602e3cb (current) | reference, `make pnr-recheck` | +754.4 / +1,102.0 | +61.9 / +13.2 | 8,879 | 538.1 |
 | `report` | FAIL | 602e3cb (snoop registered since) | reference, `make pnr-recheck` | -512.8 / -441.4 | +76.1 / +9.3 | 33,812 | 2,014.3 |
-| `dispatch` | FAIL | bb9dfb7 (changed since) | port | +32.1 / +164.1 | +96.2 / -9.5 | 65,637 | 4,332.0 |
-| `walk_context` | FAIL | bb9dfb7 (request valid registered since) | port | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 |
+| `dispatch` | FAIL | 6a942cf (current) | reference | +46.5 / +130.1 | +55.6 / -3.2 | 65,086 | 4,122.4 |
+| `dispatch` | FAIL | 6a942cf (current) | load, `make pnr-recheck` | -9.0 / +102.9 | +63.8 / -3.2, 777 ports over the slew limit | 65,086 | 4,122.4 |
+| `walk_context` | FAIL | bb9dfb7 (request valid registered and level answers taken by tag since) | port | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 |
 | `update_context` | PASS | a346909 (changed since) | port | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 |
 | `update_engine` | PASS | dd1beea (changed since) | port | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 |
 | `purge` | PASS | d185e9d (changed since) | port | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 |
-| `cfg` | PASS | before the re-anchor count (changed since) | port | +78.3 / +170.1 | +44.8 / +15.1 | 86,542 | 4,627 |
+| `cfg` | synthesis FAIL, layout stopped | 6a942cf (current) | reference | -70.2 / +274.7 after synthesis, about -190 after global routing (layout stopped there) | | 37,396 cells after synthesis | |
 | `oid` | FAIL | dd1beea (changed since) | port | failed hold after clock tree synthesis | -187.3 | | |
 | `level` | FAIL | 7f04256 (changed since) | port | -18.8 after global routing | | 74,447 placed | |
 | `bucket` | not finished | 7e05bef (changed since) | port | -171.5 after clock tree synthesis | -205.2 | | |
