@@ -184,12 +184,21 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | Only `ingress` and `update_start` pass on the current RTL and SDC. Every other partition needs a layout on its current RTL under the current SDC (table above), `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
+| Layout is not complete | No partition has a layout under the current SDC, whose port drive, load and slew limit came after every layout in the table. `dispatch` misses hold by 3.2 ps at the fast corner on its current RTL in two attempts, and under the current SDC also setup by 9.0 ps and the slew limit on 777 ports. `cfg` misses setup by 70.2 ps after synthesis. `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
+| An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
+| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run takes the time in the results table |
+| `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
+| A crossing add pays one more walk while a filter that can cover its instrument is open | A dry walk of one lot decides whether a live order is reached. A run of covered orders is read twice, once dry and once to remove it (design review rows 93 and 94), and no test measures the rate of crossing adds with a filter open |
+| No test checks where a message's `MASS_CANCEL` records go against its acknowledgment or reject | The scoreboard matches them by key (design review row 95) |
+| The book model counts only levels of its own book against the capacity band | Levels that hold only covered orders not yet removed are not counted, so `top_cross_covered_full` and `top_requeue_covered_full` keep the model between 488 and 507 of 512 levels |
+| The top-level mass-done tests did not reach the late-record case | `top_mass_done_order` and `top_mass_done_random` passed on the RTL before the `MASS_DONE` wait as well. `make test-purge_in_flight` is the test that fails without the wait |
+| After a damaged hash set, the level-found check of a next stays off for every instrument that no recovery sweeps | The checker keeps one exemption bit per instrument, not per set |
+| `top_random_mass` at seeds outside the suite can end on the testbench's 4,000-cycle wait for a first record | Seed 15 does so on the current RTL and seed 5 on the RTL before the `MASS_DONE` wait, each with one error and a clean book audit. Not investigated |
 | The glue of `ldw_update` between its partitions has no port budget | The bucket response keep, the engine's pick and the start's token decode sit between two partitions and are deeper than one gate, so two partitions that pass alone can miss side by side (design review row 85). They must be registered, or timed on the whole unit with glue classes |
 | Orders in front of a cut chain cannot be cancelled until the recovery | A level cut outside a recovery is held, and a cancel, modify or add that reaches a held level ends with `FAULT`, because an order behind the cut reaches the same record. Moving the front orders to a new record is not built (design review row 80) |
 | A fault-halt clear without a recovery leaves held levels for good | The instrument can no longer be recovered, and only a block reset returns the level and its record. Refusing such a clear needs a held set from the purge in cfg (design review row 79) |
 | The level answer bound is not proven for the purge port's writes, deletes and releases | The level proof lets the purge send only reads and lost marks. With writes, deletes and releases allowed freely, the bounded proof fails at step 62, where the purge deletes twice on a side that update and walk are using. The real purge holds its instrument through the dispatch hazard and has one write or delete in flight, but a harness with those two assumptions turned out too tight to reach a purge delete during a counted wait, so it is not used. The 56 and 59-cycle bounds stand on the unit and top-level assertions for that traffic |
-| The walk response bound stands partly on stated figures | The walk context's own cycles are proven with servers that take any time (14 between handshakes, depth 38, and 4 per command plus 8 per bucket read and 4 per level answer, depth 35). The 402-cycle sum for one emptied level of two buckets also uses the level proof's 56 and 59 cycles and port waits that are stated, not proven (a level port wait of 45 cycles among them). See Verification, Walk response time |
+| The walk response bound stands partly on stated figures | The walk context's own cycles are proven with servers that take any time (14 between handshakes, depth 38, and 4 per command plus 8 per bucket read and 4 per level answer, depth 35). The 412-cycle sum for one emptied level of two buckets also uses the level proof's 56 and 59 cycles and port waits that are stated, not proven (a level port wait of 45 cycles among them). See Verification, Walk response time |
 | The level answer bound leaves out ECC hold cycles | A burst of level ECC events, or a damaged hash set met by a lookup (up to about 10 cycles while it is written back), holds issue, so no fixed bound holds then |
 | The top level cannot reach the level server's starving pattern | Two walk contexts send a level next only every 12 to 15 cycles, so `top_level_age` bounds the create latency under load (worst 46 cycles against 188) but passes with and without the age hold. `make test-level_starve` is the test of the rule and fails without it |
 | A faulted order-ID delete or handle write leaves the entry as it was | A stale entry blocks a new add of that ID until the recovery of its instrument (`make test-update_fault_deletes`) |
