@@ -279,24 +279,33 @@ The top-level tests are listed below. The last group runs only with
        ``top_commit_boundary``, ``top_random_commit_traffic_seed1`` to
        ``3``, ``top_reanchor``, ``top_reanchor_covered``,
        ``top_commit_order_open``, ``top_commit_order_close``,
-       ``top_commit_order_before``, ``top_commit_order_waiting``
+       ``top_commit_order_before``, ``top_commit_order_waiting``,
+       ``top_commit_after_go_load`` (known failure)
      - A commit during a long sweep, commits under full load within 64
        cycles, commits under traffic on the changing tables, re-anchors
        while open and halted, in and out of band, and behind a mass cancel
        that covers the whole side, and commits written just before and just
        after a re-anchor ``GO`` that open, close or halt its instrument,
-       with messages held in the ingress
+       with messages held in the ingress, and a commit behind ``GO`` while
+       four filters are open and a fifth mass cancel waits
    * - Mass cancel and compaction
      - ``top_random_mass``, ``top_mass_cancel_race``,
        ``top_covered_orders``, ``top_covered_reuse``, ``top_covered_many``,
        ``top_load_records``, ``top_load_records_same_size``,
-       ``top_compaction_idle``
+       ``top_compaction_idle``, ``top_cross_covered_full``,
+       ``top_requeue_covered_full``, ``top_mass_done_order``,
+       ``top_mass_done_random``, ``update_covered_cross``,
+       ``purge_in_flight``, ``purge_beat_hold``
      - Random traffic with mass cancels, a mass cancel just ahead of an
        aggressor that would reach its orders, covered orders met before the
        background removal, adds that reuse a covered order's ID, up to 48
        covered orders on one level, records built at load between removals
-       with the record queue near full, and the add latency while compaction
-       has nothing to merge
+       with the record queue near full, the add latency while compaction
+       has nothing to merge, adds and requeues that reach only covered
+       orders with every level record in use, ``MASS_DONE`` against every
+       record of its generation under a held report stream, a message whose
+       records of the generation arrive after the retire, and a purge beat
+       held while its filter slot is reused
    * - Mass cancel under load
      - ``top_purge_load_scopes``, ``top_purge_load_back_to_back``,
        ``top_purge_load_merge``, ``top_purge_load_commit``,
