@@ -170,6 +170,7 @@ RTL.
 | `update_engine` | PASS | dd1beea (changed since) | port | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 |
 | `purge` | PASS | d185e9d (changed since) | port | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 |
 | `cfg` | synthesis FAIL, layout stopped | 6a942cf (current) | reference | -70.2 / +274.7 after synthesis, about -190 after global routing (layout stopped there) | | 37,396 cells after synthesis | |
+| `walk_share` | FAIL, 1,229 ports over the 100 ps slew limit (worst 215.7 ps) | 5d4cb0c (current) | load | +77.1 / +226.5 | +44.7 / +7.2 | 78,856 | 4,317.0 |
 | `oid` | FAIL | dd1beea (changed since) | port | failed hold after clock tree synthesis | -187.3 | | |
 | `level` | FAIL | 7f04256 (changed since) | port | -18.8 after global routing | | 74,447 placed | |
 | `bucket` | not finished | 7e05bef (changed since) | port | -171.5 after clock tree synthesis | -205.2 | | |
@@ -184,7 +185,7 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | No partition has a layout under the current SDC, whose port drive, load and slew limit came after every layout in the table. `dispatch` misses hold by 3.2 ps at the fast corner on its current RTL in two attempts, and under the current SDC also setup by 9.0 ps and the slew limit on 777 ports. `cfg` misses setup by 70.2 ps after synthesis. `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
+| Layout is not complete | No partition passes under the current SDC, whose port drive, load and slew limit came after every layout in the table but one. `dispatch` misses hold by 3.2 ps at the fast corner on its current RTL in two attempts, and under the current SDC also setup by 9.0 ps and the slew limit on 777 ports. `cfg` misses setup by 70.2 ps after synthesis. `walk_share`, the one layout under the current SDC, meets setup and hold, but the flow leaves 1,229 ports over the slew limit. `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
 | `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run takes the time in the results table |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
