@@ -93,7 +93,7 @@ the stash, and `OID_FULL` is not expected below 256 orders. `top_sustained_rate_
 
 ## Results
 
-Every row comes from one `.ci/run` on a fresh clone of cefcf9e (the commits after it change only documents) unless it
+Every row comes from one `.ci/run` on a fresh clone of f65c58a (the commits after it change only documents) unless it
 names another commit, in which case it was measured there and not repeated on
 the current RTL.
 
@@ -102,17 +102,17 @@ the current RTL.
 | Non-crossing limit add, last ingress beat to first report beat | at most 36 cycles | 35 cycles | `make test-top_add_latency` |
 | 200,000 messages, one per 8 cycles, 256 instruments, full sizes | no ingress backpressure | 0 cycles in 1,617,044 (69ebbcb) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
 | 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
-| Sweep of 1,000 orders over four levels, a quarter own under skip, aggressor's last ingress beat to its last report record | within 700 cycles | 551 cycles (the FOK version, with no requirement, 1,076) | `make test-top_sweep_target` |
+| Sweep of 1,000 orders over four levels, a quarter own under skip, aggressor's last ingress beat to its last report record | within 700 cycles | 553 cycles (the FOK version, with no requirement, 1,079) | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Tests | all pass | 338 passed, 1 known failure (`top_recover_cycles`) | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | line 98.6% (1,092 of 1,107), branch 98.9% (1,469 of 1,486) | `make coverage` |
+| Tests | all pass | 345 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,107 of 1,122), branch 98.9% (1,481 of 1,498) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
-| Formal proofs | all pass | 9 of 9 (level 439 s, walk 137 s and 302 s, bucket 104 s) | `make formal` |
+| Formal proofs | all pass | 9 of 9 (level 447 s, walk 137 s and 329 s, bucket 106 s) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | at most 75 minutes | 54 minutes 55 seconds at cefcf9e, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
+| `.ci/run` on two cores | aims at half an hour, at most 75 minutes | 52 minutes 30 seconds, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
-| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 (9d2e5ef) | `make gls` |
+| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 (9d2e5ef, before the walk share skids, which synthesize to 27,951 cells as a partition) | `make gls` |
 | Gate-level simulation from X | one top-level test passes, control outputs known | PASS (9d2e5ef) | `make gls` |
 
 ## Layout
@@ -187,7 +187,7 @@ unit through global routing. That run has not been made.
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
 | Layout is not complete | No partition passes under the current SDC, whose port drive, load and slew limit came after every layout in the table but one. `dispatch` misses hold by 3.2 ps at the fast corner on its current RTL in two attempts, and under the current SDC also setup by 9.0 ps and the slew limit on 777 ports. `cfg` misses setup by 70.2 ps after synthesis. `walk_share`, the one layout under the current SDC, meets setup and hold, but the flow leaves 1,229 ports over the slew limit. `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
-| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run takes the time in the results table |
+| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 52 minutes 30 seconds |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
 | A crossing add pays one more walk while a filter that can cover its instrument is open | A dry walk of one lot decides whether a live order is reached. A run of covered orders is read twice, once dry and once to remove it (design review rows 93 and 94), and no test measures the rate of crossing adds with a filter open |
 | No test checks where a message's `MASS_CANCEL` records go against its acknowledgment or reject | The scoreboard matches them by key (design review row 95) |
