@@ -11,6 +11,7 @@ set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 source $::env(LDW_SYN_DIR)/insertion.tcl
+source $::env(LDW_SYN_DIR)/ports.tcl
 
 set failures {}
 
@@ -60,72 +61,7 @@ foreach corner {WC BC} {
   }
 }
 
-# Port drive and load. Without them an output is timed into no load and an
-# input from an ideal edge, so each must be in force. The slew limit is read
-# back from the constraints as OpenSTA holds them.
-set port_loads {}
-set input_slews {}
-set port_slews {}
-foreach port [concat [delete_from_list [all_inputs] [get_ports clk]] [all_outputs]] {
-  set slew [expr { max([get_property $port slew_max_rise], [get_property $port slew_max_fall]) }]
-  lappend port_slews $slew
-  if { [get_property $port direction] == "input" } {
-    lappend input_slews $slew
-  } else {
-    lappend port_loads [sta::capacitance_sta_ui [sta::port_ext_pin_cap $port max]]
-  }
-}
-set port_limits {}
-set constraints_file $::env(REPORTS_DIR)/port_constraints.sdc
-write_sdc -no_timestamp $constraints_file
-set channel [open $constraints_file]
-foreach line [split [read $channel] "\n"] {
-  if { [regexp {^set_max_transition (\S+) \[get_ports } $line -> limit] } {
-    lappend port_limits $limit
-  }
-}
-close $channel
-sta::redirect_string_begin
-report_check_types -max_slew -violators
-set slew_report [sta::redirect_string_end]
-set port_slew_violations 0
-foreach line [split $slew_report "\n"] {
-  if { [regexp {^(\S+)\s+\S+\s+\S+\s+\S+ \(VIOLATED\)} $line -> pin] && ![string match */* $pin] } {
-    incr port_slew_violations
-  }
-}
-
-set port_load_min 0
-if { [llength $port_loads] > 0 } {
-  set port_load_min [tcl::mathfunc::min {*}$port_loads]
-}
-set input_slew_min 0
-if { [llength $input_slews] > 0 } {
-  set input_slew_min [tcl::mathfunc::min {*}$input_slews]
-}
-set port_slew_max 0
-if { [llength $port_slews] > 0 } {
-  set port_slew_max [tcl::mathfunc::max {*}$port_slews]
-}
-puts $summary [format "port_load_min_fF %.2f" $port_load_min]
-puts $summary [format "port_input_slew_min_ps %.1f" $input_slew_min]
-puts $summary [format "port_slew_max_ps %.1f" $port_slew_max]
-if { [llength $port_limits] > 0 } {
-  puts $summary [format "port_slew_limit_ps %.1f" [tcl::mathfunc::min {*}$port_limits]]
-} else {
-  puts $summary "port_slew_limit_ps none"
-  lappend failures "no slew limit on the ports"
-}
-puts $summary [format "port_slew_violations %d" $port_slew_violations]
-if { $port_load_min <= 0 } {
-  lappend failures "an output port has no load"
-}
-if { $input_slew_min <= 0 } {
-  lappend failures "an input port has an ideal edge"
-}
-if { $port_slew_violations > 0 } {
-  lappend failures "$port_slew_violations ports over their slew limit"
-}
+ldw_report_ports $summary failures 1
 
 sta::redirect_file_begin $::env(REPORTS_DIR)/pnr_timing.rpt
 foreach corner {WC BC} {
