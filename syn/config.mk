@@ -56,6 +56,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PRE_CTS_TCL = $(LDW_ROOT)/syn/repair_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LDW_ROOT)/syn/repair_hook.tcl
 export PRE_IO_PLACEMENT_TCL = $(LDW_ROOT)/syn/io_hook.tcl
+# Output port buffers next to their pins and sized for the port slew limit
+export POST_RESIZE_TCL = $(LDW_ROOT)/syn/port_hook.tcl
 
 # Hold repair aims 10 ps past zero, because detailed routing took up to 5 ps
 # of hold slack back from a partition repaired to zero
