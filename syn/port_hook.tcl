@@ -10,8 +10,8 @@
 # pin is under 80 ps, which leaves 20 ps for the routed wire. Detailed
 # placement then legalizes the moved buffers, and the wire that grows on the
 # buffer's input is timed and repaired like any other inside the partition.
-set ldw_port_slew_target 80
-set ldw_port_buffer_sizes {BUFx4f_ASAP7_75t_R BUFx6f_ASAP7_75t_R BUFx8_ASAP7_75t_R
+set ::ldw_port_slew_target 80
+set ::ldw_port_buffer_sizes {BUFx4f_ASAP7_75t_R BUFx6f_ASAP7_75t_R BUFx8_ASAP7_75t_R
   BUFx12f_ASAP7_75t_R}
 
 proc ldw_place_port_buffers { } {
