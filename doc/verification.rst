@@ -365,6 +365,20 @@ The top-level tests are listed below. The last group runs only with
        its ``MASS_DONE``, a ``FAULT_HALT`` clear refused while a recovery is
        open, and the cycles of a scope-4 recovery of a full book against a
        bound from the architecture's rates
+   * - Crossing adds with a filter open
+     - ``top_cross_rate_no_filter``, ``top_cross_rate_participant`` (known
+       failure), ``top_cross_rate_instrument``, ``top_cross_rate_sustained``
+     - Crossing limit and IOC adds sent one at a time against a live best
+       order, with no filter open, while a mass cancel of an unrelated
+       participant removes 800 orders of instrument 12, and while a mass
+       cancel of instrument 12 removes the same orders. No latency is
+       required of a crossing add, so each ``ACK_ADD`` is held to the 36
+       cycles required of a non-crossing limit add, and the first ``TRADE``
+       is printed. A test fails if its filter closes before the last add
+       has ended. ``top_cross_rate_sustained`` sends 120 crossing adds back
+       to back on six instruments, first with no filter and then with the
+       participant filter open, and prints their rate, which has no
+       requirement
    * - Level server under load
      - ``top_level_age``
      - Passive adds that create levels on idle instruments while both walk

@@ -31,4 +31,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_held.svh"
   `include "dv/top/ldw_tb_tests_covered_cross.svh"
   `include "dv/top/ldw_tb_tests_mass_done.svh"
+  `include "dv/top/ldw_tb_tests_cross_rate.svh"
 endpackage

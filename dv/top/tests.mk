@@ -212,3 +212,11 @@ MASS_DONE_TESTS := mass_done_order mass_done_random
 TESTS += $(MASS_DONE_TESTS:%=top_%)
 $(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# Crossing adds with no filter, a participant filter or another instrument's
+# filter open, and back to back with the participant filter open
+CROSS_RATE_TESTS := cross_rate_no_filter cross_rate_participant cross_rate_instrument \
+  cross_rate_sustained
+TESTS += $(CROSS_RATE_TESTS:%=top_%)
+$(foreach t,$(CROSS_RATE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(CROSS_RATE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
