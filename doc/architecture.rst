@@ -359,15 +359,24 @@ before the first step of any message it applies to. It closes only after the
 purge has taken every order it covers, so the old copy can at most send a
 message through a covered-order check that finds nothing.
 
-Covered orders never count in the crossing test. With a filter open, a
-crossing limit, IOC or market add or a crossing requeue first sends a dry
-walk of one lot in which no order is its own, which is fillable exactly when
-a live order within the limit is reached. If it is, the order is acknowledged
-and sweeps as usual. Otherwise a second walk removes the covered orders in
-reach, and the order is probed again as one that does not cross, so it rests
-or is rejected for capacity whatever the background removal has reached. A
-halted or post-only order keeps the engine's covered-order check, and a FOK
-order's own dry run passes over covered orders.
+Covered orders never count in the crossing test. With a filter open that can
+cover an order of the instrument, a crossing limit, IOC or market add or a
+crossing requeue first runs the covered-order check, which reads the best
+opposite level and then its buckets up to the oldest order. When that order
+is live, the order crosses it and is acknowledged and sweeps as usual. When it
+is covered, we send a dry walk of one lot in which no order is its own, which
+is fillable exactly when a live order within the limit is reached. If it is,
+the order is acknowledged and the sweep removes the covered orders it meets,
+so their ``MASS_CANCEL`` records follow the acknowledgment. Otherwise a second
+walk removes the covered orders in reach, and the order is probed again as
+one that does not cross. It then rests or is rejected for capacity whatever
+the background removal has reached. The check costs a level read and a
+bucket read where the dry walk costs a walk, and only an order whose best
+level starts with a covered order pays for both. A halted or post-only order
+runs the same check with any filter open, but removes a covered oldest order
+itself and checks again, because the ``MASS_CANCEL`` records of such an order
+come ahead of its acknowledgment or reject. A FOK order's own dry run passes
+over covered orders.
 
 A token is loaded in the cycle it arrives, except right after a load that
 left a record in ``ldw_update_start``, when the port's ready is low for that

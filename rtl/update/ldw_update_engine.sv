@@ -53,6 +53,7 @@ module ldw_update_engine
   gen_t generation;
   logic any_filter;
   logic cross_filter;
+  logic cross_check;
   cover_t target_cover;
   cover_t victim_cover;
   side_e held_side;
@@ -81,7 +82,7 @@ module ldw_update_engine
   end
 
   // Filters that can cover an order of this instrument. A recovery covers
-  // none in the crossing test, so it costs a crossing add no extra walk.
+  // none in the crossing test, so it costs a crossing add nothing.
   always_comb begin
     cross_filter = 1'b0;
     for (int f = 0; f < FILTER_COUNT; f++) begin
@@ -91,6 +92,10 @@ module ldw_update_engine
             held_filters[f].instrument == tok.msg.instrument));
     end
   end
+
+  // Crossing orders that read the best level's oldest order first. FOK is
+  // left out because its own dry run passes over covered orders.
+  assign cross_check = cross_rejects ? any_filter : (cross_filter && !fok);
 
   assign target_cover = pick_cover(held_filters, order.target_attr, tok.msg.instrument, generation);
   assign victim_cover = pick_cover(held_filters, kept.bucket.attr, tok.msg.instrument, generation);
@@ -162,9 +167,9 @@ module ldw_update_engine
     endcase
   end
 
-  // Crossing entry, from the probe or from a crossing walk that met a live
-  // order: the FOK dry run, ACK_ADD, or a requeue that leaves its old level
-  // first so it cannot self-match
+  // Crossing entry, once the probe, the covered-order check or a crossing walk
+  // has met a live order: the FOK dry run, ACK_ADD, or a requeue that leaves
+  // its old level first so it cannot self-match
   state_e entry_state;
   phase_t entry_phase;
   logic   entry_hold;
@@ -205,7 +210,8 @@ module ldw_update_engine
   end
 
   // Message state after the crossing entry. A requeue never finds the held
-  // delta taken, because only a halted or post-only one runs the check.
+  // delta taken, because only the check of a halted or post-only order
+  // removes covered orders.
   function automatic order_t entered(order_t base, logic dry, logic requeue, logic hold,
                                      delta_t delta);
     order_t after;
@@ -325,11 +331,9 @@ module ldw_update_engine
             phase.rec_valid = 1'b1;
             phase.rec = one_record(reject_record(tok, RJ_OID_FULL));
           end else if (probe_crossing) begin
-            // Covered orders never count. With a filter open a halted or
-            // post-only order checks the best level's oldest order first, and
-            // any other order but FOK, whose dry run passes over covered orders
-            // itself, has a dry walk find out whether a live order crosses.
-            if (cross_rejects && any_filter) begin
+            // Covered orders never count, so with a filter open the best
+            // level's oldest order is checked first
+            if (cross_check) begin
               phase.lvl_valid = 1'b1;
               phase.lvl = level_request(LVL_READ, tok.msg.instrument, opposite(order.order_side),
                                         '0, kept.first.level, '0);
@@ -337,11 +341,6 @@ module ldw_update_engine
             end else if (cross_rejects) begin
               phase.rec_valid = 1'b1;
               phase.rec = one_record(reject_record(tok, next.check_code));
-            end else if (cross_filter && !fok) begin
-              next.dry = 1'b1;
-              next.cross_probe = 1'b1;
-              phase.walk = 1'b1;
-              state_next = ST_CROSS_PROBE;
             end else begin
               phase = entry_phase;
               next = entered(next, fok, !is_add, entry_hold, target_delta);
@@ -375,11 +374,12 @@ module ldw_update_engine
             state_next = rest.state;
           end
 
-          // Covered-order delta out once the check has moved on. A delta held for a
-          // duplicate order ID waits while the add can still rest at or sweep its
-          // level, and after a walk that may have sent it already.
-          if (order.held_valid && state_next != ST_CHECK_LEVEL && !held_may_meet
-              && !(order.walked && held_side != order.order_side)) begin
+          // Covered-order delta out, unless a halted or post-only check follows,
+          // which may remove more covered orders and sends it then. A delta held
+          // for a duplicate order ID waits while the add can still rest at or
+          // sweep its level, and after a walk that may have sent it already.
+          if (order.held_valid && !(state_next == ST_CHECK_LEVEL && cross_rejects)
+              && !held_may_meet && !(order.walked && held_side != order.order_side)) begin
             next.held_valid = 1'b0;
             if (phase.dlt_valid) begin
               phase.dlt_next_valid = 1'b1;
@@ -513,7 +513,7 @@ module ldw_update_engine
           end
         end
 
-        // Covered-order check behind a halted or post-only crossing test
+        // Covered-order check behind a crossing test with a filter open
         ST_CHECK_LEVEL: begin
           next.victim_bucket = kept.first.record.head;
           phase.bkt_valid = 1'b1;
@@ -528,6 +528,18 @@ module ldw_update_engine
             phase.bkt_valid = 1'b1;
             phase.bkt = bucket_request(BKT_READ, tok.msg.instrument, kept.bucket.next);
             state_next = ST_CHECK_BUCKET;
+          end else if (!cross_rejects && kept.bucket.found && !victim_cover.hit) begin
+            phase = entry_phase;
+            next = entered(next, 1'b0, !is_add, entry_hold, target_delta);
+            state_next = entry_state;
+          end else if (!cross_rejects) begin
+            // A covered head is left to the walks. Its MASS_CANCEL record must
+            // follow the acknowledgment when a live order lies behind it, and
+            // only a dry walk of one lot can tell.
+            next.dry = 1'b1;
+            next.cross_probe = 1'b1;
+            phase.walk = 1'b1;
+            state_next = ST_CROSS_PROBE;
           end else if (kept.bucket.found && victim_cover.hit) begin
             new_handle = '{valid: 1'b1, bucket: order.victim_bucket, slot: kept.bucket.pick};
             removal = remove_order(order.best_level, kept.first.record, new_handle,

@@ -1270,9 +1270,29 @@ module tb_ldw_update;
     end
   endfunction
 
+  // Walks and acknowledgments of the message in flight, in the order they
+  // happen: P the one-lot crossing probe, D another dry walk (FOK), W a
+  // walk, M a covered order removed by the engine, A the ACK_ADD or
+  // ACK_MODIFY
+  string step_log[INSTR_COUNT];
+  int step_ack[INSTR_COUNT];
+
   function automatic void walk_started(walk_cmd_t cmd);
     check_request_tag("walk", cmd.tag);
     if (!cmd.dry) msg_walked[cmd.instrument] = 1'b1;
+    if (!cmd.dry) step_log[cmd.instrument] = {step_log[cmd.instrument], "W"};
+    else if (cmd.quantity == QTY_W'(1) && cmd.scope == SCOPE_STP_GROUP && cmd.stp_key == '0)
+      step_log[cmd.instrument] = {step_log[cmd.instrument], "P"};
+    else step_log[cmd.instrument] = {step_log[cmd.instrument], "D"};
+  endfunction
+
+  function automatic void record_step(record_t r);
+    if (r.rec_type == REC_ACK_ADD || r.rec_type == REC_ACK_MODIFY) begin
+      step_log[r.instrument] = {step_log[r.instrument], "A"};
+      step_ack[r.instrument] = cycle;
+    end else if (r.rec_type == REC_MASS_CANCEL) begin
+      step_log[r.instrument] = {step_log[r.instrument], "M"};
+    end
   endfunction
 
   function automatic void check_request_tag(string server, tag_t tag);
@@ -1353,6 +1373,7 @@ module tb_ldw_update;
     msg_ended[i] = 1'b0;
     msg_types_seen[i] = '0;
     msg_walked[i] = 1'b0;
+    step_log[i] = "";
     msg_deltas[i].delete();
     msg_written[i].delete();
     msg_walk_touched[i].delete();
@@ -1692,6 +1713,8 @@ module tb_ldw_update;
         if (rec_bus.beat.count == 2'd2) type_count[rec_bus.beat.records[1].rec_type]++;
         if (rec_bus.beat.records[0].rec_type == REC_REJECT)
           code_count[rec_bus.beat.records[0].code]++;
+        record_step(rec_bus.beat.records[0]);
+        if (rec_bus.beat.count == 2'd2) record_step(rec_bus.beat.records[1]);
         compare_record(rec_bus.beat.records[0]);
         if (rec_bus.beat.count == 2'd2) compare_record(rec_bus.beat.records[1]);
         rec_count++;
@@ -1961,6 +1984,36 @@ module tb_ldw_update;
     };
     return filter;
   endfunction
+
+  function automatic filter_t participant_filter(logic [15:0] participant, gen_t covering);
+    filter_t filter;
+    filter = '{
+        valid: 1'b1,
+        recovery: 1'b0,
+        scope: MC_PARTICIPANT,
+        value: participant,
+        instrument: '0,
+        generation: covering,
+        seq_num: '0,
+        epoch: '0
+    };
+    return filter;
+  endfunction
+
+  // One message to its end, checked for its walks and acknowledgment
+  task automatic stepped(token_t tok, string want, output int latency);
+    instr_t i;
+    i = tok.msg.instrument;
+    step_ack[i] = -1;
+    issue(tok);
+    drain();
+    latency = step_ack[i] - issue_cycle;
+    if (step_log[i] != want) begin
+      $display("ERROR instrument %0d: order %0d went %s, want %s", i, tok.msg.order_id,
+               step_log[i], want);
+      errors++;
+    end
+  endtask
 
   task automatic random_message();
     instr_t i;
@@ -3134,6 +3187,94 @@ module tb_ldw_update;
       issue(tok);
       drain();
       filters[0] = '0;
+    end
+
+    // Crossing adds and requeues under a participant filter on participant 2
+    // (IDs of 2 modulo 5). Only a covered order at the head of the best level
+    // sends the crossing probe, and a live one is met with no dry walk. The
+    // walk stand-in sends no records, so the MASS_CANCEL records of a walk
+    // show only as the W before or after the A.
+    if (scenario == "covered_head") begin
+      gen_t g;
+      int   plain_latency;
+      int   live_latency;
+      int   covered_latency;
+      int   clear_latency;
+      int   latency;
+
+      add_wait(8'd81, 64'd8101, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd82, 64'd8201, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd83, 64'd8301, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd83, 64'd8305, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd4);
+      add_wait(8'd84, 64'd8402, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd3);
+      add_wait(8'd84, 64'd8401, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd85, 64'd8502, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd3);
+      add_wait(8'd85, 64'd8501, SIDE_SELL, ORD_LIMIT, 32'd1020, 32'd5);
+      add_wait(8'd86, 64'd8602, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd3);
+      add_wait(8'd86, 64'd8601, SIDE_SELL, ORD_LIMIT, 32'd1020, 32'd5);
+      add_wait(8'd86, 64'd8605, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd4);
+      add_wait(8'd87, 64'd8707, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd4);
+      add_wait(8'd87, 64'd8701, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd88, 64'd8807, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd4);
+      add_wait(8'd88, 64'd8801, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd89, 64'd8901, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd90, 64'd9001, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd91, 64'd9102, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd3);
+      add_wait(8'd91, 64'd9101, SIDE_SELL, ORD_LIMIT, 32'd1011, 32'd5);
+
+      // The same cross with no filter open, for the latency
+      stepped(message(MSG_ADD, 8'd81, 64'd8103, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2), "AW",
+              plain_latency);
+
+      g = generation + 1;
+      filters[0] = participant_filter(16'd2, g);
+      generation = g;
+
+      // Live head: limit, market and FOK adds and a requeue
+      stepped(message(MSG_ADD, 8'd82, 64'd8203, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2), "AW",
+              live_latency);
+      stepped(message(MSG_ADD, 8'd90, 64'd9003, SIDE_BUY, ORD_MARKET, 32'd0, 32'd2), "AW", latency);
+      stepped(message(MSG_ADD, 8'd89, 64'd8903, SIDE_BUY, ORD_FOK, 32'd1010, 32'd2), "DAW",
+              latency);
+      stepped(message(MSG_MODIFY, 8'd83, 64'd8305, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd4), "AW",
+              latency);
+
+      // Covered head with a live order behind it, at its level or the next.
+      // The sweep takes the covered order after the acknowledgment.
+      walk_takes(8'd84, 64'd8402);
+      stepped(message(MSG_ADD, 8'd84, 64'd8403, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2), "PAW",
+              covered_latency);
+      walk_takes(8'd91, 64'd9102);
+      stepped(message(MSG_ADD, 8'd91, 64'd9103, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd2), "PAW",
+              latency);
+
+      // Only covered orders in reach: the clearing walk comes before the
+      // acknowledgment, and the add or requeue rests
+      walk_takes(8'd85, 64'd8502);
+      stepped(message(MSG_ADD, 8'd85, 64'd8503, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd2), "PWA",
+              clear_latency);
+      walk_takes(8'd86, 64'd8602);
+      stepped(message(MSG_MODIFY, 8'd86, 64'd8605, SIDE_BUY, ORD_LIMIT, 32'd1012, 32'd4), "PWA",
+              latency);
+
+      // An add that reuses a covered bid's ID at another price. The bid
+      // level's delta leaves before the sweep, as it does behind the probe.
+      tok = message(MSG_ADD, 8'd87, 64'd8707, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2);
+      expect_covered(tok, 64'd8707, SIDE_BUY, 32'd1000, 32'd4, g);
+      expect_delta(8'd87, SIDE_BUY, 32'd1000);
+      stepped(tok, "MAW", latency);
+
+      // An add that reuses the ID of a covered ask with a live ask behind it
+      // at that level. The sweep changes the level, so the held delta is
+      // dropped.
+      tok = message(MSG_ADD, 8'd88, 64'd8807, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2);
+      expect_covered(tok, 64'd8807, SIDE_SELL, 32'd1010, 32'd4, g);
+      stepped(tok, "MAW", latency);
+      filters[0] = '0;
+
+      $display("covered_head: ACK_ADD after %0d cycles with no filter, %0d with a live head, ",
+               plain_latency, live_latency, "%0d with a covered head, %0d with only covered asks",
+               covered_latency, clear_latency);
     end
 
     // Capacity: no level record, no bucket, and a remainder that cannot rest

@@ -97,3 +97,6 @@ $(call add_test,update_free_write_reset,tb_ldw_update,+seed=1 +test=free_write_r
 
 # Adds and requeues whose crossing test meets covered orders, of every kind
 $(call add_test,update_covered_cross,tb_ldw_update,+seed=1 +test=covered_cross)
+
+# Crossing adds and requeues under a participant filter, live or covered at the head
+$(call add_test,update_covered_head,tb_ldw_update,+seed=1 +test=covered_head)
