@@ -172,11 +172,20 @@ message's. A delta that fits only with another epoch is reported as an epoch
 error. Readings that end in the same state are merged, which keeps their
 number at one or two in the random tests.
 
-The ``MASS_CANCEL`` records follow the same rule by their place on the report
-stream. Between two messages of the instrument a record carries the mass
-cancel's epoch, when the mass cancel came before that boundary, or the epoch of
-one of the two messages when that message can have met the order. Among one
-message's records it carries that message's epoch. ``delta_readings`` feeds
+The ``MASS_CANCEL`` records are checked by their place on the report stream.
+The model keeps the covered orders that the block may still hold, in time
+priority, and gives each one that a message meets its place among that
+message's records: ahead of the acknowledgment or reject for a post-only
+order, an order on a halted instrument, an add that reuses the order's ID and
+an add or requeue that meets only covered orders, and at its point in the
+sweep otherwise. A record at its place carries the message's epoch. A record
+ahead of its place, between two messages and after the mass cancel, is read
+as the background removal with the mass cancel's epoch, because the ports
+cannot tell the two apart. A record after its place, out of sweep order, or
+among the records of a message that does not send it there fails the test.
+Where the specification gives no place, as for a FOK check or a cancel of a
+covered order, the record may also come next to that message's records with
+its epoch. ``delta_readings`` feeds
 hand-made delta and record streams to a scoreboard of its own and checks that
 the right ones are accepted and that wrong values, wrong epochs, removals out
 of place, left-out deltas and extra deltas are reported.

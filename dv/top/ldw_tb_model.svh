@@ -5,22 +5,25 @@
 // ones, and the level deltas of the message.
 
 class ldw_order;
-  bit [ 7:0] instrument;
-  bit        side;
-  bit [63:0] order_id;
-  bit [31:0] price;
-  bit [31:0] remaining;
-  bit [ 7:0] order_type;
-  bit [15:0] participant;
-  bit [15:0] firm;
-  bit [15:0] stp_key;
-  bit [31:0] stamp;
+  bit     [ 7:0] instrument;
+  bit            side;
+  bit     [63:0] order_id;
+  bit     [31:0] price;
+  bit     [31:0] remaining;
+  bit     [ 7:0] order_type;
+  bit     [15:0] participant;
+  bit     [15:0] firm;
+  bit     [15:0] stp_key;
+  bit     [31:0] stamp;
+
+  // Time priority, across every level
+  longint        arrival;
 
   // Storage errors: a slot that does not decode, a bucket behind a cut link,
   // an order-ID entry lost
-  bit        damaged;
-  bit        cut_off;
-  bit        id_lost;
+  bit            damaged;
+  bit            cut_off;
+  bit            id_lost;
 
   function bit [71:0] key();
     return order_key(instrument, order_id);
@@ -69,7 +72,38 @@ class ldw_requeue;
   bit       [31:0] remaining;
   bit       [ 7:0] order_type;
   bit       [31:0] stamp;
+  longint          arrival;
   int              position;
+endclass
+
+// A covered order that the block may still hold, with its MASS_CANCEL record
+class ldw_ghost;
+  ldw_order  order;
+  ldw_record record;
+
+  function bit [103:0] key();
+    return {record.other[31:0], order.key()};
+  endfunction
+endclass
+
+// How a message met a covered order. At: its record comes after the given
+// number of the message's records. Near: next to the message's records, not
+// after them. Maybe: next to them if at all, and the order may stay.
+typedef enum {
+  MEET_AT,
+  MEET_NEAR,
+  MEET_MAYBE
+} ldw_meet_kind;
+
+// Where a message expects the MASS_CANCEL record of a covered order it met.
+// The scoreboard fills in the message.
+class ldw_mass_place;
+  bit           [103:0] key;
+  ldw_meet_kind         kind;
+  int                   slot;
+  int                   rank;
+  int                   msg_index;
+  ldw_msg               source;
 endclass
 
 // Quantity removed by a mass cancel from one level, for the delta check
@@ -81,16 +115,17 @@ class ldw_covered;
 endclass
 
 class ldw_outcome;
-  ldw_msg           msg;
-  int               index;
-  bit         [7:0] instrument;
-  bit               ordered;
-  ldw_record        records     [$];
-  ldw_record        unordered   [$];
-  ldw_record        mass_cancels[$];
-  ldw_record        mass_done   [$];
-  ldw_covered       covered     [$];
-  ldw_delta         deltas      [$];
+  ldw_msg              msg;
+  int                  index;
+  bit            [7:0] instrument;
+  bit                  ordered;
+  ldw_record           records     [$];
+  ldw_record           unordered   [$];
+  ldw_record           mass_cancels[$];
+  ldw_record           mass_done   [$];
+  ldw_covered          covered     [$];
+  ldw_mass_place       places      [$];
+  ldw_delta            deltas      [$];
 endclass
 
 // Tables as they stood when a commit was requested
@@ -172,6 +207,11 @@ class ldw_model;
   // Requeued modifies that the block may refuse for capacity, by sequence number
   ldw_requeue           requeues[bit                  [63:0]];
 
+  // Covered orders by instrument and side, until a message meets them or
+  // their record comes out, and the arrival count for time priority
+  ldw_ghost             ghosts[bit                    [ 8:0]] [  $];
+  longint               arrivals;
+
   // Instruments covered by the mass cancel being modelled
   bit                   mask_now               [256];
   bit                   shared_fault_seen;
@@ -204,6 +244,11 @@ class ldw_model;
   bit            [15:0] touched_count[bit             [40:0]];
   bit            [40:0] touched_order          [  $];
   bit                   requeued_from[bit             [40:0]];
+
+  // Covered orders on the path of the message, in sweep order, and those it met
+  ldw_ghost             path                   [  $];
+  int                   path_next;
+  ldw_ghost             met                    [  $];
 
   function new(int unsigned instr_count, int unsigned part_count, int unsigned bucket_count,
                int unsigned level_count, int unsigned oid_rows);
@@ -261,6 +306,8 @@ class ldw_model;
     held_levels.delete();
     cut_ids.delete();
     requeues.delete();
+    ghosts.delete();
+    arrivals          = 0;
     shared_fault_seen = 1'b0;
     lost_levels       = 0;
     level_faulted     = 1'b0;
@@ -521,6 +568,13 @@ class ldw_model;
     return orders.exists(k);
   endfunction
 
+  // A cancel or modify of a covered order removes it before its UNKNOWN_ID
+  // reject, or after it
+  function void meet_named(bit [71:0] k);
+    ldw_ghost named = named_ghost(k);
+    if (named != null) void'(meet(named, MEET_NEAR, 0));
+  endfunction
+
   // A message that reads a damaged slot ends with FAULT, which only a check by rule follows
   function void meet_damaged(ldw_order o);
     if (o.damaged || o.cut_off)
@@ -679,6 +733,7 @@ class ldw_model;
     o.remaining  = u.remaining;
     o.order_type = u.order_type;
     o.stamp      = u.stamp;
+    o.arrival    = u.arrival;
     k            = level_key(o.instrument, o.side, o.price);
     if (!levels.exists(k)) begin
       lvl            = new();
@@ -697,6 +752,125 @@ class ldw_model;
     int entries = 2 * int'(oid_rows) * 4 + 8;
     if (orders.num() * 2 >= entries) near_capacity_warnings++;
     return orders.num() >= entries;
+  endfunction
+
+  // Covered orders still in the block
+
+  function void add_ghost(ldw_order o, ldw_record r);
+    ldw_ghost g = new();
+    g.order  = o;
+    g.record = r;
+    ghosts[{o.instrument, o.side}].push_back(g);
+  endfunction
+
+  // The order's record has come out, so no later message can meet it
+  function void drop_ghost(bit [103:0] key);
+    for (int side = 0; side < 2; side++) begin
+      bit [8:0] k = {key[71:64], side[0]};
+      if (!ghosts.exists(k)) continue;
+      foreach (ghosts[k][i]) begin
+        if (ghosts[k][i].key() == key) begin
+          ghosts[k].delete(i);
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function void drop_ghosts(bit [7:0] instrument);
+    ghosts.delete({instrument, 1'b0});
+    ghosts.delete({instrument, 1'b1});
+  endfunction
+
+  function ldw_ghost named_ghost(bit [71:0] k);
+    for (int side = 0; side < 2; side++) begin
+      bit [8:0] list = {k[71:64], side[0]};
+      if (!ghosts.exists(list)) continue;
+      foreach (ghosts[list][i])
+      if (ghosts[list][i].order.key() == k && !ghosts[list][i].order.id_lost)
+        return ghosts[list][i];
+    end
+    return null;
+  endfunction
+
+  // Whether a sweep from the given side meets the covered order before a
+  // resting order at this price and arrival
+  function bit ghost_ahead(ldw_ghost g, bit side, bit [31:0] price, longint arrival);
+    if (g.order.price != price) return price_crosses(side, price, g.order.price);
+    return g.order.arrival < arrival;
+  endfunction
+
+  // Covered orders of the opposite side within the aggressor's limit, in
+  // sweep order, less the one it names
+  function void find_path(bit [7:0] instrument, bit side, bit [31:0] price, bit market,
+                          ldw_ghost named);
+    bit [8:0] k = {instrument, !side};
+    int position;
+    path.delete();
+    path_next = 0;
+    if (!ghosts.exists(k)) return;
+    foreach (ghosts[k][i]) begin
+      ldw_ghost g = ghosts[k][i];
+      if (g == named || (!market && !price_crosses(side, price, g.order.price))) continue;
+      position = path.size();
+      while (position > 0 && ghost_ahead(
+          g, side, path[position-1].order.price, path[position-1].order.arrival
+      ))
+      position--;
+      path.insert(position, g);
+    end
+  endfunction
+
+  function ldw_mass_place meet(ldw_ghost g, ldw_meet_kind kind, int slot);
+    ldw_mass_place p = new();
+    p.key  = g.key();
+    p.kind = kind;
+    p.slot = slot;
+    p.rank = out.places.size();
+    out.places.push_back(p);
+    if (kind != MEET_MAYBE) met.push_back(g);
+    return p;
+  endfunction
+
+  // Meets the covered orders of the path ahead of a resting order, or all
+  // that are left when there is none, after the records so far unless a
+  // slot is given
+  function void meet_ahead(bit side, ldw_order o, ldw_meet_kind kind = MEET_AT, int slot = -1);
+    while (path_next < path.size() && (o == null || ghost_ahead(
+        path[path_next], side, o.price, o.arrival
+    ))) begin
+      void'(meet(path[path_next], kind, slot < 0 ? out.records.size() : slot));
+      path_next++;
+    end
+  endfunction
+
+  // First live order that a crossing aggressor meets
+  function ldw_order first_live(bit [7:0] instrument, bit side);
+    ldw_level best = best_level(instrument, !side);
+    return best == null ? null : best.orders[0];
+  endfunction
+
+  // A message that ends with FAULT may have stopped before it met them, so
+  // its covered orders stay
+  function void settle_meetings();
+    bit faulted = 1'b0;
+    foreach (out.records[i]) if (out.records[i].rec_type == REC_FAULT) faulted = 1'b1;
+    if (faulted) begin
+      foreach (out.places[i]) out.places[i].kind = MEET_MAYBE;
+      met.delete();
+    end
+    foreach (met[m]) begin
+      bit [8:0] k = {met[m].order.instrument, met[m].order.side};
+      foreach (ghosts[k][i]) begin
+        if (ghosts[k][i] == met[m]) begin
+          ghosts[k].delete(i);
+          break;
+        end
+      end
+    end
+    met.delete();
+    path.delete();
+    path_next = 0;
   endfunction
 
   // Record and delta builders
@@ -800,6 +974,7 @@ class ldw_model;
     end
     lvl = levels[k];
     touch(lvl);
+    o.arrival = arrivals++;
     lvl.orders.push_back(o);
     orders[o.key()] = o;
     if (orders.num() > peak_orders) peak_orders = orders.num();
@@ -885,6 +1060,7 @@ class ldw_model;
       position  = 0;
       while (position < lvl.orders.size() && remaining > 0 && !stop) begin
         o = lvl.orders[position];
+        meet_ahead(aggressor.side, o);
         meet_damaged(o);
         if (is_own(aggressor, o, scope)) begin
           case (policy)
@@ -940,6 +1116,7 @@ class ldw_model;
       end
       lvl = next_level(aggressor.instrument, opposite, lvl_price);
     end
+    if (remaining > 0 && !stop) meet_ahead(aggressor.side, null);
   endfunction
 
   // Dry run of the sweep under the aggressor's policy: own orders never count,
@@ -1005,6 +1182,9 @@ class ldw_model;
     out.instrument   = m.instrument;
     msg              = m;
     msg_epoch_either = epoch_either;
+    path.delete();
+    path_next = 0;
+    met.delete();
     return out;
   endfunction
 
@@ -1063,21 +1243,24 @@ class ldw_model;
       default: process_mass_cancel();
     endcase
     if (level_faulted) fault(8'h00);
+    settle_meetings();
     close_deltas();
     return out;
   endfunction
 
   function void process_add();
-    ldw_order         o;
-    ldw_record        r;
-    bit        [ 1:0] state = effective_state(msg.instrument);
-    bit        [ 1:0] scope = inst_scope[0][msg.instrument];
-    bit        [ 2:0] policy;
-    bit               market = msg.order_type == OT_MARKET;
-    bit               resting_type = msg.order_type == OT_LIMIT || msg.order_type == OT_POST_ONLY;
-    bit               crossing;
-    bit        [ 7:0] capacity;
-    bit        [31:0] remaining;
+    ldw_order o;
+    ldw_record r;
+    bit [1:0] state = effective_state(msg.instrument);
+    bit [1:0] scope = inst_scope[0][msg.instrument];
+    bit [2:0] policy;
+    bit market = msg.order_type == OT_MARKET;
+    bit resting_type = msg.order_type == OT_LIMIT || msg.order_type == OT_POST_ONLY;
+    bit crossing;
+    bit [7:0] capacity;
+    bit [31:0] remaining;
+    ldw_ghost named;
+    ldw_mass_place named_place;
 
     policy        = (msg.policy != 0) ? 3'(msg.policy) : part_policy[0][msg.participant];
 
@@ -1093,14 +1276,19 @@ class ldw_model;
     o.stp_key     = msg.stp_key;
     o.stamp       = generation;
 
+    // A covered order with the add's ID is met by the duplicate check
+    named         = named_ghost(o.key());
     if (state == STATE_CLOSED) begin
+      if (named != null) void'(meet(named, MEET_MAYBE, 0));
       reject(RJ_CLOSED);
       return;
     end
     if (!market && !band_holds(anchor[o.instrument][o.side], o.price)) begin
+      if (named != null) void'(meet(named, MEET_MAYBE, 0));
       reject(RJ_PRICE_BAND);
       return;
     end
+    if (named != null) named_place = meet(named, MEET_NEAR, 0);
     if (orders.exists(o.key()) || cut_ids.exists(o.key())) begin
       reject(RJ_DUPLICATE_ID);
       return;
@@ -1111,20 +1299,27 @@ class ldw_model;
     end
 
     crossing = crosses(o.instrument, o.side, o.price, market);
+    find_path(o.instrument, o.side, o.price, market, named);
     if (crossing && state == STATE_HALTED) begin
+      meet_ahead(o.side, first_live(o.instrument, o.side), MEET_AT, 0);
       reject(RJ_HALTED);
       return;
     end
     if (crossing && msg.order_type == OT_POST_ONLY) begin
+      meet_ahead(o.side, first_live(o.instrument, o.side), MEET_AT, 0);
       reject(RJ_POST_ONLY);
       return;
     end
+
+    // Where a FOK check meets covered orders is not specified
     if (msg.order_type == OT_FOK && (!crossing || !fok_fillable(
             o, scope, policy, msg.quantity
         ))) begin
+      meet_ahead(o.side, null, MEET_MAYBE, 0);
       reject(RJ_FOK_UNFILLABLE);
       return;
     end
+    if (!crossing) meet_ahead(o.side, null, MEET_AT, 0);
     if (!crossing && resting_type) begin
       capacity = capacity_code(o.instrument, o.side, o.price);
       if (capacity != 0) begin
@@ -1151,6 +1346,7 @@ class ldw_model;
     r.detail   = msg.order_type;
     r.flags    = side_flag(o.side);
     emit(r);
+    if (named_place != null) named_place.kind = MEET_AT;
     attributes[o.key()] = o;
     accepted_adds[msg.seq_num] = o;
 
@@ -1181,6 +1377,7 @@ class ldw_model;
       return;
     end
     if (!known(k)) begin
+      meet_named(k);
       reject(RJ_UNKNOWN_ID);
       return;
     end
@@ -1214,6 +1411,7 @@ class ldw_model;
       return;
     end
     if (!known(k)) begin
+      meet_named(k);
       reject(RJ_UNKNOWN_ID);
       return;
     end
@@ -1244,14 +1442,18 @@ class ldw_model;
       return;
     end
     crossing = crosses(o.instrument, o.side, msg.price, 1'b0);
+    find_path(o.instrument, o.side, msg.price, 1'b0, null);
     if (crossing && state == STATE_HALTED) begin
+      meet_ahead(o.side, first_live(o.instrument, o.side), MEET_AT, 0);
       reject(RJ_HALTED);
       return;
     end
     if (crossing && msg.order_type == OT_POST_ONLY) begin
+      meet_ahead(o.side, first_live(o.instrument, o.side), MEET_AT, 0);
       reject(RJ_POST_ONLY);
       return;
     end
+    if (!crossing) meet_ahead(o.side, null, MEET_AT, 0);
     if (!crossing && msg.price != o.price) begin
       capacity = capacity_code(o.instrument, o.side, msg.price);
       if (capacity != 0) begin
@@ -1279,6 +1481,7 @@ class ldw_model;
       u.remaining  = o.remaining;
       u.order_type = o.order_type;
       u.stamp      = o.stamp;
+      u.arrival    = o.arrival;
       foreach (lvl.orders[i]) if (lvl.orders[i] == o) u.position = i;
       if (requeues.num() > 1024 && requeues.first(oldest)) requeues.delete(oldest);
       requeues[msg.seq_num] = u;
@@ -1469,6 +1672,10 @@ class ldw_model;
         r.lost_order = o.id_lost;
         out.mass_cancels.push_back(r);
         removed++;
+
+        // Messages wait while a recovery of their instrument is open, so
+        // only an ordinary mass cancel leaves orders for them to meet
+        if (!recovery) add_ghost(o, r);
       end
       c          = new();
       c.level    = level_key(o.instrument, o.side, o.price);

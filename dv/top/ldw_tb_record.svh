@@ -18,6 +18,9 @@ class ldw_record;
   // Checking attributes, never part of the layout
   ldw_msg          source;
   int              msg_index;
+
+  // Place among the records of its message on the instrument's stream
+  int              position;
   bit              epoch_either;
   bit       [ 7:0] epoch_max;
   bit              skip_aux;

@@ -67,6 +67,10 @@ class ldw_quantity_list;
   endfunction
 endclass
 
+class ldw_place_queue;
+  ldw_mass_place items[$];
+endclass
+
 class ldw_index_set;
   bit items[int];
 endclass
@@ -128,27 +132,27 @@ class ldw_scoreboard;
   int unsigned             instr_count;
 
   ldw_record_queue         expected[int];
-  ldw_record               unordered              [ $];
-  ldw_record               mass_cancels[bit             [103:0]];
-  ldw_record               mass_done[bit                [ 31:0]];
-  int                      mass_open[bit                [ 31:0]];
+  ldw_record               unordered                 [ $];
+  ldw_record               mass_cancels[bit                [103:0]];
+  ldw_record               mass_done[bit                   [ 31:0]];
+  int                      mass_open[bit                   [ 31:0]];
 
   // MASS_CANCEL records seen by the generation they name, those seen after
   // that generation's MASS_DONE, and each MASS_DONE as it came
-  int                      mass_named[bit               [ 31:0]];
-  int                      mass_late[bit                [ 31:0]];
-  ldw_record               mass_done_seen[bit           [ 31:0]];
+  int                      mass_named[bit                  [ 31:0]];
+  int                      mass_late[bit                   [ 31:0]];
+  ldw_record               mass_done_seen[bit              [ 31:0]];
   ldw_group_queue          groups[int];
-  bit               [47:0] published_total[bit          [ 40:0]];
-  bit               [15:0] published_count[bit          [ 40:0]];
-  int                      published_index[bit          [ 40:0]];
-  ldw_quantity_list        covered[bit                  [ 40:0]];
-  ldw_delta                last_seen[bit                [ 40:0]];
-  ldw_life                 lives[bit                    [ 71:0]];
+  bit               [47:0] published_total[bit             [ 40:0]];
+  bit               [15:0] published_count[bit             [ 40:0]];
+  int                      published_index[bit             [ 40:0]];
+  ldw_quantity_list        covered[bit                     [ 40:0]];
+  ldw_delta                last_seen[bit                   [ 40:0]];
+  ldw_life                 lives[bit                       [ 71:0]];
 
   // The older of two orders with one ID, after its order-ID entry was lost
-  ldw_life                 older_lives[bit              [ 71:0]];
-  int                      zero_deltas[bit              [ 40:0]];
+  ldw_life                 older_lives[bit                 [ 71:0]];
+  int                      zero_deltas[bit                 [ 40:0]];
 
   // Commit windows by the epoch they leave: the message indices seen under
   // the old and the new epoch, and the window of each message in one
@@ -165,17 +169,17 @@ class ldw_scoreboard;
   // Instruments whose book the model no longer knows (after a storage
   // fault), checked by rule from then on, with their messages by sequence
   bit                      by_rule[int];
-  ldw_msg                  rule_msgs[bit                [ 63:0]];
-  bit                      rule_faulted[bit             [ 63:0]];
+  ldw_msg                  rule_msgs[bit                   [ 63:0]];
+  bit                      rule_faulted[bit                [ 63:0]];
   int                      faults_seen;
   longint                  rule_records;
   longint                  rule_deltas;
-  ldw_delta                rule_last_seen[bit           [ 40:0]];
+  ldw_delta                rule_last_seen[bit              [ 40:0]];
 
-  string                   errors                 [ $];
-  int                      max_errors                             = 20;
-  int                      subset_limit                           = 1 << 14;
-  int                      state_limit                            = 1024;
+  string                   errors                    [ $];
+  int                      max_errors                                = 20;
+  int                      subset_limit                              = 1 << 14;
+  int                      state_limit                               = 1024;
   int                      widest_search;
   int                      widened_searches;
   longint                  records_checked;
@@ -183,23 +187,23 @@ class ldw_scoreboard;
   longint                  purge_deltas;
   longint                  trades_seen;
   int                      capacity_rejects;
-  int                      type_seen              [16];
+  int                      type_seen                 [16];
 
   // Every record in arrival order, for a test that checks the order of
   // records across instruments or times a mass cancel
   bit                      keep_log;
-  ldw_record               arrivals               [ $];
-  int                      reject_seen            [32];
-  int                      policy_seen            [ 8];
+  ldw_record               arrivals                  [ $];
+  int                      reject_seen               [32];
+  int                      policy_seen               [ 8];
 
   // Deltas whose reading is still open, by instrument, and what the
   // deltas taken so far decided: the states of each level's covered orders,
   // whether the first waiting message has sent a delta, the levels where it
   // met covered orders, and the last message whose deltas are all taken
   ldw_reading_set          pending[int];
-  ldw_resting_set          decided[bit                  [ 40:0]];
+  ldw_resting_set          decided[bit                     [ 40:0]];
   bit                      group_started[int];
-  bit                      group_met[bit                [ 40:0]];
+  bit                      group_met[bit                   [ 40:0]];
   int                      last_group_index[int];
   int                      last_record_index[int];
   bit                      ignore_epochs;
@@ -211,8 +215,21 @@ class ldw_scoreboard;
   bit                      msg_meet_side[int];
   bit               [71:0] msg_named[int];
   ldw_index_set            instrument_msgs[int];
-  bit               [40:0] covered_level[bit            [ 71:0]];
-  int                      reading_limit                          = 4096;
+  bit               [40:0] covered_level[bit               [ 71:0]];
+
+  // Places where messages send the MASS_CANCEL records of covered orders
+  // they met, and for each instrument the place of the last message record
+  // taken and the sweep rank of the last MASS_CANCEL record at it
+  ldw_place_queue          mass_places[bit                 [103:0]];
+  int                      last_record_position[int];
+  int                      rank_index[int];
+  int                      rank_slot[int];
+  int                      rank_last[int];
+  int                      mass_placed;
+  int                      mass_ahead;
+  int                      mass_beside;
+  int                      mass_background;
+  int                      reading_limit                             = 4096;
   int                      widest_reading;
   int                      longest_pending;
 
@@ -244,6 +261,11 @@ class ldw_scoreboard;
     group_met.delete();
     last_group_index.delete();
     last_record_index.delete();
+    last_record_position.delete();
+    mass_places.delete();
+    rank_index.delete();
+    rank_slot.delete();
+    rank_last.delete();
     msg_epoch.delete();
     msg_either.delete();
     msg_meet_side.delete();
@@ -297,6 +319,7 @@ class ldw_scoreboard;
     end
     foreach (o.records[i]) begin
       if (!expected.exists(o.instrument)) expected[o.instrument] = new();
+      o.records[i].position = i;
       expected[o.instrument].items.push_back(o.records[i]);
     end
     if (o.records.size() > 0) begin
@@ -317,6 +340,7 @@ class ldw_scoreboard;
     end
     foreach (o.unordered[i]) unordered.push_back(o.unordered[i]);
     add_removals(o, 1'b0);
+    add_places(o);
     if (o.deltas.size() > 0) begin
       g = new();
       g.msg_index = o.index;
@@ -358,6 +382,18 @@ class ldw_scoreboard;
       covered_level[o.covered[i].order] = o.covered[i].level;
       covered[o.covered[i].level].items.push_back(o.covered[i].quantity);
       covered[o.covered[i].level].covered_by.push_back(o.index);
+    end
+  endfunction
+
+  // Covered orders the message met, unless their records are out already
+  function void add_places(ldw_outcome o);
+    foreach (o.places[i]) begin
+      ldw_mass_place p = o.places[i];
+      if (!mass_cancels.exists(p.key)) continue;
+      p.msg_index = o.index;
+      p.source    = o.msg;
+      if (!mass_places.exists(p.key)) mass_places[p.key] = new();
+      mass_places[p.key].items.push_back(p);
     end
   endfunction
 
@@ -434,24 +470,82 @@ class ldw_scoreboard;
     return 1'b1;
   endfunction
 
-  // A MASS_CANCEL record carries the epoch of the message that produced it.
-  // Between two messages of its instrument that is the mass cancel itself,
-  // for a background removal after it was sequenced, or one of the two
-  // messages when it can have met the order. Among one message's records it
-  // can only be that message's.
-  function bit mass_record_ok(ldw_record e, ldw_record r);
-    int instrument = int'(r.instrument);
-    int earlier = last_record_index.exists(instrument) ? last_record_index[instrument] : -1;
-    int later = 32'h7fff_ffff;
-    if (expected.exists(instrument) && expected[instrument].items.size() > 0)
-      later = expected[instrument].items[0].msg_index;
-    if (earlier == later) return record_met(earlier, e, r);
-    if (later > e.msg_index && epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch, 1'b1))
-      return 1'b1;
-    return record_met(earlier, e, r) || record_met(later, e, r);
+  // A message that met a covered order sends its MASS_CANCEL record at the
+  // place the model gave, with the message's epoch, and a sweep sends them in
+  // sweep order. The background removal sends it between two messages after
+  // the mass cancel, with the mass cancel's epoch, and only ahead of the
+  // message that meets the order. A record among one message's records can
+  // only be that message's. Returns why the record is out of place, "epoch"
+  // for an epoch that fits no sender, or nothing.
+  function string mass_place_error(ldw_record e, ldw_record r);
+    int                    instrument = int'(r.instrument);
+    bit            [103:0] k = mass_key(r);
+    int                    earlier = -1;
+    int                    taken = 0;
+    int                    later = 32'h7fff_ffff;
+    int                    position = 0;
+    bit                    amid;
+    bit                    beside = 1'b0;
+    ldw_mass_place         p;
+
+    if (last_record_index.exists(instrument)) begin
+      earlier = last_record_index[instrument];
+      taken   = last_record_position[instrument] + 1;
+    end
+    if (expected.exists(instrument) && expected[instrument].items.size() > 0) begin
+      later    = expected[instrument].items[0].msg_index;
+      position = expected[instrument].items[0].position;
+    end
+    amid = earlier == later;
+
+    if (mass_places.exists(k)) begin
+      foreach (mass_places[k].items[i]) begin
+        p = mass_places[k].items[i];
+        if (p.kind == MEET_AT) begin
+          if ((p.msg_index == earlier && p.slot == taken) ||
+              (p.msg_index == later && p.slot == position))
+            return at_place(p, e, r);
+          if (p.msg_index <= earlier)
+            return $sformatf(
+                "after record %0d of message #%0d, expected after %0d records of %s",
+                taken,
+                earlier,
+                p.slot,
+                p.source.describe()
+            );
+        end else begin
+          if (p.kind == MEET_NEAR && p.msg_index < earlier)
+            return $sformatf(
+                "after message #%0d, expected next to the records of %s",
+                earlier,
+                p.source.describe()
+            );
+          if (p.msg_index == earlier || p.msg_index == later)
+            beside |= message_epoch(p.msg_index, r.epoch, 1'b0);
+        end
+      end
+    end
+    if (beside) begin
+      mass_beside++;
+      return "";
+    end
+    if (amid)
+      return $sformatf(
+          "after record %0d of message #%0d, which does not meet the order there", taken, earlier
+      );
+    if (later > e.msg_index && epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch, 1'b1)) begin
+      mass_background++;
+      return "";
+    end
+    if (record_met(earlier, e, r) || record_met(later, e, r)) begin
+      mass_beside++;
+      return "";
+    end
+    return "epoch";
   endfunction
 
-  // The message sweeps the order's side or names the order
+  // Between two messages a record may also carry the epoch of one of them
+  // when it sweeps the order's side or names the order
   function bit record_met(int index, ldw_record e, ldw_record r);
     bit meets;
     if (index <= e.msg_index || !msg_epoch.exists(index)) return 1'b0;
@@ -460,11 +554,41 @@ class ldw_scoreboard;
     return meets && epoch_ok(msg_epoch[index], msg_either[index], index, r.epoch, 1'b1);
   endfunction
 
+  // At its place the record carries the message's epoch. Ahead of the
+  // message's first record the background removal can have sent it instead.
+  function string at_place(ldw_mass_place p, ldw_record e, ldw_record r);
+    int instrument = int'(r.instrument);
+    int later = 32'h7fff_ffff;
+    bit background;
+    if (expected.exists(instrument) && expected[instrument].items.size() > 0)
+      later = expected[instrument].items[0].msg_index;
+    background = p.slot == 0 && later > e.msg_index &&
+        epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch, 1'b1);
+    if (!background && !message_epoch(p.msg_index, r.epoch, 1'b0)) return "epoch";
+    if (p.slot == 0) begin
+      mass_ahead++;
+      return "";
+    end
+    mass_placed++;
+
+    // Sweep order among the records at one place
+    if (rank_index.exists(
+            instrument
+        ) && rank_index[instrument] == p.msg_index && rank_slot[instrument] == p.slot &&
+            rank_last[instrument] > p.rank)
+      return $sformatf("out of sweep order after %0d records of %s", p.slot, p.source.describe());
+    rank_index[instrument] = p.msg_index;
+    rank_slot[instrument]  = p.slot;
+    rank_last[instrument]  = p.rank;
+    return "";
+  endfunction
+
   // Records from the block
 
   function void on_record(ldw_record r);
     ldw_record e;
     string     d;
+    string     place;
     records_checked++;
     if (keep_log) arrivals.push_back(r);
     coverage.sample(r);
@@ -488,7 +612,20 @@ class ldw_scoreboard;
       end
       e = mass_cancels[k];
       d = e.diff(r);
-      if (d == "" && !mass_record_ok(e, r)) d = " epoch";
+      if (d == "") begin
+        place = mass_place_error(e, r);
+        if (place == "epoch") d = " epoch";
+        else if (place != "")
+          error($sformatf(
+                "MASS_CANCEL record out of place, %s\n  stimulus: %s\n  expected: %s\n  seen:     %s",
+                place,
+                source_text(
+                    e
+                ),
+                e.describe(),
+                r.describe()
+                ));
+      end
       if (d != "")
         error($sformatf(
               "mass-cancel record mismatch (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s",
@@ -500,6 +637,8 @@ class ldw_scoreboard;
               r.describe()
               ));
       mass_cancels.delete(k);
+      mass_places.delete(k);
+      model.drop_ghost(k);
       mass_open[e.other[31:0]]--;
       return;
     end
@@ -564,6 +703,7 @@ class ldw_scoreboard;
     end
     e = expected[r.instrument].items.pop_front();
     last_record_index[int'(r.instrument)] = e.msg_index;
+    last_record_position[int'(r.instrument)] = e.position;
     if (capacity_reject_allowed(e, r)) return;
     d = e.diff(r);
     if (d != "" || !epoch_ok(e.epoch, e.epoch_either, e.msg_index, r.epoch)) begin
@@ -1612,8 +1752,9 @@ class ldw_scoreboard;
   // published book is empty and the model's is too. Its old orders are
   // forgotten, because the block may have lost them without a record.
   function void rejoin(int instrument);
-    bit [71:0] order_keys[$];
-    bit [40:0] level_keys[$];
+    bit [ 71:0] order_keys[$];
+    bit [ 40:0] level_keys[$];
+    bit [103:0] place_keys[$];
     foreach (rule_last_seen[k])
     if (k[40:33] == 8'(instrument) && (rule_last_seen[k].count != 0 || rule_last_seen[k].total != 0))
       error($sformatf(
@@ -1645,6 +1786,11 @@ class ldw_scoreboard;
     group_started.delete(instrument);
     last_group_index.delete(instrument);
     last_record_index.delete(instrument);
+    last_record_position.delete(instrument);
+    rank_index.delete(instrument);
+    foreach (mass_places[k]) if (k[71:64] == 8'(instrument)) place_keys.push_back(k);
+    foreach (place_keys[i]) mass_places.delete(place_keys[i]);
+    model.drop_ghosts(8'(instrument));
     by_rule.delete(instrument);
   endfunction
 
@@ -1663,6 +1809,9 @@ class ldw_scoreboard;
     foreach (policy_seen[p])
     if (policy_seen[p] != 0) text = {text, $sformatf(" %0d:%0d", p, policy_seen[p])};
     $display("%s", text);
+    $display(
+        "MASS_CANCEL records: %0d in a sweep, %0d ahead of the message that met the order, %0d next to a message that may have met it, %0d from the background removal",
+        mass_placed, mass_ahead, mass_beside, mass_background);
     $display("delta readings: up to %0d at once over up to %0d open deltas", widest_reading,
              longest_pending);
     if (widened_searches != 0)
