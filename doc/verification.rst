@@ -353,8 +353,7 @@ The top-level tests are listed below. The last group runs only with
        words and side rows, level deletes that fault, and the recovery of the
        instrument by a mass cancel
    * - Held levels
-     - ``top_held_emptied`` (known failure), ``top_held_orders`` (known
-       failure)
+     - ``top_held_emptied``, ``top_held_orders``
      - A mass cancel of the instrument that cuts a level's chain at a damaged
        link word and empties the level, followed by creates on the halted
        instrument after every level record was handed out once, and cancels,
@@ -375,8 +374,9 @@ The top-level tests are listed below. The last group runs only with
        open, and the cycles of a scope-4 recovery of a full book against a
        bound from the architecture's rates
    * - Crossing adds with a filter open
-     - ``top_cross_rate_no_filter``, ``top_cross_rate_participant`` (known
-       failure), ``top_cross_rate_instrument``, ``top_cross_rate_sustained``
+     - ``top_cross_rate_no_filter``, ``top_cross_rate_participant``,
+       ``top_cross_rate_instrument``, ``top_cross_rate_sustained``,
+       ``update_covered_head``
      - Crossing limit and IOC adds sent one at a time against a live best
        order, with no filter open, while a mass cancel of an unrelated
        participant removes 800 orders of instrument 12, and while a mass
@@ -387,7 +387,9 @@ The top-level tests are listed below. The last group runs only with
        has ended. ``top_cross_rate_sustained`` sends 120 crossing adds back
        to back on six instruments, first with no filter and then with the
        participant filter open, and prints their rate, which has no
-       requirement
+       requirement. ``update_covered_head`` logs the walks and the
+       acknowledgment of each message under a participant filter, and
+       requires no dry walk when the best level's oldest order is live
    * - Level server under load
      - ``top_level_age``
      - Passive adds that create levels on idle instruments while both walk
