@@ -3277,6 +3277,108 @@ module tb_ldw_update;
                covered_latency, clear_latency);
     end
 
+    // More of the covered-order check ahead of the crossing walks, under a
+    // participant filter on participant 2: empty buckets at the head of the
+    // best level, a covered requeue head, a market order over covered asks
+    // only, and storage errors in the check's reads
+    if (scenario == "covered_head_chain") begin
+      gen_t g;
+      int   latency;
+      int   injected;
+
+      // One empty head bucket, then a live ask
+      for (int k = 0; k < 4; k++)
+      add_wait(8'd110, 64'(11001 + 5 * k), SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd110, 64'd11021, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      for (int k = 0; k < 4; k++) cancel_wait(8'd110, 64'(11001 + 5 * k));
+
+      // Two empty head buckets, then a covered ask with a live one behind it
+      for (int k = 0; k < 8; k++)
+      add_wait(8'd111, 64'(11101 + 5 * k), SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd111, 64'd11142, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd3);
+      add_wait(8'd111, 64'd11141, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      for (int k = 0; k < 8; k++) cancel_wait(8'd111, 64'(11101 + 5 * k));
+
+      // Requeue over a covered head with a live ask behind it
+      add_wait(8'd112, 64'd11202, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd3);
+      add_wait(8'd112, 64'd11201, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd112, 64'd11203, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd4);
+
+      // Market buy over covered asks only
+      add_wait(8'd113, 64'd11302, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd3);
+      add_wait(8'd113, 64'd11307, SIDE_SELL, ORD_LIMIT, 32'd1011, 32'd3);
+
+      // Live heads for the storage errors
+      add_wait(8'd114, 64'd11401, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd115, 64'd11501, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd116, 64'd11601, SIDE_SELL, ORD_LIMIT, 32'd1010, 32'd5);
+      add_wait(8'd116, 64'd11603, SIDE_BUY, ORD_LIMIT, 32'd1000, 32'd4);
+
+      g = generation + 1;
+      filters[0] = participant_filter(16'd2, g);
+      generation = g;
+
+      stepped(message(MSG_ADD, 8'd110, 64'd11023, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2), "AW",
+              latency);
+      $display("covered_head_chain: ACK_ADD after %0d cycles past one empty head bucket", latency);
+
+      walk_takes(8'd111, 64'd11142);
+      stepped(message(MSG_ADD, 8'd111, 64'd11143, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2), "PAW",
+              latency);
+      $display(
+          "covered_head_chain: ACK_ADD after %0d cycles past two empty buckets and a covered ask",
+          latency);
+
+      walk_takes(8'd112, 64'd11202);
+      stepped(message(MSG_MODIFY, 8'd112, 64'd11203, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd4), "PAW",
+              latency);
+
+      walk_takes(8'd113, 64'd11302);
+      walk_takes(8'd113, 64'd11307);
+      stepped(message(MSG_ADD, 8'd113, 64'd11303, SIDE_BUY, ORD_MARKET, 32'd0, 32'd2), "PWA",
+              latency);
+
+      // Error in the bucket read and in the level read of the check. The add
+      // ends with a terminal FAULT and gives back its order-ID entry, and the
+      // requeue leaves its order where it was.
+      plan_fault(8'd114, FAULT_BUCKET, 1'b0);
+      fault_reads = 1'b1;
+      fault_writes = 1'b0;
+      injected = faults_injected;
+      stepped(message(MSG_ADD, 8'd114, 64'd11403, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2), "",
+              latency);
+      if (faults_injected != injected + 1 || !msg_fault_seen[114]) begin
+        $display("ERROR instrument 114: the bucket error of the check gave no FAULT record");
+        errors++;
+      end
+
+      // The probe's best read and own-level lookup come first
+      plan_fault(8'd115, FAULT_LEVEL, 1'b0, 3);
+      fault_reads = 1'b1;
+      fault_writes = 1'b0;
+      injected = faults_injected;
+      stepped(message(MSG_ADD, 8'd115, 64'd11503, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd2), "",
+              latency);
+      if (faults_injected != injected + 1 || !msg_fault_seen[115]) begin
+        $display("ERROR instrument 115: the level error of the check gave no FAULT record");
+        errors++;
+      end
+
+      // The target read comes first
+      plan_fault(8'd116, FAULT_BUCKET, 1'b0, 2);
+      fault_reads = 1'b1;
+      fault_writes = 1'b0;
+      injected = faults_injected;
+      stepped(message(MSG_MODIFY, 8'd116, 64'd11603, SIDE_BUY, ORD_LIMIT, 32'd1010, 32'd4), "",
+              latency);
+      if (faults_injected != injected + 1 || !msg_fault_seen[116]) begin
+        $display("ERROR instrument 116: the bucket error of the requeue's check gave no FAULT");
+        errors++;
+      end
+      fault_armed = 1'b0;
+      filters[0]  = '0;
+    end
+
     // Capacity: no level record, no bucket, and a remainder that cannot rest
     add_wait(8'd9, 64'd903, SIDE_SELL, ORD_LIMIT, 32'd105, 32'd2);
     add_wait(8'd9, 64'd905, SIDE_SELL, ORD_LIMIT, 32'd107, 32'd9);

@@ -100,3 +100,7 @@ $(call add_test,update_covered_cross,tb_ldw_update,+seed=1 +test=covered_cross)
 
 # Crossing adds and requeues under a participant filter, live or covered at the head
 $(call add_test,update_covered_head,tb_ldw_update,+seed=1 +test=covered_head)
+
+# Empty head buckets, a covered requeue head, covered asks only, and storage
+# errors in the covered-order check of a crossing add or requeue
+$(call add_test,update_covered_head_chain,tb_ldw_update,+seed=1 +test=covered_head_chain)
