@@ -181,6 +181,20 @@ hand-made delta and record streams to a scoreboard of its own and checks that
 the right ones are accepted and that wrong values, wrong epochs, removals out
 of place, left-out deltas and extra deltas are reported.
 
+At the end of every test each ``MASS_DONE`` must give the number of
+``MASS_CANCEL`` records that name its generation, and none of them may come
+after it. ``top_mass_done_late`` reaches a case that the random tests miss. A
+buy removes the last covered orders of a generation and deletes their level
+while the report stream is held for 1,500 cycles, longer than a scan pass at
+the test sizes, so the scan finds the level record free and the filter
+retires while the buy's records are still inside the block. Whether they
+have been counted by then depends on how many records of the instrument wait
+ahead of them, so the test steps that number with zero to three rejected
+cancels ahead of the buy, with and without an uncovered ask that the buy
+trades. We ran it on a copy of the design that sends ``MASS_DONE`` as soon as
+the scan retires. With one cancel and a trade, and with two cancels and no
+trade, ``MASS_DONE`` came with a count of 0 instead of 2.
+
 On an instrument checked by rule after a storage fault, deltas must carry the
 active epoch, which is the specification's rule for a compaction delta with no
 mass cancel. The model does not predict compaction, so on an instrument that
@@ -294,8 +308,8 @@ The top-level tests are listed below. The last group runs only with
        ``top_load_records``, ``top_load_records_same_size``,
        ``top_compaction_idle``, ``top_cross_covered_full``,
        ``top_requeue_covered_full``, ``top_mass_done_order``,
-       ``top_mass_done_random``, ``update_covered_cross``,
-       ``purge_in_flight``, ``purge_beat_hold``
+       ``top_mass_done_random``, ``top_mass_done_late``,
+       ``update_covered_cross``, ``purge_in_flight``, ``purge_beat_hold``
      - Random traffic with mass cancels, a mass cancel just ahead of an
        aggressor that would reach its orders, covered orders met before the
        background removal, adds that reuse a covered order's ID, up to 48
@@ -303,9 +317,11 @@ The top-level tests are listed below. The last group runs only with
        with the record queue near full, the add latency while compaction
        has nothing to merge, adds and requeues that reach only covered
        orders with every level record in use, ``MASS_DONE`` against every
-       record of its generation under a held report stream, a message whose
-       records of the generation arrive after the retire, and a purge beat
-       held while its filter slot is reused
+       record of its generation under a held report stream, a buy whose
+       ``MASS_CANCEL`` records are held behind the report stream while the
+       scan of their generation ends, a message whose records of the
+       generation arrive after the retire, and a purge beat held while its
+       filter slot is reused
    * - Mass cancel under load
      - ``top_purge_load_scopes``, ``top_purge_load_back_to_back``,
        ``top_purge_load_merge``, ``top_purge_load_commit``,

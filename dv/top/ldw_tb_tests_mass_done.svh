@@ -258,9 +258,92 @@ class ldw_test_mass_done_random extends ldw_test_random_all;
   endtask
 endclass
 
+// An instrument-scope mass cancel on instrument 0 covers two asks at 1001,
+// and two later mass cancels of the instrument open behind it. A buy on
+// instrument 0 meets the two covered asks and deletes their level while the
+// report stream is held, with up to three rejected cancels of the
+// instrument ahead of it. At one of those depths its MASS_CANCEL records
+// are still inside the block when the scan finds the level record free and
+// the filter retires, and MASS_DONE must still count them.
+class ldw_test_mass_done_late extends ldw_test;
+  bit [31:0] key_price = 1001;
+  int        hold      = 1500;
+  bit [63:0] next_id   = 1;
+
+  function new(ldw_env env);
+    super.new(env, "mass_done_late");
+  endfunction
+
+  // Records seen so far, compared or still in the checker's lag
+  function int count_acks();
+    ldw_record seen[$] = {env.sb.arrivals, env.seen_records};
+    int n = 0;
+    foreach (seen[i]) if (seen[i].rec_type == REC_MASS_ACK) n++;
+    return n;
+  endfunction
+
+  function void summarize(int index, int fillers, bit [31:0] generation, longint held_from);
+    string     removals = "";
+    ldw_record done = null;
+    foreach (env.sb.arrivals[i]) begin
+      ldw_record r = env.sb.arrivals[i];
+      if (r.rec_type == REC_MASS_DONE && r.other[31:0] == generation) done = r;
+      if (r.rec_type == REC_MASS_CANCEL && r.other[31:0] == generation)
+        removals = {removals, $sformatf(" %0d", r.seen_cycle)};
+    end
+    env.sb.arrivals.delete();
+    if (done == null) return;
+    $display(
+        "round %0d: %0d cancels ahead, generation %0d, key asks removed at%s, reports held from %0d to %0d, MASS_DONE of %0d at %0d",
+        index, fillers, generation, removals, held_from, held_from + hold, done.quantity,
+        done.seen_cycle);
+  endfunction
+
+  // Odd rounds add an uncovered ask at the key price after the mass
+  // cancels, which the buy trades, so its ACK_ADD comes first
+  task round(int index);
+    bit            trade = index % 2 == 1;
+    int            fillers = index / 2;
+    bit     [31:0] generation;
+    longint        held_from;
+
+    env.reports.ready.set(100);
+    env.send(builder.add(0, next_id, SIDE_SELL, key_price, 5, 1));
+    env.send(builder.add(0, next_id + 1, SIDE_SELL, key_price, 6, 2));
+    next_id += 2;
+    env.settle();
+
+    generation = env.model.generation + 1;
+    env.send(builder.mass_cancel(0, SCOPE_INSTRUMENT, 0));
+    env.send(builder.mass_cancel(0, SCOPE_INSTRUMENT, 0));
+    env.send(builder.mass_cancel(0, SCOPE_PARTICIPANT, 1));
+    if (trade) env.send(builder.add(0, next_id++, SIDE_SELL, key_price, 3, 4));
+    while (count_acks() < 3) @(posedge env.ctrl.clk);
+
+    // Hold the reports behind cancels of unknown IDs and the buy
+    held_from = env.ctrl.cycle;
+    env.reports.ready.set(0);
+    for (int k = 0; k < fillers; k++) env.send(builder.cancel(0, 64'h1_0000_0000 + 64'(k)));
+    env.send(builder.add(0, next_id++, SIDE_BUY, key_price, 7, 7, OT_IOC));
+    env.wait_cycles(hold);
+    env.reports.ready.set(100);
+    env.settle();
+    summarize(index, fillers, generation, held_from);
+  endtask
+
+  task body();
+    env.epoch_timeout = 20000;
+    env.sb.keep_log   = 1'b1;
+    for (int r = 0; r < 8; r++) round(r);
+    env.expect_reg(REG_GENERATION, env.model.generation, "GENERATION");
+    env.check_counters();
+  endtask
+endclass
+
 function automatic ldw_test make_mass_done_test(string name, ldw_env env);
   ldw_test_mass_done_order  mass_done_order;
   ldw_test_mass_done_random mass_done_random;
+  ldw_test_mass_done_late   mass_done_late;
   case (name)
     "mass_done_order": begin
       mass_done_order = new(env);
@@ -269,6 +352,10 @@ function automatic ldw_test make_mass_done_test(string name, ldw_env env);
     "mass_done_random": begin
       mass_done_random = new(env);
       return mass_done_random;
+    end
+    "mass_done_late": begin
+      mass_done_late = new(env);
+      return mass_done_late;
     end
     default: return null;
   endcase

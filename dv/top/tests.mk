@@ -208,7 +208,7 @@ $(foreach t,$(COVERED_CROSS_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
 
 # MASS_DONE against the MASS_CANCEL records of its generation, with the report
 # stream held while filters close and open
-MASS_DONE_TESTS := mass_done_order mass_done_random
+MASS_DONE_TESTS := mass_done_order mass_done_random mass_done_late
 TESTS += $(MASS_DONE_TESTS:%=top_%)
 $(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
