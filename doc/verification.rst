@@ -294,8 +294,8 @@ The top-level tests are listed below. The last group runs only with
        ``top_load_records``, ``top_load_records_same_size``,
        ``top_compaction_idle``, ``top_cross_covered_full``,
        ``top_requeue_covered_full``, ``top_mass_done_order``,
-       ``top_mass_done_random``, ``update_covered_cross``,
-       ``purge_in_flight``, ``purge_beat_hold``
+       ``top_mass_done_random``, ``top_fifth_mass_cancel``,
+       ``update_covered_cross``, ``purge_in_flight``, ``purge_beat_hold``
      - Random traffic with mass cancels, a mass cancel just ahead of an
        aggressor that would reach its orders, covered orders met before the
        background removal, adds that reuse a covered order's ID, up to 48
@@ -304,8 +304,9 @@ The top-level tests are listed below. The last group runs only with
        has nothing to merge, adds and requeues that reach only covered
        orders with every level record in use, ``MASS_DONE`` against every
        record of its generation under a held report stream, a message whose
-       records of the generation arrive after the retire, and a purge beat
-       held while its filter slot is reused
+       records of the generation arrive after the retire, a purge beat
+       held while its filter slot is reused, and an add held behind a fifth
+       mass cancel for longer than the model's usual wait for a first record
    * - Mass cancel under load
      - ``top_purge_load_scopes``, ``top_purge_load_back_to_back``,
        ``top_purge_load_merge``, ``top_purge_load_commit``,

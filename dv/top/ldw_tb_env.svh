@@ -183,6 +183,21 @@ class ldw_env;
     end
   endfunction
 
+  // A fifth mass cancel holds the ingress until a filter closes, which can
+  // take a whole scan pass of removals, and the specification gives that no
+  // bound. While more of the model's generations than there are filters have
+  // no MASS_DONE from the block, the wait for a first record starts again.
+  function bit mass_cancel_waiting();
+    bit closed[bit [31:0]];
+    int open = 0;
+    if (model.generation <= ldw_pkg::FILTER_COUNT) return 1'b0;
+    foreach (seen_records[i])
+    if (seen_records[i].rec_type == REC_MASS_DONE) closed[seen_records[i].other[31:0]] = 1'b1;
+    for (bit [31:0] g = 1; g <= model.generation; g++)
+    if (!closed.exists(g) && !sb.mass_done_seen.exists(g)) open++;
+    return open > ldw_pkg::FILTER_COUNT;
+  endfunction
+
   // Epoch of the block's first sequenced record of an add or modify, or -1
   // while it has not come out
   function int block_epoch(ldw_msg m);
@@ -231,7 +246,7 @@ class ldw_env;
     if (exact) begin
       seen = loopback ? int'(model.epoch) : block_epoch(ev.msg);
       if (seen < 0) begin
-        if (wait_start == 0) wait_start = ctrl.cycle;
+        if (wait_start == 0 || mass_cancel_waiting()) wait_start = ctrl.cycle;
         if (ctrl.cycle - wait_start < epoch_timeout) return 1'b0;
         error($sformatf("no record of message %s", ev.msg.describe()));
         seen = int'(model.epoch);

@@ -258,9 +258,91 @@ class ldw_test_mass_done_random extends ldw_test_random_all;
   endtask
 endclass
 
+// Four participant mass cancels over a deep book keep every filter open for a
+// whole scan pass of removals, and a fifth one waits at the sequence point
+// with the ingress held behind it. The add sent after it gets its first
+// record only once a filter closes, later than the model's usual wait for a
+// first record, while both output streams keep moving.
+class ldw_test_fifth_mass_cancel extends ldw_test;
+  localparam int Orders = 1200;
+  localparam int Covering = 4;
+  localparam bit [15:0] FirstParticipant = 10;
+
+  function new(ldw_env env);
+    super.new(env, "fifth_mass_cancel");
+  endfunction
+
+  // Buys from 990 and sells from 1001, ten prices a side on every
+  // instrument, with the covered participants taking turns at each level
+  task rest_book();
+    for (int n = 0; n < Orders; n++) begin
+      bit [7:0] instrument = 8'(n % int'(env.instr_count));
+      bit [7:0] side = 8'((n / int'(env.instr_count)) % 2);
+      int step = (n / (2 * int'(env.instr_count))) % 10;
+      bit [31:0] price = side == SIDE_BUY ? 32'(990 + step) : 32'(1001 + step);
+      env.send(builder.add(
+               instrument,
+               64'(n + 1),
+               side,
+               price,
+               32'(1 + n % 9),
+               FirstParticipant + 16'(n / (20 * int'(env.instr_count)) % Covering)
+               ));
+      while (env.ingress.pending.size() > 8) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+  endtask
+
+  task body();
+    ldw_msg    add;
+    ldw_record ack = null;
+    bit [31:0] generation;
+    longint    hold;
+
+    rest_book();
+    env.sb.keep_log = 1'b1;
+    env.reports.ready.set(70, 5, 40);
+    env.deltas.ready.set(70, 5, 40);
+    for (int f = 0; f < Covering; f++)
+      env.send(builder.mass_cancel(8'(f), SCOPE_PARTICIPANT, FirstParticipant + 16'(f)));
+    env.send(builder.mass_cancel(8'(Covering), SCOPE_PARTICIPANT, FirstParticipant + 16'(Covering)
+             ));
+    add = builder.add(8'(Covering + 1), 64'(Orders + 1), SIDE_BUY, 995, 3, 2);
+    env.send(add);
+
+    // Four filters open and the fifth mass cancel not yet sequenced, or the
+    // case is not reached
+    env.wait_cycles(1000);
+    env.read_reg(REG_GENERATION, generation);
+    if (!env.loopback && generation != Covering)
+      env.error($sformatf(
+                "GENERATION %0d with the fifth mass cancel sent, so none was waiting", generation));
+
+    env.settle();
+    foreach (env.sb.arrivals[i])
+      if (env.sb.arrivals[i].rec_type == REC_ACK_ADD && env.sb.arrivals[i].order_id == add.order_id)
+        ack = env.sb.arrivals[i];
+    if (ack == null) begin
+      env.error("no ACK_ADD for the add behind the fifth mass cancel");
+    end else begin
+      hold = ack.seen_cycle - add.accept_cycle;
+      $display("fifth_mass_cancel: add acknowledged %0d cycles after it was taken", hold);
+      if (!env.loopback && hold <= env.epoch_timeout)
+        env.error($sformatf(
+                  "add acknowledged %0d cycles after it was taken, within the %0d-cycle wait, so the case is not reached",
+                  hold,
+                  env.epoch_timeout
+                  ));
+    end
+    env.expect_reg(REG_GENERATION, env.model.generation, "GENERATION");
+    env.check_counters();
+  endtask
+endclass
+
 function automatic ldw_test make_mass_done_test(string name, ldw_env env);
-  ldw_test_mass_done_order  mass_done_order;
-  ldw_test_mass_done_random mass_done_random;
+  ldw_test_mass_done_order   mass_done_order;
+  ldw_test_mass_done_random  mass_done_random;
+  ldw_test_fifth_mass_cancel fifth_mass_cancel;
   case (name)
     "mass_done_order": begin
       mass_done_order = new(env);
@@ -269,6 +351,10 @@ function automatic ldw_test make_mass_done_test(string name, ldw_env env);
     "mass_done_random": begin
       mass_done_random = new(env);
       return mass_done_random;
+    end
+    "fifth_mass_cancel": begin
+      fifth_mass_cancel = new(env);
+      return fifth_mass_cancel;
     end
     default: return null;
   endcase

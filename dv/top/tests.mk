@@ -212,3 +212,9 @@ MASS_DONE_TESTS := mass_done_order mass_done_random
 TESTS += $(MASS_DONE_TESTS:%=top_%)
 $(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(MASS_DONE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# A fifth mass cancel that holds the ingress for longer than the usual wait
+# for a first record
+TESTS += top_fifth_mass_cancel
+top_fifth_mass_cancel_TB := tb_ldw_top
+top_fifth_mass_cancel_ARGS := +seed=1 +test=fifth_mass_cancel
