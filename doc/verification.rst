@@ -318,6 +318,7 @@ The top-level tests are listed below. The last group runs only with
        ``top_compaction_idle``, ``top_cross_covered_full``,
        ``top_requeue_covered_full``, ``top_mass_done_order``,
        ``top_mass_done_random``, ``top_mass_done_late``,
+       ``top_fifth_mass_cancel``,
        ``update_covered_cross``, ``purge_in_flight``, ``purge_beat_hold``
      - Random traffic with mass cancels, a mass cancel just ahead of an
        aggressor that would reach its orders, covered orders met before the
@@ -329,8 +330,9 @@ The top-level tests are listed below. The last group runs only with
        record of its generation under a held report stream, a buy whose
        ``MASS_CANCEL`` records are held behind the report stream while the
        scan of their generation ends, a message whose records of the
-       generation arrive after the retire, and a purge beat held while its
-       filter slot is reused
+       generation arrive after the retire, a purge beat held while its
+       filter slot is reused, and an add held behind a fifth mass cancel for
+       longer than the model's usual wait for a first record
    * - Mass cancel under load
      - ``top_purge_load_scopes``, ``top_purge_load_back_to_back``,
        ``top_purge_load_merge``, ``top_purge_load_commit``,

@@ -220,3 +220,9 @@ CROSS_RATE_TESTS := cross_rate_no_filter cross_rate_participant cross_rate_instr
 TESTS += $(CROSS_RATE_TESTS:%=top_%)
 $(foreach t,$(CROSS_RATE_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(CROSS_RATE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# A fifth mass cancel that holds the ingress for longer than the usual wait
+# for a first record
+TESTS += top_fifth_mass_cancel
+top_fifth_mass_cancel_TB := tb_ldw_top
+top_fifth_mass_cancel_ARGS := +seed=1 +test=fifth_mass_cancel
