@@ -37,6 +37,7 @@ module ldw_update_checker
     input level_t                    engine_lvl_level,
     input state_e                    engine_state,
     input logic                      engine_cross_filter,
+    input logic                      engine_head_covered,
 
     input logic        oid_valid,
     input logic        oid_ready,
@@ -132,6 +133,11 @@ module ldw_update_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_go && engine_held.state == ST_PROBE && !engine_held.fault_seen
       && engine_cross_filter |-> !(engine_state inside {ST_ACK, ST_MOVE_OUT}));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_go && engine_held.state == ST_CHECK_BUCKET && !engine_held.fault_seen
+      && engine_state inside {ST_ACK, ST_MOVE_OUT}
+      |-> engine_held.kept.bucket.found && !engine_head_covered);
 
   // The walk that clears covered orders meets no live order
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -330,6 +336,7 @@ bind ldw_update ldw_update_checker u_update_checker (
     .engine_lvl_level(engine_phase.lvl.level),
     .engine_state(engine_state),
     .engine_cross_filter(u_engine.cross_filter),
+    .engine_head_covered(u_engine.victim_cover.hit),
     .oid_valid(oid.req_valid),
     .oid_ready(oid.req_ready),
     .oid_req(oid.req),

@@ -2713,8 +2713,7 @@ module tb_ldw_update;
       tok = message(MSG_ADD, 8'd21, 64'd2101, SIDE_BUY, ORD_LIMIT, 32'd100, 32'd3);
       held_fault(tok, SIDE_SELL, 32'd100, 32'd4, g, 1'b1);
 
-      // Bucket error in the covered-order check of the best ask. A limit add
-      // would leave that check to the walk, so this one is post-only.
+      // Bucket error in the covered-order check of the best ask
       fault_server = FAULT_BUCKET;
       fault_instrument = 8'd22;
       fault_wait_removal = 1'b1;
