@@ -1812,11 +1812,11 @@ fault was found. Rows 93 to 95 are the findings.
        each crossing add holds a walk context about twice as long.
      - Medium
      - The dry walk is sent only for filters that can cover an order of the
-       add's instrument. Under a participant, firm or STP-key filter every
-       crossing add still pays it. Running the engine's covered-order check
-       first and walking only when the oldest order is covered was not built.
-     - ``top_random_mass``, ``top_recover_*``. No test measures the rate of
-       crossing adds with a filter open. Listed in the README's known issues
+       add's instrument, and the engine's covered-order check now reads the
+       best level's oldest order first, so the dry walk goes out only when
+       that order is covered (rows 96 to 99).
+     - ``top_random_mass``, ``top_recover_*``, ``update_covered_head``,
+       ``top_cross_rate_participant``
    * - 94
      - A long run of covered orders is read twice. A market buy on an
        instrument whose 1,000 asks are all covered walks them dry (about 550
@@ -1833,5 +1833,75 @@ fault was found. Rows 93 to 95 are the findings.
        walk would pass, and the same holds for the older post-only, halted
        and duplicate-ID rules.
      - Low
-     - Not changed.
-     - None. Listed in the README's known issues
+     - The book model now keeps covered orders until a message meets them or
+       their record leaves, and gives each record it expects from a message
+       its place. The scoreboard fails a record that comes after its place,
+       out of sweep order, or inside the records of a message that does not
+       send it there. A record earlier than its place cannot be told apart
+       from background removal at the ports.
+     - ``top_cross_covered_full``, ``top_covered_many`` and every top-level
+       test with mass cancels
+
+Covered-order check ahead of the dry walk
+-----------------------------------------
+
+With a filter open that can cover the add's instrument, a crossing limit,
+IOC or market add or a crossing requeue now runs the engine's covered-order
+check first. A live oldest order at the best level sends it straight to the
+acknowledgment and the walk, and only a covered one sends the dry walk of
+row 93. A reviewer who had no part in the change read the engine, its
+packages, the context and the checker against the crossing, add, modify, mass
+cancel, capacity and ordering rules, worked the cases by hand and added a
+unit test for empty head buckets and storage errors in the check. Rows 96 to
+99 are the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 96
+     - No functional fault was found. The cases worked were a live or
+       covered head, empty head buckets, an own head order, market orders, a
+       requeue leaving its old level, the held delta of an add that reuses a
+       covered order's ID, the order-ID entry on every exit and a fault in
+       either read of the check. The check's level and bucket answers are read
+       only by the check, and the crossing entry takes everything else from
+       the message state written in the probe step.
+     - None
+     - None
+     - ``update_covered_head``, ``update_covered_head_chain``,
+       ``top_cross_rate_*``, ``top_covered_orders``, ``top_random_mass``
+   * - 97
+     - Under a participant filter a crossing add over a live best order is
+       acknowledged 35 to 36 cycles after its last beat, against 20 with no
+       filter and a bound of 36 in ``top_cross_rate_participant``, so no
+       margin is left. The level read of the check costs a round trip that
+       the probe could have saved.
+     - Low
+     - The known failure and the README's known issue were brought up to
+       date. Letting ``LVL_BEST`` answer with the best level's record, so that
+       the probe step can ask for the head bucket itself, was not built.
+     - ``top_cross_rate_participant``
+   * - 98
+     - An order whose best level starts with a covered order pays for the
+       check and then for the dry walk. In the update testbench the
+       acknowledgment comes after 18 cycles over a live head, 29 over a
+       covered head and 57 over covered asks only, and each empty head bucket
+       adds one bucket read through the engine (about 6 cycles there).
+     - Low
+     - Not changed. The check could give up after the first empty bucket and
+       leave the rest of the chain to the dry walk.
+     - ``update_covered_head``, ``update_covered_head_chain``. No top-level
+       test measures a covered head or empty head buckets
+   * - 99
+     - No assertion held the new exit of the check, so a check that
+       acknowledged over a covered head would have broken none.
+     - Low
+     - The update checker now requires a found, uncovered oldest order for
+       every step from the check into the acknowledgment.
+     - The update checker in every update unit test and top-level test
