@@ -112,8 +112,8 @@ the current RTL.
 | `.ci/run` on two cores | aims at half an hour, at most 75 minutes | 52 minutes 30 seconds, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
-| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 575,396 (9d2e5ef, before the walk share skids, which synthesize to 27,951 cells as a partition) | `make gls` |
-| Gate-level simulation from X | one top-level test passes, control outputs known | PASS (9d2e5ef) | `make gls` |
+| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed | `make gls` |
+| Gate-level simulation from X | one top-level test passes, control outputs known | PASS (bdfe319) | `make gls` |
 
 ## Layout
 
@@ -144,8 +144,10 @@ input may change 25 ps before it. Every input but the clock is driven by a
 BUFx4f from a 100 ps slew, every output drives 18.25 fF, and no port may be
 slower than 100 ps. These stand for the 325 ps of wire as a route with a
 BUFx4f every 100 µm, whose three segments take 316 ps at the slow corner.
-The sign-off fails unless this load, drive and limit are in force and no
-port is over its limit. The sign-off (`syn/pnr_check.tcl`) reports
+The resizer counts an output port over the limit but mends none, so after it
+`syn/port_hook.tcl` moves the buffer of every output port next to its pin and
+upsizes it until the port is under 80 ps. The sign-off fails unless this
+load, drive and limit are in force and no port is over its limit. The sign-off (`syn/pnr_check.tcl`) reports
 at both corners the late and early insertion at the reference register and
 the spread of the other clock pins around it. `make pnr-recheck` runs that sign-off again on a
 standing layout against the current SDC, and `make pnr-synth-recheck` does
@@ -154,9 +156,8 @@ the same for the timing of a synthesized partition.
 The table gives each partition's last layout. The SDC column names the
 constraints it was made under: budgets from the clock port ("port"), from the
 reference register without port drive and load ("reference"), or the current
-SDC with them ("load"). Every layout in the table predates the current SDC,
-so each must be made again, and a layout of older RTL again on the current
-RTL.
+SDC with them ("load"). A layout under an older SDC or of older RTL must be
+made again.
 
 | Partition | Result | RTL | SDC | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) |
 |---|---|---|---|---|---|---|---|
@@ -164,13 +165,13 @@ RTL.
 | `update_start` | PASS | 602e3cb (current) | reference, `make pnr-recheck` | +754.4 / +1,102.0 | +61.9 / +13.2 | 8,879 | 538.1 |
 | `report` | FAIL | 602e3cb (snoop registered since) | reference, `make pnr-recheck` | -512.8 / -441.4 | +76.1 / +9.3 | 33,812 | 2,014.3 |
 | `dispatch` | FAIL | 6a942cf (current) | reference | +46.5 / +130.1 | +55.6 / -3.2 | 65,086 | 4,122.4 |
-| `dispatch` | FAIL | 6a942cf (current) | load, `make pnr-recheck` | -9.0 / +102.9 | +63.8 / -3.2, 777 ports over the slew limit | 65,086 | 4,122.4 |
+| `dispatch` | FAIL | 6a942cf (current) | load, `make pnr-recheck` | -9.0 / +102.9 | +63.8 / -3.2, 777 ports over the slew limit (laid out before the port buffer hook) | 65,086 | 4,122.4 |
 | `walk_context` | FAIL | bb9dfb7 (request valid registered and level answers taken by tag since) | port | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 |
 | `update_context` | PASS | a346909 (changed since) | port | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 |
-| `update_engine` | PASS | dd1beea (changed since) | port | +17.7 / +702.5 | +50.8 / +33.5 | 80,564 | 4,348 |
-| `purge` | PASS | d185e9d (changed since) | port | +105.2 / +306.9 | +64.4 / +27.1 | 91,643 | 5,105 |
+| `update_engine` | PASS | 2eceaca (the covered-order check ahead of the crossing dry walk since) | load | +4.9 / +736.5 | +39.4 / +5.5 | 76,651 | 4,011.2 |
+| `purge` | PASS | 2eceaca (current) | load | +88.8 / +349.9 | +41.2 / +7.2 | 92,320 | 5,064.7 |
 | `cfg` | synthesis FAIL, layout stopped | 6a942cf (current) | reference | -70.2 / +274.7 after synthesis, about -190 after global routing (layout stopped there) | | 37,396 cells after synthesis | |
-| `walk_share` | FAIL, 1,229 ports over the 100 ps slew limit (worst 215.7 ps) | 5d4cb0c (current) | load | +77.1 / +226.5 | +44.7 / +7.2 | 78,856 | 4,317.0 |
+| `walk_share` | FAIL, 1,229 ports over the 100 ps slew limit (worst 215.7 ps), laid out before the port buffer hook | 5d4cb0c (current) | load | +77.1 / +226.5 | +44.7 / +7.2 | 78,856 | 4,317.0 |
 | `oid` | FAIL | dd1beea (changed since) | port | failed hold after clock tree synthesis | -187.3 | | |
 | `level` | FAIL | 7f04256 (changed since) | port | -18.8 after global routing | | 74,447 placed | |
 | `bucket` | not finished | 7e05bef (changed since) | port | -171.5 after clock tree synthesis | -205.2 | | |
@@ -185,16 +186,15 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | No partition passes under the current SDC, whose port drive, load and slew limit came after every layout in the table but one. `dispatch` misses hold by 3.2 ps at the fast corner on its current RTL in two attempts, and under the current SDC also setup by 9.0 ps and the slew limit on 777 ports. `cfg` misses setup by 70.2 ps after synthesis. `walk_share`, the one layout under the current SDC, meets setup and hold, but the flow leaves 1,229 ports over the slew limit. `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
+| Layout is not complete | Under the current SDC `update_engine` and `purge` pass, and the engine has changed since by the covered-order check ahead of the crossing dry walk. Every other partition must be laid out again under it: `walk_share` and `dispatch` left ports over the slew limit before the port buffer hook, `dispatch` also misses hold by 3.2 ps at the fast corner in two attempts, `cfg` misses setup by 70.2 ps after synthesis, `ingress`, `update_start`, `walk_context`, `update_context`, `oid`, `level`, `bucket` and `report` are from older RTL or SDC, `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
 | `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 52 minutes 30 seconds |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
-| A crossing add pays one more walk while a filter that can cover its instrument is open | A dry walk of one lot decides whether a live order is reached. A run of covered orders is read twice, once dry and once to remove it (design review rows 93 and 94), and no test measures the rate of crossing adds with a filter open |
-| No test checks where a message's `MASS_CANCEL` records go against its acknowledgment or reject | The scoreboard matches them by key (design review row 95) |
+| A crossing add is slower while a filter that can cover its instrument is open | The engine reads the best level's oldest order first. Over a live order a crossing add is acknowledged 35 to 36 cycles after its last beat, against 20 with no filter and the 36 required of a non-crossing add (`make test-top_cross_rate_participant`). Over a covered oldest order a dry walk of one lot follows, and a run of covered orders is read twice, once dry and once to remove it (design review rows 94, 97 and 98) |
+| A `MASS_CANCEL` record that leaves ahead of its place in a message is not caught | At the ports it looks the same as one from background removal. A record after its place, out of sweep order or inside another message's records fails the scoreboard (design review row 95) |
+| The block is over its cell budgets at the `make pnr` sizes | `make gls` at bdfe319 gives 658,055 cells against 600,000, `ldw_update` 171,033 against 150,000, `ldw_dispatch` 27,338 against 25,000 and the walk contexts 50,639 and 50,822 against 50,000 each. Since 9d2e5ef (575,396) the level server grew by about 17,000 cells, the order-ID unit by 16,000, the purge by 8,900 and dispatch by 7,400, and the walk share skids added 27,400 |
 | The book model counts only levels of its own book against the capacity band | Levels that hold only covered orders not yet removed are not counted, so `top_cross_covered_full` and `top_requeue_covered_full` keep the model between 488 and 507 of 512 levels |
-| The top-level mass-done tests did not reach the late-record case | `top_mass_done_order` and `top_mass_done_random` passed on the RTL before the `MASS_DONE` wait as well. `make test-purge_in_flight` is the test that fails without the wait |
 | After a damaged hash set, the level-found check of a next stays off for every instrument that no recovery sweeps | The checker keeps one exemption bit per instrument, not per set |
-| `top_random_mass` at seeds outside the suite can end on the testbench's 4,000-cycle wait for a first record | Seed 15 does so on the current RTL and seed 5 on the RTL before the `MASS_DONE` wait, each with one error and a clean book audit. Not investigated |
 | The glue of `ldw_update` between its partitions has no port budget | The bucket response keep, the engine's pick and the start's token decode sit between two partitions and are deeper than one gate, so two partitions that pass alone can miss side by side (design review row 85). They must be registered, or timed on the whole unit with glue classes |
 | Orders in front of a cut chain cannot be cancelled until the recovery | A level cut outside a recovery is held, and a cancel, modify or add that reaches a held level ends with `FAULT`, because an order behind the cut reaches the same record. Moving the front orders to a new record is not built (design review row 80) |
 | A fault-halt clear without a recovery leaves held levels for good | The instrument can no longer be recovered, and only a block reset returns the level and its record. Refusing such a clear needs a held set from the purge in cfg (design review row 79) |
