@@ -138,7 +138,11 @@ module ldw_level
   level_rec_t record_stages[3:1];
   logic issue_hold;
   logic hold_stages[3:1];
+  logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_room;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_free;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PORT_COUNT-1:0] rsp_push;
 
   ldw_level_issue #(
@@ -153,7 +157,8 @@ module ldw_level
       .req           (req),
       .req_ready     (req_ready),
       .flights       (flights),
-      .rsp_free      (rsp_free),
+      .rsp_room      (rsp_room),
+      .rsp_taken     (rsp_valid & rsp_ready),
       .rsp_push      (rsp_push),
       .alloc_ready   (alloc_ready),
       .alloc_level   (alloc_level),
@@ -529,6 +534,7 @@ module ldw_level
       .rsp_data   (rsp_data),
       .rsp_ready  (rsp_ready),
       .rsp_push   (rsp_push),
+      .rsp_room   (rsp_room),
       .rsp_free   (rsp_free)
   );
 

@@ -27,7 +27,8 @@ module ldw_level_issue
     input  level_req_t [  PORT_COUNT-1:0]                  req,
     output logic       [  PORT_COUNT-1:0]                  req_ready,
     input  flights_t                                       flights,
-    input  logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_free,
+    input  logic       [  PORT_COUNT-1:0][RSP_COUNT_W-1:0] rsp_room,
+    input  logic       [  PORT_COUNT-1:0]                  rsp_taken,
     input  logic       [  PORT_COUNT-1:0]                  rsp_push,
     input  logic                                           alloc_ready,
     input  level_t                                         alloc_level,
@@ -183,8 +184,17 @@ module ldw_level_issue
   reserve_t bitmap_reserved;
   reserve_t pool_reserved;
 
-  // Response credits
+  // Response credits. An answer taken this cycle frees its entry, but the
+  // client's ready comes late, so we compare both ways from state and let the
+  // taken bit pick one.
   logic [PORT_COUNT-1:0][RSP_COUNT_W-1:0] in_flight;
+  logic [PORT_COUNT-1:0] credit;
+
+  always_comb begin
+    for (int p = 0; p < PORT_COUNT; p++) begin
+      credit[p] = rsp_taken[p] ? in_flight[p] <= rsp_room[p] : in_flight[p] < rsp_room[p];
+    end
+  end
 
   // Pool state seen by a create
   logic returns_pending;
@@ -253,17 +263,12 @@ module ldw_level_issue
         blocked = 1'b1;
       end
 
-      // Response credit
-      if (in_flight[p] >= rsp_free[p]) begin
-        blocked = 1'b1;
-      end
-
       // Pool
       if (head_op[p].op == LVL_CREATE && !alloc_ready && returns_pending) begin
         blocked = 1'b1;
       end
 
-      eligible[p] = !blocked;
+      eligible[p] = !blocked && credit[p];
     end
   end
 
@@ -283,7 +288,7 @@ module ldw_level_issue
 
   always_comb begin
     for (int p = 0; p < PORT_COUNT; p++) begin
-      aged[p] = head_valid[p] && head_age[p] == AGE_W'(AGE_LIMIT) && in_flight[p] < rsp_free[p];
+      aged[p] = head_valid[p] && head_age[p] == AGE_W'(AGE_LIMIT) && credit[p];
     end
   end
 
@@ -333,23 +338,31 @@ module ldw_level_issue
 
   assign head_pop = grant;
 
-  // Issued operation
-  level_op_t chosen;
-  logic      chosen_create;
+  // Issued operation. The grant comes late, so the flags it selects are
+  // worked out for every head first.
+  level_op_t                  chosen;
+  logic                       chosen_create;
+  logic                       chosen_never_used;
+  logic      [PORT_COUNT-1:0] head_create;
+  logic      [PORT_COUNT-1:0] head_never_used;
+
+  // A row above the high-water mark was never written
+  always_comb begin
+    for (int p = 0; p < PORT_COUNT; p++) begin
+      head_create[p] = head_op[p].op == LVL_CREATE;
+      head_never_used[p] = head_op[p].op inside {LVL_READ, LVL_HOLD} &&
+          (LEVEL_W + 1)'(head_op[p].level) >= (LEVEL_W + 1)'(high_water);
+    end
+  end
 
   assign chosen = head_op[grant_port];
   assign issue_record = head_req[grant_port].record;
 
   // Only the purge holds a level, so the bit from any other port is dropped
-  assign issue_hold = head_req[grant_port].hold && grant_port == PORT_W'(PORT_PRG);
-  assign chosen_create = grant != '0 && chosen.op == LVL_CREATE;
+  assign issue_hold = grant[PORT_PRG] && head_req[PORT_PRG].hold;
+  assign chosen_create = (grant & head_create) != '0;
+  assign chosen_never_used = head_never_used[grant_port];
   assign alloc_take = chosen_create && alloc_ready;
-
-  // A row above the high-water mark was never written
-  logic chosen_never_used;
-
-  assign chosen_never_used = chosen.op inside {LVL_READ, LVL_HOLD} &&
-      (LEVEL_W + 1)'(chosen.level) >= (LEVEL_W + 1)'(high_water);
 
   assign issue = '{
           valid: grant != '0,

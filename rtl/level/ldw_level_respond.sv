@@ -32,6 +32,7 @@ module ldw_level_respond
     output level_rsp_t [PORT_COUNT-1:0]              rsp_data,
     input  logic       [PORT_COUNT-1:0]              rsp_ready,
     output logic       [PORT_COUNT-1:0]              rsp_push,
+    output logic       [PORT_COUNT-1:0][COUNT_W-1:0] rsp_room,
     output logic       [PORT_COUNT-1:0][COUNT_W-1:0] rsp_free
 );
 
@@ -180,7 +181,8 @@ module ldw_level_respond
     end
 
     assign rsp_data[p] = unpack_response(head_entry);
-    assign rsp_free[p] = COUNT_W'(DEPTH) - COUNT_W'(count) + COUNT_W'(rsp_valid[p] && rsp_ready[p]);
+    assign rsp_room[p] = COUNT_W'(DEPTH) - COUNT_W'(count);
+    assign rsp_free[p] = rsp_room[p] + COUNT_W'(rsp_valid[p] && rsp_ready[p]);
   end
 
 endmodule

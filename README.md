@@ -186,7 +186,7 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | Under the current SDC `update_engine` and `purge` pass, and the engine has changed since by the covered-order check ahead of the crossing dry walk. Every other partition must be laid out again under it: `walk_share` and `dispatch` left ports over the slew limit before the port buffer hook, `dispatch` also misses hold by 3.2 ps at the fast corner in two attempts, `cfg` misses setup by 70.2 ps after synthesis, `ingress`, `update_start`, `walk_context`, `update_context`, `oid`, `level`, `bucket` and `report` are from older RTL or SDC, `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails |
+| Layout is not complete | Under the current SDC `update_engine` and `purge` pass, and the engine has changed since by the covered-order check ahead of the crossing dry walk. Every other partition must be laid out again under it: `walk_share` and `dispatch` left ports over the slew limit before the port buffer hook, `dispatch` also misses hold by 3.2 ps at the fast corner in two attempts, `cfg` misses setup by 70.2 ps after synthesis, `ingress`, `update_start`, `walk_context`, `update_context`, `oid`, `level`, `bucket` and `report` are from older RTL or SDC, `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails. `level` synthesizes to 72,027 cells, also over the limit. Its logic paths have at least +218 ps at the slow corner after synthesis, but the `rst_n` gate of `walk.rsp_valid` misses by 20.4 ps, because ABC hangs the port gates at the far end of a chain of six BUFx2 on the reset net. The chain changes from run to run (+50.7 ps before the issue-stage change) and the floorplan removes it |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
 | `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 52 minutes 30 seconds |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
