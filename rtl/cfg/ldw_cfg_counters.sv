@@ -86,7 +86,44 @@ module ldw_cfg_counters
     end
   end
 
-  // Decode of this cycle's events
+  // Decode of this cycle's events. Each counter compares every record and
+  // ECC event with its own constant and adds up the matches, because a step
+  // indexed by the event chains one read-modify-write of the whole vector per
+  // event, and that put the ECC and ingress inputs past setup.
+  logic [RECORDS_PER_BEAT-1:0]               record_live;
+  logic [RECORDS_PER_BEAT-1:0][COUNTERS-1:0] record_hit;
+  logic [       ECC_PORTS-1:0][COUNTERS-1:0] ecc_hit;
+
+  always_comb begin
+    record_hit = '0;
+    for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
+      record_live[r] = snoop_valid_q && r < int'(snoop_count_q);
+      record_hit[r][TRADES] = record_live[r] && snoop_type_q[r] == REC_TRADE;
+      record_hit[r][MASS_REMOVED] = record_live[r] && snoop_type_q[r] == REC_MASS_CANCEL;
+      record_hit[r][ACKS] = record_live[r] && snoop_type_q[r] == REC_ACK_ADD;
+      for (int c = 0; c < REJECT_CODES; c++) begin
+        record_hit[r][REJECT_BASE+c] = record_live[r] && snoop_type_q[r] == REC_REJECT
+            && int'(snoop_code_q[r]) == c;
+      end
+      for (int c = 0; c < STP_CODES; c++) begin
+        record_hit[r][STP_BASE+c] = record_live[r] && snoop_type_q[r] == REC_STP
+            && int'(snoop_code_q[r]) == c;
+      end
+    end
+  end
+
+  always_comb begin
+    ecc_hit = '0;
+    for (int p = 0; p < ECC_PORTS; p++) begin
+      for (int id = 0; id < RAM_IDS; id++) begin
+        ecc_hit[p][CORRECTED_BASE+id] = ecc_valid[p] && !ecc_event[p].uncorrectable
+            && int'(ecc_event[p].ram_id) == id;
+        ecc_hit[p][UNCORRECTABLE_BASE+id] = ecc_valid[p] && ecc_event[p].uncorrectable
+            && int'(ecc_event[p].ram_id) == id;
+      end
+    end
+  end
+
   always_comb begin
     step = '0;
     for (int t = 0; t < 4; t++) begin
@@ -94,38 +131,12 @@ module ldw_cfg_counters
     end
     step[SEQ_GAPS] = STEP_W'(sequence_gap);
     step[FRAMING]  = STEP_W'(framing_error);
-    if (snoop_valid_q) begin
+    for (int c = 0; c < COUNTERS; c++) begin
       for (int r = 0; r < RECORDS_PER_BEAT; r++) begin
-        if (r < int'(snoop_count_q)) begin
-          case (snoop_type_q[r])
-            REC_TRADE: step[TRADES] = step[TRADES] + 1'b1;
-            REC_MASS_CANCEL: step[MASS_REMOVED] = step[MASS_REMOVED] + 1'b1;
-            REC_ACK_ADD: step[ACKS] = step[ACKS] + 1'b1;
-            REC_REJECT: begin
-              if (int'(snoop_code_q[r]) < REJECT_CODES) begin
-                step[REJECT_BASE+int'(snoop_code_q[r])] =
-                    step[REJECT_BASE+int'(snoop_code_q[r])] + 1'b1;
-              end
-            end
-            REC_STP: begin
-              if (int'(snoop_code_q[r]) < STP_CODES) begin
-                step[STP_BASE+int'(snoop_code_q[r])] = step[STP_BASE+int'(snoop_code_q[r])] + 1'b1;
-              end
-            end
-            default: ;
-          endcase
-        end
+        step[c] = step[c] + STEP_W'(record_hit[r][c]);
       end
-    end
-    for (int p = 0; p < ECC_PORTS; p++) begin
-      if (ecc_valid[p] && int'(ecc_event[p].ram_id) < RAM_IDS) begin
-        if (ecc_event[p].uncorrectable) begin
-          step[UNCORRECTABLE_BASE+int'(ecc_event[p].ram_id)] =
-              step[UNCORRECTABLE_BASE+int'(ecc_event[p].ram_id)] + 1'b1;
-        end else begin
-          step[CORRECTED_BASE+int'(ecc_event[p].ram_id)] =
-              step[CORRECTED_BASE+int'(ecc_event[p].ram_id)] + 1'b1;
-        end
+      for (int p = 0; p < ECC_PORTS; p++) begin
+        step[c] = step[c] + STEP_W'(ecc_hit[p][c]);
       end
     end
   end
