@@ -39,7 +39,7 @@ module ldw_bucket
   localparam int CLIENTS = 2;
   localparam int CLIENT_UPD = 0;
   localparam int CLIENT_PRG = 1;
-  localparam int CHECKS = WALK_COUNT + CLIENTS;
+  localparam int CHECKS = WALK_COUNT + 2 * CLIENTS;
 
   typedef enum logic [2:0] {
     SOURCE_NONE,
@@ -169,6 +169,7 @@ module ldw_bucket
   // Read stage and answers
   stage_t                                           stage;
   stage_t                                           stage_next;
+  logic             [   WALK_COUNT-1:0]             walk_answer;
   logic                                             ecc_room;
   logic             [      CLIENTS-1:0]             response_push;
   logic             [      CLIENTS-1:0]             response_valid;
@@ -210,7 +211,7 @@ module ldw_bucket
     ldw_bucket_walk_request u_request (
         .req          (walk_req[p]),
         .port_open    (port_open),
-        .check_hit    (check_hit[p]),
+        .bucket_hit   (check_hit[p]),
         .ecc_room     (ecc_room),
         .pending_empty(pending_empty),
         .splice_ready (splice_ready),
@@ -224,7 +225,7 @@ module ldw_bucket
         .eligible     (walk_eligible[p])
     );
 
-    assign check_bucket[p] = walk_access[p].address;
+    assign check_bucket[p] = walk_req[p].bucket;
     assign walk_ready[p]   = walk_is_read[p] ? walk_read_ready[p] : walk_write_ready[p];
   end
 
@@ -235,7 +236,8 @@ module ldw_bucket
         .port_open       (port_open),
         .credit          (client_credit[c]),
         .window_open     (c == CLIENT_PRG ? prg_window_open : 1'b1),
-        .check_hit       (check_hit[WALK_COUNT+c]),
+        .bucket_hit      (check_hit[WALK_COUNT+2*c]),
+        .prev_hit        (check_hit[WALK_COUNT+2*c+1]),
         .ecc_room        (ecc_room),
         .pending_room_one(pending_room_one),
         .pending_room_two(pending_room_two),
@@ -261,7 +263,8 @@ module ldw_bucket
         .new_status      (client_new_status[c])
     );
 
-    assign check_bucket[WALK_COUNT+c] = client_access[c].address;
+    assign check_bucket[WALK_COUNT+2*c]   = client_req[c].bucket;
+    assign check_bucket[WALK_COUNT+2*c+1] = client_req[c].prev;
   end
 
   // At most one allocation between its grant and its queue pop
@@ -538,8 +541,11 @@ module ldw_bucket
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage <= '0;
+      walk_answer <= '0;
     end else begin
       stage <= stage_next;
+      walk_answer[0] <= stage_next.valid && stage_next.source == SOURCE_WALK0;
+      walk_answer[1] <= stage_next.valid && stage_next.source == SOURCE_WALK1;
     end
   end
 
@@ -567,9 +573,12 @@ module ldw_bucket
     read_uncorrectable.attr = raw_uncorrectable.attr & ~slot_empty;
   end
 
-  // Walk answers, never held back
-  assign walk0.rsp_valid = stage.valid && stage.source == SOURCE_WALK0 && rst_n;
-  assign walk1.rsp_valid = stage.valid && stage.source == SOURCE_WALK1 && rst_n;
+  // Walk answers, never held back. The answer valids are gated with port_open,
+  // which is low in every reset cycle like rst_n and low besides only in the
+  // cycle after one, when no answer is pending. Each valid is then one gate
+  // from a flop and the early port_open node rather than a source decode.
+  assign walk0.rsp_valid = walk_answer[0] && port_open;
+  assign walk1.rsp_valid = walk_answer[1] && port_open;
   assign walk0.rsp = '{
           word: read_word,
           corrected: read_corrected,
@@ -597,6 +606,7 @@ module ldw_bucket
   ) u_respond (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_open         (port_open),
       .push              (response_push),
       .tag               (stage.tag),
       .bucket            (stage.bucket),

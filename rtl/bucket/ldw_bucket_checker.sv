@@ -45,6 +45,8 @@ module ldw_bucket_checker
     input logic        upd_answer_room,
     input logic        prg_answer_push,
     input logic        prg_answer_room,
+    input logic        upd_queue_valid,
+    input logic        prg_queue_valid,
 
     // Arbitration
     input logic [WALK_COUNT-1:0] walk_write_grant,
@@ -101,6 +103,15 @@ module ldw_bucket_checker
   a_walk1_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(walk1_req_valid && walk1_req_ready && walk1_req.op == BW_READ) |=> !walk1_rsp_valid);
+
+  // Answer valids low in every reset cycle, and equal to their queues' valids
+  a_answers_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !walk0_rsp_valid && !walk1_rsp_valid && !upd_rsp_valid && !prg_rsp_valid);
+  a_upd_answer_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_rsp_valid == upd_queue_valid);
+  a_prg_answer_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) prg_rsp_valid == prg_queue_valid);
 
   // Requests held until taken
   a_walk0_req_held :
@@ -310,6 +321,8 @@ bind ldw_bucket ldw_bucket_checker #(
     .upd_answer_room       (u_respond.g_client[0].push_ready),
     .prg_answer_push       (response_push[1]),
     .prg_answer_room       (u_respond.g_client[1].push_ready),
+    .upd_queue_valid       (u_respond.g_client[0].queue_valid),
+    .prg_queue_valid       (u_respond.g_client[1].queue_valid),
     .walk_write_grant      (walk_write_grant),
     .walk_read_grant       (walk_read_grant),
     .upd_grant             (upd_grant),

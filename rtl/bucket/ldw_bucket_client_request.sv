@@ -1,7 +1,9 @@
 // Decodes one update or purge request into a store access and the checks it
 // must pass before the arbiter may grant it. An allocation writes a fresh
 // bucket at once, or, when it extends a chain, reads the link of the previous
-// bucket and finishes through the pending-row table.
+// bucket and finishes through the pending-row table. The pending rows are
+// checked against the request's bucket and its previous bucket side by side,
+// so the operation decode only picks a result and stays off the compare path.
 module ldw_bucket_client_request
   import ldw_pkg::*;
 (
@@ -12,7 +14,8 @@ module ldw_bucket_client_request
     input  logic           port_open,
     input  logic           credit,
     input  logic           window_open,
-    input  logic           check_hit,
+    input  logic           bucket_hit,
+    input  logic           prev_hit,
     input  logic           ecc_room,
     input  logic           pending_room_one,
     input  logic           pending_room_two,
@@ -70,17 +73,17 @@ module ldw_bucket_client_request
     unique case (req.op)
       BKT_READ: begin
         read = '1;
-        eligible = eligible && !check_hit && ecc_room;
+        eligible = eligible && !bucket_hit && ecc_room;
       end
       BKT_WRITE: begin
         write = req.enable;
         word = req.word;
-        eligible = eligible && !check_hit;
+        eligible = eligible && !bucket_hit;
       end
       BKT_INSERT: begin
         read.link = 1'b1;
         rmw = 1'b1;
-        eligible = eligible && !check_hit && ecc_room && pending_room_one;
+        eligible = eligible && !bucket_hit && ecc_room && pending_room_one;
       end
       BKT_ALLOC: begin
         if (alloc_exhausted) begin
@@ -91,7 +94,7 @@ module ldw_bucket_client_request
           rmw = 1'b1;
           chain = 1'b1;
           alloc = 1'b1;
-          eligible = eligible && alloc_available && !alloc_busy && !check_hit && ecc_room &&
+          eligible = eligible && alloc_available && !alloc_busy && !prev_hit && ecc_room &&
               pending_room_two;
         end else begin
           address = alloc_bucket;

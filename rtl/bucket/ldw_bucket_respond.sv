@@ -3,7 +3,9 @@
 // while its queue has room for every answer queued or in the read stage, not
 // counting one that leaves in the same cycle, so no request ready waits for
 // rsp_ready. Three entries keep an update client that always takes its
-// answers going at one access a cycle.
+// answers going at one access a cycle. Like the walk answer valids, the
+// answer valids are gated with the store's port_open rather than rst_n, and
+// they equal the queue's own m_valid in every cycle.
 module ldw_bucket_respond
   import ldw_pkg::*;
 #(
@@ -13,6 +15,7 @@ module ldw_bucket_respond
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         port_open,
     input  logic           [CLIENTS-1:0] push,
     input  tag_t                         tag,
     input  bucket_t                      bucket,
@@ -58,8 +61,10 @@ module ldw_bucket_respond
 
     logic [COUNT_W-1:0] count;
     // Read only by the bound checker, the credits keep the queue from filling
+    // and the port's valid is formed from the count
     /* verilator lint_off UNUSEDSIGNAL */
     logic push_ready;
+    logic queue_valid;
     /* verilator lint_on UNUSEDSIGNAL */
 
     ldw_fifo #(
@@ -72,11 +77,13 @@ module ldw_bucket_respond
         .s_valid(push[c]),
         .s_ready(push_ready),
         .s_data (response),
-        .m_valid(rsp_valid[c]),
+        .m_valid(queue_valid),
         .m_ready(rsp_ready[c]),
         .m_data (rsp_data[c]),
         .count  (count)
     );
+
+    assign rsp_valid[c] = count != '0 && port_open;
 
     assign credit[c] = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push[c]) < (COUNT_W + 1)'(DEPTH);
   end

@@ -1,5 +1,7 @@
 // Decodes one walk request into a store access. A read needs room for its ECC
-// flags and a splice needs the free list and an empty pending-row table.
+// flags and a splice needs the free list and an empty pending-row table. The
+// pending rows are checked against the request's bucket whatever the
+// operation, because only a read or write looks at the result.
 module ldw_bucket_walk_request
   import ldw_pkg::*;
 (
@@ -8,7 +10,7 @@ module ldw_bucket_walk_request
     input  bucket_walk_req_t req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             port_open,
-    input  logic             check_hit,
+    input  logic             bucket_hit,
     input  logic             ecc_room,
     input  logic             pending_empty,
     input  logic             splice_ready,
@@ -50,7 +52,7 @@ module ldw_bucket_walk_request
       end
     endcase
 
-    eligible = port_open && !check_hit;
+    eligible = port_open && !bucket_hit;
     if (is_read) begin
       eligible = eligible && ecc_room;
     end
