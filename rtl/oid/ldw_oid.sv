@@ -29,7 +29,9 @@ module ldw_oid
 );
 
   localparam int PENDING_SOURCES = 1 + SLOT_COUNT;
-  localparam int PENDING_COUNT_W = 6;
+  // A count stays at or below 11: three operations between issue and decide
+  // and the eight deletes held in the delete queue's stages A and B
+  localparam int PENDING_COUNT_W = 4;
   localparam int EVENT_DEPTH = 4;
   localparam int EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
 
@@ -104,6 +106,7 @@ module ldw_oid
   logic                                                         kick_handle_valid;
 
   // Recovery sweep
+  logic              [ (1 << INSTR_W)-1:0]                      sweep_mask;
   logic                                                         sweep_masked_pending;
   logic                                                         sweep_pipeline_empty;
   logic                                                         sweep_row_in_flight;
@@ -147,6 +150,7 @@ module ldw_oid
   logic                                                         d_hit_victim;
   logic                                                         d_found;
   handle_t                                                      d_found_handle;
+  logic                                                         d_handle_match;
   logic                                                         d_place_ok;
   logic                                                         d_place_way;
   logic              [  ENTRY_INDEX_W-1:0]                      d_place_entry;
@@ -242,7 +246,9 @@ module ldw_oid
       .count          (pending_count)
   );
 
-  ldw_oid_stash u_stash (
+  ldw_oid_stash #(
+      .OID_ROWS(OID_ROWS)
+  ) u_stash (
       .clk        (clk),
       .rst_n      (rst_n),
       .compare_key(c_work.key),
@@ -371,7 +377,7 @@ module ldw_oid
       .victim_hit       (victim_hit),
       .victim           (victim),
       .masking          (sweep_masking),
-      .mask             (sweep.mask),
+      .mask             (sweep_mask),
       .d_hit_row        (d_hit_row),
       .d_corrected      (d_corrected),
       .d_uncorrectable  (d_uncorrectable),
@@ -382,6 +388,7 @@ module ldw_oid
       .d_hit_victim     (d_hit_victim),
       .d_found          (d_found),
       .d_found_handle   (d_found_handle),
+      .d_handle_match   (d_handle_match),
       .d_place_ok       (d_place_ok),
       .d_place_way      (d_place_way),
       .d_place_entry    (d_place_entry),
@@ -411,6 +418,7 @@ module ldw_oid
       .hit_victim        (d_hit_victim),
       .found             (d_found),
       .found_handle      (d_found_handle),
+      .handle_match      (d_handle_match),
       .place_ok          (d_place_ok),
       .place_way         (d_place_way),
       .place_entry       (d_place_entry),
@@ -464,15 +472,20 @@ module ldw_oid
   // ---------------------------------------------------------------------------
   // Recovery sweep
 
+  // Mask bits above INSTR_COUNT name no instrument of the server, and the
+  // client never sets them. We tie them off so that every mask lookup is an
+  // INSTR_COUNT-way mux rather than one over all 256 instrument codes.
+  assign sweep_mask = (1 << INSTR_W)'(sweep.mask[INSTR_COUNT-1:0]);
+
   // Masked deletes still queued or waiting at a delete port
   always_comb begin
     sweep_masked_pending = 1'b0;
     for (int i = 0; i < INSTR_COUNT; i++) begin
-      if (busy[i] && sweep.mask[i]) sweep_masked_pending = 1'b1;
+      if (busy[i] && sweep_mask[i]) sweep_masked_pending = 1'b1;
     end
     for (int s = 0; s < SLOT_COUNT; s++) begin
-      if ((walk_del.valid && walk_del.row[s].valid && sweep.mask[walk_del.row[s].instrument]) ||
-          (prg_del.valid && prg_del.row[s].valid && sweep.mask[prg_del.row[s].instrument])) begin
+      if ((walk_del.valid && walk_del.row[s].valid && sweep_mask[walk_del.row[s].instrument]) ||
+          (prg_del.valid && prg_del.row[s].valid && sweep_mask[prg_del.row[s].instrument])) begin
         sweep_masked_pending = 1'b1;
       end
     end
@@ -488,6 +501,7 @@ module ldw_oid
       .clk           (clk),
       .rst_n         (rst_n),
       .sweep         (sweep),
+      .mask          (sweep_mask),
       .masked_pending(sweep_masked_pending),
       .pipeline_empty(sweep_pipeline_empty),
       .row_in_flight (sweep_row_in_flight),

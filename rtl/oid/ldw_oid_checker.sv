@@ -228,6 +228,14 @@ module ldw_oid_checker
       sweep_mask
   ));
 
+  // The server ignores mask bits above its instruments
+  logic [(1 << INSTR_W)-1:0] served_mask;
+  assign served_mask = (1 << INSTR_W)'({INSTR_COUNT{1'b1}});
+
+  a_sweep_mask_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_active |-> (sweep_mask & ~served_mask) == '0);
+
   a_sweep_active_until_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_active && !sweep_done |=> sweep_active);

@@ -40,6 +40,7 @@ module ldw_oid_compare
     output logic                                             d_hit_victim,
     output logic                                             d_found,
     output handle_t                                          d_found_handle,
+    output logic                                             d_handle_match,
     output logic                                             d_place_ok,
     output logic                                             d_place_way,
     output logic       [ ENTRY_INDEX_W-1:0]                  d_place_entry,
@@ -51,6 +52,7 @@ module ldw_oid_compare
 
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_hit_row;
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_free;
+  logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_in_mask;
   logic       [     OID_WAYS-1:0][OID_ENTRIES-1:0] c_masked;
   logic                                            c_key_in_mask;
   logic                                            c_evict_in_mask;
@@ -59,6 +61,7 @@ module ldw_oid_compare
   logic                                            c_hit_victim;
   logic                                            c_found;
   handle_t                                         c_found_handle;
+  logic                                            c_handle_match;
   logic                                            c_place_ok;
   logic                                            c_place_way;
   logic       [ENTRY_INDEX_W-1:0]                  c_place_entry;
@@ -74,8 +77,9 @@ module ldw_oid_compare
   always_comb begin
     for (int w = 0; w < OID_WAYS; w++) begin
       for (int e = 0; e < OID_ENTRIES; e++) begin
+        c_in_mask[w][e] = mask[ram_read_data[w][e].key.instrument];
         c_masked[w][e] = masking && ram_read_data[w][e].valid && !ram_uncorrectable[w][e] &&
-            mask[ram_read_data[w][e].key.instrument];
+            c_in_mask[w][e];
         c_hit_row[w][e] = !c_sweep && ram_read_data[w][e].valid && !ram_uncorrectable[w][e] &&
             ram_read_data[w][e].key == c_work.key;
         c_free[w][e] = !ram_read_data[w][e].valid || ram_uncorrectable[w][e] || c_masked[w][e];
@@ -131,7 +135,8 @@ module ldw_oid_compare
   // Eviction
   assign c_evict_way = (c_work.source == WORK_KICK) ? !c_work.from_way : evict_counter[2];
   assign c_evict_data = ram_read_data[c_evict_way][evict_counter[ENTRY_INDEX_W-1:0]];
-  assign c_evict_in_mask = c_evict_data.valid && mask[c_evict_data.key.instrument];
+  assign c_evict_in_mask = c_evict_data.valid &&
+      c_in_mask[c_evict_way][evict_counter[ENTRY_INDEX_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,6 +145,8 @@ module ldw_oid_compare
       evict_counter <= evict_counter + 1'b1;
     end
   end
+
+  assign c_handle_match = c_found_handle == c_work.handle;
 
   // Whether the decide stage may write a RAM, so issue can stay off the ports
   always_comb begin
@@ -156,12 +163,12 @@ module ldw_oid_compare
           case (c_work.op)
             OID_INSERT: c_writes = !c_found;
             OID_SET_HANDLE: c_writes = row_hit;
-            OID_DELETE: c_writes = row_hit && c_found_handle == c_work.handle;
+            OID_DELETE: c_writes = row_hit && c_handle_match;
             default: c_writes = 1'b0;
           endcase
         end
       end
-      WORK_DELQ: c_writes = any_unc || (row_hit && c_found_handle == c_work.handle);
+      WORK_DELQ: c_writes = any_unc || (row_hit && c_handle_match);
       WORK_KICK: c_writes = 1'b1;
       WORK_SWEEP: c_writes = any_unc || c_masked != '0;
       default: c_writes = c_place_ok || any_unc;
@@ -180,6 +187,7 @@ module ldw_oid_compare
     d_hit_victim <= c_hit_victim;
     d_found <= c_found;
     d_found_handle <= c_found_handle;
+    d_handle_match <= c_handle_match;
     d_place_ok <= c_place_ok;
     d_place_way <= c_place_way;
     d_place_entry <= c_place_entry;

@@ -22,6 +22,7 @@ module ldw_oid_decide
     input  logic                                             hit_victim,
     input  logic                                             found,
     input  handle_t                                          found_handle,
+    input  logic                                             handle_match,
     input  logic                                             place_ok,
     input  logic                                             place_way,
     input  logic        [ENTRY_INDEX_W-1:0]                  place_entry,
@@ -58,7 +59,6 @@ module ldw_oid_decide
   logic                           foreground;
   logic                           any_unc;
   logic                           direct_stash_ok;
-  logic                           handle_match;
   logic                           row_found;
   logic                           found_way;
   logic       [ENTRY_INDEX_W-1:0] found_entry;
@@ -69,7 +69,6 @@ module ldw_oid_decide
 
   assign foreground = work.source == WORK_UPD || work.source == WORK_PRG;
   assign any_unc = uncorrectable != '0;
-  assign handle_match = found_handle == work.handle;
 
   // A chain in progress keeps one stash entry for its last victim
   assign direct_stash_ok = 32'(stash_free_count) > (victim_active ? 1 : 0);

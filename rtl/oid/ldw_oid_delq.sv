@@ -78,11 +78,9 @@ module ldw_oid_delq
   logic            [ SLOT_COUNT-1:0]                    a_uncorrectable;
   logic                                                 a_new;
   logic                                                 a_move;
-  oid_rows_t       [ SLOT_COUNT-1:0]                    a_rows;
 
   logic            [ SLOT_COUNT-1:0]                    b_pending;
   oid_delete_t     [ SLOT_COUNT-1:0]                    b_delete;
-  oid_rows_t       [ SLOT_COUNT-1:0]                    b_rows;
   logic            [ SLOT_COUNT-1:0]                    b_first;
   logic            [ SLOT_COUNT-1:0]                    b_after_issue;
 
@@ -179,7 +177,7 @@ module ldw_oid_delq
     );
   end
 
-  // Stage A holds the decoded row while its rows are hashed
+  // Stage A holds the decoded row until stage B is free
   assign b_after_issue = head_issue ? (b_pending & ~b_first) : b_pending;
   assign a_move = a_valid && b_after_issue == '0;
   assign pop = pop_valid && (!a_valid || a_move) && event_room;
@@ -211,15 +209,6 @@ module ldw_oid_delq
     end
   end
 
-  for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_hash
-    ldw_oid_hash #(
-        .OID_ROWS(OID_ROWS)
-    ) u_hash (
-        .key ({a_delete[s].instrument, a_delete[s].order_id}),
-        .rows(a_rows[s])
-    );
-  end
-
   // Stage B issues its deletes in slot order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -236,7 +225,6 @@ module ldw_oid_delq
   always_ff @(posedge clk) begin
     if (a_move) begin
       b_delete <= a_delete;
-      b_rows   <= a_rows;
     end
   end
 
@@ -253,15 +241,21 @@ module ldw_oid_delq
   always_comb begin
     head_key = '0;
     head_handle = '0;
-    head_rows = '0;
     for (int s = 0; s < SLOT_COUNT; s++) begin
       if (b_first[s]) begin
         head_key = {b_delete[s].instrument, b_delete[s].order_id};
         head_handle = b_delete[s].handle;
-        head_rows = b_rows[s];
       end
     end
   end
+
+  // Only the head needs its rows, so one hash serves all four slots
+  ldw_oid_hash #(
+      .OID_ROWS(OID_ROWS)
+  ) u_hash (
+      .key (head_key),
+      .rows(head_rows)
+  );
 
   assign head_valid = b_pending != '0;
 

@@ -4,7 +4,11 @@
 module ldw_oid_stash
   import ldw_pkg::*;
   import ldw_oid_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int OID_ROWS = ldw_pkg::OID_ROWS
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     // Parallel search
@@ -30,6 +34,8 @@ module ldw_oid_stash
     output logic       [  STASH_INDEX_W:0] free_count,
     output logic       [STASH_INDEX_W-1:0] first_free
 );
+
+  localparam oid_row_t ROW_MASK = oid_row_t'(OID_ROWS - 1);
 
   logic      [OID_STASH-1:0] retry;
   logic      [ OID_WAYS-1:0] freed_q;
@@ -86,7 +92,12 @@ module ldw_oid_stash
       if (written) begin
         entries[s].key <= write_entry.key;
         entries[s].handle <= write_entry.handle;
-        entry_rows[s] <= write_rows;
+        // Row bits above the table size are always zero. We mask them so that
+        // synthesis drops them, which it cannot prove through the write-back
+        // of a stash entry's own rows.
+        for (int w = 0; w < OID_WAYS; w++) begin
+          entry_rows[s][w] <= write_rows[w] & ROW_MASK;
+        end
       end
     end
 

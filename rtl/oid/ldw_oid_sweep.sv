@@ -12,37 +12,39 @@ module ldw_oid_sweep
     parameter int OID_ROWS = ldw_pkg::OID_ROWS
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           ldw_sweep_if.server                 sweep,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           ldw_sweep_if.server                      sweep,
+    input  logic               [(1 << INSTR_W)-1:0] mask,
     // Work of masked instruments still queued or in flight
-    input  logic                               masked_pending,
-    input  logic                               pipeline_empty,
-    input  logic                               row_in_flight,
+    input  logic                                    masked_pending,
+    input  logic                                    pipeline_empty,
+    input  logic                                    row_in_flight,
     // Only the valid bits and instruments are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  oid_entry_t                         victim,
-    input  oid_entry_t         [OID_STASH-1:0] stash_entries,
+    input  oid_entry_t                              victim,
+    input  oid_entry_t         [     OID_STASH-1:0] stash_entries,
     /* verilator lint_on UNUSEDSIGNAL */
     // Table pipeline
-    output logic                               masking,
-    output logic                               issue_hold,
-    output logic                               row_valid,
-    output logic                               row_urgent,
-    output oid_row_t                           row_index,
-    input  logic                               row_issue,
-    output logic               [OID_STASH-1:0] stash_drop
+    output logic                                    masking,
+    output logic                                    issue_hold,
+    output logic                                    row_valid,
+    output logic                                    row_urgent,
+    output oid_row_t                                row_index,
+    input  logic                                    row_issue,
+    output logic               [     OID_STASH-1:0] stash_drop
 );
 
   localparam int SHARE = 4;
   localparam int SHARE_W = $clog2(SHARE);
-  localparam oid_row_t LAST_ROW = oid_row_t'(OID_ROWS - 1);
+  localparam int ADDR_W = (OID_ROWS > 1) ? $clog2(OID_ROWS) : 1;
+  localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(OID_ROWS - 1);
 
   oid_sweep_state_e               state;
   logic                           pending_q;
   logic                           victim_masked;
   logic             [SHARE_W-1:0] share_count;
-  oid_row_t                       row_pointer;
+  logic             [ ADDR_W-1:0] row_pointer;
 
   // Registered because the mask lookups span every instrument
   always_ff @(posedge clk) begin
@@ -53,12 +55,12 @@ module ldw_oid_sweep
     end
   end
 
-  assign victim_masked = victim.valid && sweep.mask[victim.key.instrument];
+  assign victim_masked = victim.valid && mask[victim.key.instrument];
 
   always_comb begin
     for (int s = 0; s < OID_STASH; s++) begin
       stash_drop[s] = state == SWEEP_DRAIN && pipeline_empty && !pending_q &&
-          stash_entries[s].valid && sweep.mask[stash_entries[s].key.instrument];
+          stash_entries[s].valid && mask[stash_entries[s].key.instrument];
     end
   end
 
@@ -117,7 +119,9 @@ module ldw_oid_sweep
   assign issue_hold = state == SWEEP_DRAIN;
   assign row_valid = state == SWEEP_ROWS;
   assign row_urgent = share_count == SHARE_W'(SHARE - 1);
-  assign row_index = row_pointer;
+  // The pointer is only as wide as the row address, so every row the sweep
+  // issues has the upper row bits at zero like a hashed row
+  assign row_index = oid_row_t'(row_pointer);
   assign sweep.done = state == SWEEP_DONE;
 
 endmodule

@@ -51,9 +51,11 @@ module ldw_oid_ways
       oid_entry_t                   ram_wdata;
       logic       [OID_ENTRY_W-1:0] ram_rdata;
 
+      // Nothing issues before clear_done, so the decide stage's write data is
+      // already zero while we clear
       assign ram_we = clearing || write_en[w][e];
       assign ram_en = ram_we || read_en;
-      assign ram_wdata = clearing ? '0 : write_data[w][e];
+      assign ram_wdata = write_data[w][e];
 
       always_comb begin
         if (clearing) begin
