@@ -533,7 +533,9 @@ The recovery cleanup removes every order-ID entry of a set of instruments
 through ``ldw_oid_sweep``, the server side of the ``oid_sweep`` handshake.
 When ``active`` rises, entries of the masked instruments start to count as
 empty, so an insert of another instrument may take their place and a kick
-step or stash move that carries one drops it. A masked entry picked for
+step or stash move that carries one drops it. Only the mask bits of served
+instruments are looked up, and the checker requires the bits above
+``INSTR_COUNT`` to be clear, which the cleanup always gives. A masked entry picked for
 eviction is overwritten and never reaches the victim register. The compare
 stage looks up the mask for the read entries, the key and the entry to evict,
 and the decide stage applies the masking flag of its own cycle, so an

@@ -189,9 +189,13 @@ module ldw_oid_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> count[d_work.key.instrument] != '0);
 
+  // Three operations between issue and decide and eight queued deletes. A
+  // count can gain five in a cycle, so a wrap check alone could be jumped.
+  localparam int COUNT_LIMIT = 11;
+
   for (genvar i = 0; i < INSTR_COUNT; i++) begin : g_instrument
-    a_count_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) count[i] != '1);
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(count[i]) <= COUNT_LIMIT);
   end
 
   // No ECC event is dropped
