@@ -333,6 +333,17 @@ The top-level tests are listed below. The last group runs only with
        generation arrive after the retire, a purge beat held while its
        filter slot is reused, and an add held behind a fifth mass cancel for
        longer than the model's usual wait for a first record
+   * - Generations retiring behind held reports
+     - ``top_mass_done_hold``
+     - Mass cancels of participant, firm, STP-key and instrument scope open
+       together over books on four instruments, met by sweeps of both
+       sides, cancels, modifies, an add that reaches only covered orders and
+       an add that reuses a covered ID, while the report stream is held for
+       hundreds to thousands of cycles and released in short bursts around
+       the time the generations retire. Each ``MASS_DONE`` is checked
+       against the ``MASS_CANCEL`` records on the stream that name its
+       generation and against the model, and the published book and the
+       storage against the model after every round
    * - Mass cancel under load
      - ``top_purge_load_scopes``, ``top_purge_load_back_to_back``,
        ``top_purge_load_merge``, ``top_purge_load_commit``,

@@ -32,4 +32,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_covered_cross.svh"
   `include "dv/top/ldw_tb_tests_mass_done.svh"
   `include "dv/top/ldw_tb_tests_cross_rate.svh"
+  `include "dv/top/ldw_tb_tests_done_hold.svh"
 endpackage

@@ -226,3 +226,9 @@ $(foreach t,$(CROSS_RATE_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
 TESTS += top_fifth_mass_cancel
 top_fifth_mass_cancel_TB := tb_ldw_top
 top_fifth_mass_cancel_ARGS := +seed=1 +test=fifth_mass_cancel
+
+# Four generations open at once, with records of messages that met their
+# covered orders held in the block behind a stalled report stream
+TESTS += top_mass_done_hold
+top_mass_done_hold_TB := tb_ldw_top
+top_mass_done_hold_ARGS := +seed=1 +test=mass_done_hold
