@@ -340,7 +340,9 @@ The top-level tests are listed below. The last group runs only with
        sides, cancels, modifies, an add that reaches only covered orders and
        an add that reuses a covered ID, while the report stream is held for
        hundreds to thousands of cycles and released in short bursts around
-       the time the generations retire. Each ``MASS_DONE`` is checked
+       the time the generations retire. In every third round the books
+       hold only the covered bids, so the scan has nothing of its own to
+       send while the sells' records wait. Each ``MASS_DONE`` is checked
        against the ``MASS_CANCEL`` records on the stream that name its
        generation and against the model, and the published book and the
        storage against the model after every round

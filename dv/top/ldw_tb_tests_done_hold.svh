@@ -20,7 +20,9 @@ endclass
 // the first round, which runs with the stream free) and then after holds of
 // hundreds to a few thousand cycles, until every MASS_DONE is out. Each
 // generation's MASS_DONE is then checked against the MASS_CANCEL records
-// on the stream that name it and against the model.
+// on the stream that name it and against the model. Every third round
+// rests only the covered bids and sends only the sells, once every MASS_ACK
+// is out, so that the scan can go round while their records wait.
 class ldw_test_mass_done_hold extends ldw_test;
   localparam int Live = 0;
   localparam int ByParticipant = 1;
@@ -33,7 +35,7 @@ class ldw_test_mass_done_hold extends ldw_test;
   localparam bit [15:0] CoveredFirm = 3;
   localparam bit [15:0] CoveredKey = 5;
 
-  int              rounds = 8;
+  int              rounds = 9;
   int              burst_limit = 80;
   bit       [63:0] next_id = 1;
   int              lap;
@@ -138,6 +140,16 @@ class ldw_test_mass_done_hold extends ldw_test;
     end
   endtask
 
+  // Only the two best bid levels, covered, and on the instrument of the
+  // instrument-scope mass cancel one uncovered order beside them, which
+  // that mass cancel covers whatever its place among the four
+  task rest_pocket(bit [7:0] instrument, int first_kind, int second_kind, bit uncovered);
+    rest(instrument, SIDE_BUY, 999, first_kind);
+    rest(instrument, SIDE_BUY, 999, covered_kind());
+    rest(instrument, SIDE_BUY, 998, second_kind);
+    if (uncovered) rest(instrument, SIDE_BUY, 998, Live);
+  endtask
+
   // First resting order of the test's book at a price and of a kind
   function ldw_hold_order find(bit [7:0] instrument, bit side, bit [31:0] price, bit covered,
                                int kind = -1);
@@ -164,7 +176,7 @@ class ldw_test_mass_done_hold extends ldw_test;
   // otherwise. It and the ID reuse come from other participants than the
   // sweeps, so that a sweep never meets its own participant's order.
   function void meeting_messages(bit [7:0] instrument, int index, int asks, int bids,
-                                 bit reuse);
+                                 bit reuse, bit pocket);
     ldw_msg        list          [$];
     ldw_msg        m;
     ldw_hold_order target;
@@ -173,6 +185,7 @@ class ldw_test_mass_done_hold extends ldw_test;
 
     m = builder.add(instrument, next_id++, SIDE_SELL, 998, 4, aggressor + 4, covered_type, 0, 1, 0);
     per_instrument[index].push_back(note(m, "covered-only sell"));
+    if (pocket) return;
 
     m = builder.add(instrument, next_id++, SIDE_BUY, 32'(1000 + 2 + $urandom_range(asks - 3)), 1000,
                     aggressor, OT_IOC, 0, 1, 0);
@@ -240,6 +253,16 @@ class ldw_test_mass_done_hold extends ldw_test;
     if (env.seen_records[i].rec_type == REC_MASS_DONE && env.seen_records[i].other[31:0] == generation)
       return 1'b1;
     return 1'b0;
+  endfunction
+
+  function int acks_out();
+    ldw_record seen[$] = {env.sb.arrivals, env.seen_records};
+    int n = 0;
+    foreach (seen[i])
+    if (seen[i].rec_type == REC_MASS_ACK && seen[i].price > generations[0] - 1 &&
+        seen[i].price <= generations[3])
+      n++;
+    return n;
   endfunction
 
   function bit all_done();
@@ -398,7 +421,7 @@ class ldw_test_mass_done_hold extends ldw_test;
 
   // The round's messages are rejected only for naming a covered order, and
   // the sweeps trade
-  function void check_stimulus(int index);
+  function void check_stimulus(int index, bit pocket);
     int trades = 0;
     for (int i = arrival_base; i < env.sb.arrivals.size(); i++) begin
       ldw_record r = env.sb.arrivals[i];
@@ -407,7 +430,7 @@ class ldw_test_mass_done_hold extends ldw_test;
         env.error($sformatf("round %0d: message rejected, so it met no covered order: %s", index,
                             r.describe()));
     end
-    if (trades == 0) env.error($sformatf("round %0d: the sweeps made no trade", index));
+    if (!pocket && trades == 0) env.error($sformatf("round %0d: the sweeps made no trade", index));
   endfunction
 
   // The book each level last published against the model
@@ -448,6 +471,7 @@ class ldw_test_mass_done_hold extends ldw_test;
   task round(int index);
     bit            held = index > 0;
     bit            early = index % 2 == 0;
+    bit            pocket = held && index % 3 == 2;
     int            asks[4];
     int            bids[4];
     ldw_msg        train[$];
@@ -476,8 +500,13 @@ class ldw_test_mass_done_hold extends ldw_test;
       asks[j] = 5 + $urandom_range(3);
       bids[j] = 5 + $urandom_range(3);
     end
-    for (int j = 0; j < 4; j++)
-    rest_book(instruments[j], asks[j], bids[j], scope_kind(others[(j+1)%3]), scope_kind(others[j%3]));
+    for (int j = 0; j < 4; j++) begin
+      if (pocket)
+        rest_pocket(instruments[j], scope_kind(others[j%3]), scope_kind(others[(j+1)%3]), j == 3);
+      else
+        rest_book(instruments[j], asks[j], bids[j], scope_kind(others[(j+1)%3]),
+                  scope_kind(others[j%3]));
+    end
     env.settle();
 
     // Mass cancels, the instrument scope on the last instrument, and the
@@ -496,19 +525,27 @@ class ldw_test_mass_done_hold extends ldw_test;
       endcase
     end
     for (int j = 0; j < 4; j++)
-    meeting_messages(instruments[j], j, asks[j], bids[j], j == reuse);
+    meeting_messages(instruments[j], j, asks[j], bids[j], j == reuse, pocket);
     interleave(train);
 
     arrival_base = env.sb.arrivals.size();
     hold_start = env.ctrl.cycle;
-    if (held && early) env.reports.ready.set(0);
+    if (held && early && !pocket) env.reports.ready.set(0);
     foreach (mass_msgs[k]) begin
       longint accepted;
       env.send_now(mass_msgs[k], accepted);
       env.wait_cycles($urandom_range(150));
     end
-    if (held && !early) begin
+    if (held && !early && !pocket) begin
       env.wait_cycles($urandom_range(600));
+      hold_start = env.ctrl.cycle;
+      env.reports.ready.set(0);
+    end
+
+    // A pocket round holds the stream once every MASS_ACK is out, so the
+    // sells' records are the only ones held while the scan goes round
+    if (pocket) begin
+      while (acks_out() < 4) @(posedge env.ctrl.clk);
       hold_start = env.ctrl.cycle;
       env.reports.ready.set(0);
     end
@@ -529,7 +566,7 @@ class ldw_test_mass_done_hold extends ldw_test;
       if (fastest > 0) lap = int'(fastest);
       $display("round %0d: fastest MASS_DONE %0d cycles after its mass cancel", index, lap);
     end
-    check_stimulus(index);
+    check_stimulus(index, pocket);
     foreach (generations[k]) check_generation(index, held, k);
     check_book();
     audit_storage(env);
