@@ -35,34 +35,35 @@ class ldw_test_mass_done_hold extends ldw_test;
   localparam bit [15:0] CoveredFirm = 3;
   localparam bit [15:0] CoveredKey = 5;
 
-  int              rounds = 9;
-  int              burst_limit = 80;
-  bit       [63:0] next_id = 1;
-  int              lap;
-  int              order_count;
+  int                   rounds                             = 9;
+  int                   burst_limit                        = 80;
+  bit            [63:0] next_id                            = 1;
+  int                   lap;
+  int                   order_count;
 
-  ldw_hold_order   book                           [$];
-  ldw_msg          per_instrument                 [4][$];
-  bit       [ 7:0] instruments                    [4];
-  ldw_msg          mass_msgs                      [4];
-  bit       [31:0] generations                    [4];
-  bit       [ 1:0] scopes                         [4];
-  longint          burst_start                    [$];
-  longint          burst_end                      [$];
-  longint          hold_start;
-  int              arrival_base;
+  ldw_hold_order        book             [$];
+  ldw_msg               per_instrument   [4]          [$];
+  bit            [ 7:0] instruments      [4];
+  ldw_msg               mass_msgs        [4];
+  bit            [31:0] generations      [4];
+  bit            [ 1:0] scopes           [4];
+  longint               burst_start      [$];
+  longint               burst_end        [$];
+  longint               hold_start;
+  int                   arrival_base;
 
   // Messages of the hold phase: the kind of each by sequence number, and the
   // order IDs of the sweeps
-  string           hold_kind[bit              [63:0]];
-  bit              sweep_ids[bit              [71:0]];
+  string                hold_kind[bit         [63:0]];
+  bit                   sweep_ids[bit         [71:0]];
 
   // Totals over the held rounds
-  int              held_generations;
-  int              behind_message;
-  int              by_sweeps;
-  int              beside_messages;
-  int              by_background;
+  int                   held_generations;
+  int                   behind_message;
+  int                   held_past_retire;
+  int                   by_sweeps;
+  int                   beside_messages;
+  int                   by_background;
 
   function new(ldw_env env);
     super.new(env, "mass_done_hold");
@@ -107,8 +108,8 @@ class ldw_test_mass_done_hold extends ldw_test;
     o.quantity   = kind == Live ? 32'(5 + $urandom_range(5)) : 32'(1 + $urandom_range(8));
     o.kind       = kind;
     book.push_back(o);
-    env.send(builder.add(instrument, o.order_id, side, price, o.quantity, participant,
-                         OT_LIMIT, 0, firm, key));
+    env.send(builder.add(
+             instrument, o.order_id, side, price, o.quantity, participant, OT_LIMIT, 0, firm, key));
     while (env.ingress.pending.size() > 8) @(posedge env.ctrl.clk);
   endtask
 
@@ -123,7 +124,9 @@ class ldw_test_mass_done_hold extends ldw_test;
         rest(instrument, SIDE_SELL, 32'(1000 + l), Live);
         continue;
       end
-      repeat (1 + $urandom_range(2))
+      repeat (1 + $urandom_range(
+          2
+      ))
       rest(instrument, SIDE_SELL, 32'(1000 + l), $urandom_range(1) ? Live : covered_kind());
     end
     for (int l = 1; l <= bids; l++) begin
@@ -135,7 +138,7 @@ class ldw_test_mass_done_hold extends ldw_test;
         rest(instrument, SIDE_BUY, 32'(1000 - l), Live);
       end else begin
         repeat (1 + $urandom_range(2))
-        rest(instrument, SIDE_BUY, 32'(1000 - l), $urandom_range(1) ? Live : covered_kind());
+            rest(instrument, SIDE_BUY, 32'(1000 - l), $urandom_range(1) ? Live : covered_kind());
       end
     end
   endtask
@@ -175,25 +178,49 @@ class ldw_test_mass_done_hold extends ldw_test;
   // first on its instrument, because a sweep of the bids would meet them
   // otherwise. It and the ID reuse come from other participants than the
   // sweeps, so that a sweep never meets its own participant's order.
-  function void meeting_messages(bit [7:0] instrument, int index, int asks, int bids,
-                                 bit reuse, bit pocket);
-    ldw_msg        list          [$];
-    ldw_msg        m;
-    ldw_hold_order target;
-    bit     [15:0] aggressor = 16'(50 + index);
-    bit     [ 7:0] covered_type = $urandom_range(1) ? OT_LIMIT : OT_IOC;
+  function void meeting_messages(bit [7:0] instrument, int index, int asks, int bids, bit reuse,
+                                 bit pocket);
+    ldw_msg               list                                                 [$];
+    ldw_msg               m;
+    ldw_hold_order        target;
+    bit            [15:0] aggressor = 16'(50 + index);
+    bit            [ 7:0] covered_type = $urandom_range(1) ? OT_LIMIT : OT_IOC;
 
     m = builder.add(instrument, next_id++, SIDE_SELL, 998, 4, aggressor + 4, covered_type, 0, 1, 0);
     per_instrument[index].push_back(note(m, "covered-only sell"));
     if (pocket) return;
 
-    m = builder.add(instrument, next_id++, SIDE_BUY, 32'(1000 + 2 + $urandom_range(asks - 3)), 1000,
-                    aggressor, OT_IOC, 0, 1, 0);
+    m = builder.add(
+        instrument,
+        next_id++,
+        SIDE_BUY,
+        32'(1000 + 2 + $urandom_range(
+            asks - 3
+        )),
+        1000,
+        aggressor,
+        OT_IOC,
+        0,
+        1,
+        0
+    );
     sweep_ids[order_key(instrument, m.order_id)] = 1'b1;
     list.push_back(note(m, "ask sweep"));
 
-    m = builder.add(instrument, next_id++, SIDE_SELL, 32'(1000 - 3 - $urandom_range(bids - 4)),
-                    1000, aggressor, OT_IOC, 0, 1, 0);
+    m = builder.add(
+        instrument,
+        next_id++,
+        SIDE_SELL,
+        32'(1000 - 3 - $urandom_range(
+            bids - 4
+        )),
+        1000,
+        aggressor,
+        OT_IOC,
+        0,
+        1,
+        0
+    );
     sweep_ids[order_key(instrument, m.order_id)] = 1'b1;
     list.push_back(note(m, "bid sweep"));
 
@@ -203,7 +230,8 @@ class ldw_test_mass_done_hold extends ldw_test;
     target = find(instrument, SIDE_SELL, 32'(1000 + asks), 1'b1);
     if ($urandom_range(1))
       m = builder.modify(instrument, target.order_id, target.price, 1, OT_LIMIT, 0, aggressor);
-    else m = builder.modify(instrument, target.order_id, target.price + 3, 2, OT_LIMIT, 0, aggressor);
+    else
+      m = builder.modify(instrument, target.order_id, target.price + 3, 2, OT_LIMIT, 0, aggressor);
     list.push_back(note(m, "modify"));
 
     // The second covered bid at the deepest level
@@ -226,9 +254,9 @@ class ldw_test_mass_done_hold extends ldw_test;
   // Sequence numbers are then handed out again in sending order, because
   // the block rejects any that is not above the last one as stale.
   function void interleave(ref ldw_msg out[$]);
-    int         left = 0;
-    bit  [63:0] numbers[$];
-    string      kinds[bit [63:0]];
+    int           left = 0;
+    bit    [63:0] numbers  [$];
+    string        kinds    [bit [63:0]];
     foreach (per_instrument[i]) left += per_instrument[i].size();
     while (left > 0) begin
       int pick = $urandom_range(3);
@@ -283,8 +311,8 @@ class ldw_test_mass_done_hold extends ldw_test;
   task release_in_bursts();
     longint moments[$];
     longint last_moment = 0;
-    foreach (mass_msgs[k]) moments.push_back(mass_msgs[k].accept_cycle + lap - 60 +
-                                             $urandom_range(360));
+    foreach (mass_msgs[k])
+      moments.push_back(mass_msgs[k].accept_cycle + lap - 60 + $urandom_range(360));
     moments.sort();
     foreach (moments[k]) begin
       if (all_done()) break;
@@ -298,7 +326,8 @@ class ldw_test_mass_done_hold extends ldw_test;
       burst();
     end
     env.reports.ready.set(100);
-    if (!all_done()) $display("not every MASS_DONE out after %0d bursts, stream released", burst_limit);
+    if (!all_done())
+      $display("not every MASS_DONE out after %0d bursts, stream released", burst_limit);
   endtask
 
   // Checks on the stream
@@ -322,10 +351,14 @@ class ldw_test_mass_done_hold extends ldw_test;
     end
     if (previous != null && following != null && previous.rec_type inside {REC_ACK_ADD, REC_TRADE, REC_STP} &&
         following.rec_type inside {REC_TRADE, REC_STP, REC_EXPIRE} && previous.order_id == following.order_id &&
-        sweep_ids.exists(order_key(r.instrument, previous.order_id)))
+        sweep_ids.exists(
+            order_key(r.instrument, previous.order_id)
+        ))
       return "sweep";
     if (following != null && following.rec_type inside {REC_ACK_ADD, REC_ACK_MODIFY, REC_REJECT} &&
-        hold_kind.exists(following.other))
+        hold_kind.exists(
+            following.other
+        ))
       return "message";
     return "background";
   endfunction
@@ -346,21 +379,21 @@ class ldw_test_mass_done_hold extends ldw_test;
   endfunction
 
   function void check_generation(int index, bit held, int k);
-    bit     [31:0] generation = generations[k];
-    int            done_at = -1;
-    int            named = 0;
-    int            late = 0;
-    int            sweeps = 0;
-    int            messages = 0;
-    int            background = 0;
-    int            expected = model_count(generation);
-    int            done_burst;
-    int            in_burst = 0;
-    int            background_in_burst = 0;
-    longint        last_met = 0;
-    longint        hold = 0;
-    ldw_record     done = null;
-    string         where;
+    bit        [31:0] generation = generations[k];
+    int               done_at = -1;
+    int               named = 0;
+    int               late = 0;
+    int               sweeps = 0;
+    int               messages = 0;
+    int               background = 0;
+    int               expected = model_count(generation);
+    int               done_burst;
+    int               in_burst = 0;
+    int               background_in_burst = 0;
+    longint           last_met = 0;
+    longint           hold = 0;
+    ldw_record        done = null;
+    string            where;
 
     for (int i = arrival_base; i < env.sb.arrivals.size(); i++) begin
       ldw_record r = env.sb.arrivals[i];
@@ -408,15 +441,19 @@ class ldw_test_mass_done_hold extends ldw_test;
     $display(
         "round %0d: generation %0d scope %0d, %0d removed (%0d in sweeps, %0d next to a message, %0d other), model %0d, MASS_DONE at %0d%s",
         index, generation, scopes[k], named, sweeps, messages, background, expected,
-        done.seen_cycle, held ? $sformatf(
-        " in burst %0d after a hold of %0d, %0d removals by messages in that burst, last at %0d",
-        done_burst, hold, in_burst, last_met) : "");
+        done.seen_cycle, held ? $sformatf
+        (" in burst %0d after a hold of %0d, %0d removals by messages in that burst, last at %0d",
+         done_burst, hold, in_burst, last_met) : "");
     if (!held) return;
     held_generations++;
     by_sweeps += sweeps;
     beside_messages += messages;
     by_background += background;
     if (in_burst > 0 && background_in_burst == 0) behind_message++;
+
+    // Records of the messages still in the block after the time a pass of
+    // the first round took, with no removal of the scan's own to wait for
+    if (background == 0 && last_met > mass_msgs[k].accept_cycle + lap) held_past_retire++;
   endfunction
 
   // The round's messages are rejected only for naming a covered order, and
@@ -427,8 +464,9 @@ class ldw_test_mass_done_hold extends ldw_test;
       ldw_record r = env.sb.arrivals[i];
       if (r.rec_type == REC_TRADE) trades++;
       if (r.rec_type == REC_REJECT && r.code != RJ_UNKNOWN_ID)
-        env.error($sformatf("round %0d: message rejected, so it met no covered order: %s", index,
-                            r.describe()));
+        env.error($sformatf(
+                  "round %0d: message rejected, so it met no covered order: %s", index, r.describe()
+                  ));
     end
     if (!pocket && trades == 0) env.error($sformatf("round %0d: the sweeps made no trade", index));
   endfunction
@@ -460,8 +498,9 @@ class ldw_test_mass_done_hold extends ldw_test;
     foreach (env.sb.last_seen[k]) begin
       if (!in_round(k[40:33]) || env.model.levels.exists(k)) continue;
       if (env.sb.last_seen[k].total != 0 || env.sb.last_seen[k].count != 0)
-        env.error($sformatf("level %h published as %s, gone in the model", k,
-                            env.sb.last_seen[k].describe()));
+        env.error($sformatf(
+                  "level %h published as %s, gone in the model", k, env.sb.last_seen[k].describe()
+                  ));
     end
     $display("book of %0d levels matches the model", levels);
   endfunction
@@ -469,16 +508,16 @@ class ldw_test_mass_done_hold extends ldw_test;
   // Round
 
   task round(int index);
-    bit            held = index > 0;
-    bit            early = index % 2 == 0;
-    bit            pocket = held && index % 3 == 2;
-    int            asks[4];
-    int            bids[4];
-    ldw_msg        train[$];
-    bit     [ 1:0] order[$] = '{SCOPE_PARTICIPANT, SCOPE_FIRM, SCOPE_STP_GROUP, SCOPE_INSTRUMENT};
-    bit     [ 1:0] others[$];
-    bit     [31:0] base;
-    int            reuse = $urandom_range(3);
+    bit held = index > 0;
+    bit early = index % 2 == 0;
+    bit pocket = held && index % 3 == 2;
+    int asks[4];
+    int bids[4];
+    ldw_msg train[$];
+    bit [1:0] order[$] = '{SCOPE_PARTICIPANT, SCOPE_FIRM, SCOPE_STP_GROUP, SCOPE_INSTRUMENT};
+    bit [1:0] others[$];
+    bit [31:0] base;
+    int reuse = $urandom_range(3);
 
     foreach (instruments[j]) instruments[j] = 8'((4 * index + j) % int'(env.instr_count));
     env.reports.ready.set(100);
@@ -504,8 +543,8 @@ class ldw_test_mass_done_hold extends ldw_test;
       if (pocket)
         rest_pocket(instruments[j], scope_kind(others[j%3]), scope_kind(others[(j+1)%3]), j == 3);
       else
-        rest_book(instruments[j], asks[j], bids[j], scope_kind(others[(j+1)%3]),
-                  scope_kind(others[j%3]));
+        rest_book(instruments[j], asks[j], bids[j], scope_kind(others[(j+1)%3]), scope_kind(
+                  others[j%3]));
     end
     env.settle();
 
@@ -525,11 +564,11 @@ class ldw_test_mass_done_hold extends ldw_test;
       endcase
     end
     for (int j = 0; j < 4; j++)
-    meeting_messages(instruments[j], j, asks[j], bids[j], j == reuse, pocket);
+      meeting_messages(instruments[j], j, asks[j], bids[j], j == reuse, pocket);
     interleave(train);
 
     arrival_base = env.sb.arrivals.size();
-    hold_start = env.ctrl.cycle;
+    hold_start   = env.ctrl.cycle;
     if (held && early && !pocket) env.reports.ready.set(0);
     foreach (mass_msgs[k]) begin
       longint accepted;
@@ -585,10 +624,12 @@ class ldw_test_mass_done_hold extends ldw_test;
     env.expect_reg(REG_GENERATION, env.model.generation, "GENERATION");
     env.check_counters();
     if (!env.loopback && by_sweeps + beside_messages == 0)
-      env.error("no MASS_CANCEL record came from a message, so the held rounds met no covered order");
+      env.error(
+          "no MASS_CANCEL record came from a message, so the held rounds met no covered order");
     $display(
-        "%0d held generations, %0d with MASS_DONE in the burst that carried their last removals by messages; removals %0d in sweeps, %0d next to a message, %0d other",
-        held_generations, behind_message, by_sweeps, beside_messages, by_background);
+        "%0d held generations, %0d with MASS_DONE in the burst that carried their last removals by messages, %0d removed only by messages whose last record left after a first-round pass time; removals %0d in sweeps, %0d next to a message, %0d other",
+        held_generations, behind_message, held_past_retire, by_sweeps, beside_messages,
+        by_background);
   endtask
 endclass
 
