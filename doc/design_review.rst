@@ -1905,3 +1905,73 @@ unit test for empty head buckets and storage errors in the check. Rows 96 to
      - The update checker now requires a found, uncovered oldest order for
        every step from the check into the acknowledgment.
      - The update checker in every update unit test and top-level test
+
+Order-ID server below the partition limit
+-----------------------------------------
+
+The order-ID server synthesized to 65,248 cells at the layout sizes, over the
+60,000-cell partition limit, and now gives 49,435. Most of the saving comes
+from looking up only the mask bits of served instruments, and the rest from
+one row hash at the head of the delete queue, narrower row and count
+registers, a handle compare registered for the decide stage and the write
+data of the start-up clear. A reviewer who had no part in the change read the
+server, the cleanup that drives the sweep mask and the checker, ran the 35
+unit tests and 13 top-level tests of sweeps, storage errors and resets, and
+ran a bounded check of a miter of the old and new server at four rows and
+four instruments with the high mask bits assumed clear. It found no
+counterexample through cycle 11, which spans the start-up clear and a reset
+but barely reaches the delete queue. No induction was run. Rows 100 to 104 are
+the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 100
+     - No fault found in the mask change. The mask comes only from the
+       cleanup's register of ``INSTR_COUNT`` bits, so no filter, fault-halt
+       mask or register write can set a higher bit. The server still reads
+       the mask for one cycle after ``active`` falls, where the new assertion
+       does not look, and the cleanup holds the mask then.
+     - None
+     - None
+     - ``a_sweep_mask_served``, the oid sweep unit tests,
+       ``top_recover_kicks``, ``top_recover_clear``, ``top_commit_mid_sweep``
+   * - 101
+     - The narrower sweep pointer and the stash row mask hold only for a
+       power-of-two ``OID_ROWS``, which the row hash already requires.
+     - None
+     - None
+     - The oid sweep unit tests
+   * - 102
+     - One hash after the delete queue's head mux gives the same rows as the
+       registered per-slot rows, also with stage B empty. The hash now sits
+       between the stage B registers and the issue and RAM address, and that
+       path was not timed by the reviewer.
+     - Low
+     - The partition's synthesis timing after the change gives +124.0 ps at
+       the slow corner. It has not been laid out.
+     - ``oid_queue_*``, ``top_delete_load_*``, ``make pnr-synth PART=oid``
+   * - 103
+     - The four-bit pending counts hold the bound of eleven, but the checker
+       only asserted that a count never reads all ones, which a gain of five
+       in one cycle can jump.
+     - Low
+     - The checker now asserts that every count stays at or below eleven.
+     - ``a_count_bound`` in every oid unit test and top-level test
+   * - 104
+     - The entry RAMs take the decide stage's write data during the start-up
+       clear, which is zero because nothing issues before ``clear_done`` and
+       ``clearing`` rises only in reset. In a gate-level simulation the
+       compare registers are unknown during the clear, and no zero is forced
+       into the RAMs any more.
+     - Low
+     - Not changed. ``make gls`` has not been run since, and if it shows
+       unknown RAM contents after the clear the zero must go back.
+     - ``oid_reset``, ``oid_queue_reset``, ``top_reset_traffic``,
+       ``top_delete_load_reset``
