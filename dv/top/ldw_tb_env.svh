@@ -40,7 +40,7 @@ class ldw_env;
   int                           lag                   = 32;
   // A re-anchor waits for every filter opened before it, so a test that
   // queues mass cancels ahead of it needs more polls
-  int                           reanchor_polls        = 1000;
+  int                           reanchor_polls        = 100000;
 
   ldw_event                     events           [$];
   ldw_record                    seen_records     [$];
