@@ -16,10 +16,16 @@ tb_ldw_top_TOP := tb_top
 tb_ldw_top_FILES := $(LDW_TOP_FILES)
 tb_ldw_top_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1
 
-# All 256 instruments, for the sustained-rate target
+# All 256 instruments, for the sustained-rate target. CI runs one short test on
+# it, so it is compiled at -O0, which takes a fifth of the build CPU of -O1
+# and runs about three times as long. The long run gets -O1.
+WIDE_OPT := 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+ifdef LONG
+WIDE_OPT := OPT_FAST=-O1
+endif
 tb_ldw_top_wide_TOP := tb_top
 tb_ldw_top_wide_FILES := $(LDW_TOP_FILES)
-tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -GINSTR_COUNT=256 -GBUCKET_COUNT=4096 \
+tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS $(WIDE_OPT) -GINSTR_COUNT=256 -GBUCKET_COUNT=4096 \
   -GLEVEL_COUNT=2048 -GLEVEL_SETS=128 -GOID_ROWS=1024
 
 # The classes are included into the package, so rebuild when they change
