@@ -93,7 +93,7 @@ the stash, and `OID_FULL` is not expected below 256 orders. `top_sustained_rate_
 
 ## Results
 
-Every row comes from one `.ci/run` on a fresh clone of f65c58a (the commits after it change only documents) unless it
+Every row comes from one `.ci/run` on a fresh clone of 83ed062 (the commits after it change only documents) unless it
 names another commit, in which case it was measured there and not repeated on
 the current RTL.
 
@@ -104,12 +104,12 @@ the current RTL.
 | 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
 | Sweep of 1,000 orders over four levels, a quarter own under skip, aggressor's last ingress beat to its last report record | within 700 cycles | 553 cycles (the FOK version, with no requirement, 1,079) | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
-| Tests | all pass | 345 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,107 of 1,122), branch 98.9% (1,481 of 1,498) | `make coverage` |
+| Tests | all pass | 354 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,115 of 1,130), branch 98.9% (1,469 of 1,486) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
-| Formal proofs | all pass | 9 of 9 (level 447 s, walk 137 s and 329 s, bucket 106 s) | `make formal` |
+| Formal proofs | all pass | 9 of 9 (level 562 s, walk 173 s and 372 s, bucket 117 s) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | aims at half an hour, at most 75 minutes | 52 minutes 30 seconds, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
+| `.ci/run` on two cores | aims at half an hour, at most 75 minutes | 65 minutes 23 seconds, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed | `make gls` |
@@ -153,7 +153,7 @@ the spread of the other clock pins around it. `make pnr-recheck` runs that sign-
 standing layout against the current SDC, and `make pnr-synth-recheck` does
 the same for the timing of a synthesized partition.
 
-The table gives each partition's last layout. The SDC column names the
+The table gives each partition's last layout, or its synthesis (`make pnr-synth`) under the current SDC where that is newer. The SDC column names the
 constraints it was made under: budgets from the clock port ("port"), from the
 reference register without port drive and load ("reference"), or the current
 SDC with them ("load"). A layout under an older SDC or of older RTL must be
@@ -162,19 +162,19 @@ made again.
 | Partition | Result | RTL | SDC | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) |
 |---|---|---|---|---|---|---|---|
 | `ingress` | PASS | 202eb45 (current) | reference | +133.6 / +261.3 | +43.0 / +7.1 | 29,609 | 1,708.3 |
-| `update_start` | PASS | 602e3cb (current) | reference, `make pnr-recheck` | +754.4 / +1,102.0 | +61.9 / +13.2 | 8,879 | 538.1 |
-| `report` | FAIL | 602e3cb (snoop registered since) | reference, `make pnr-recheck` | -512.8 / -441.4 | +76.1 / +9.3 | 33,812 | 2,014.3 |
+| `update_start` | PASS | 3764546 (current) | load | +741.8 / +1,044.5 | +46.3 / +7.7 | 8,193 | 541.2 |
+| `report` | PASS | 3764546 (current) | load | +107.2 / +256.6 | +47.2 / +6.0 | 33,120 | 2,092.4 |
 | `dispatch` | FAIL | 6a942cf (current) | reference | +46.5 / +130.1 | +55.6 / -3.2 | 65,086 | 4,122.4 |
 | `dispatch` | FAIL | 6a942cf (current) | load, `make pnr-recheck` | -9.0 / +102.9 | +63.8 / -3.2, 777 ports over the slew limit (laid out before the port buffer hook) | 65,086 | 4,122.4 |
 | `walk_context` | FAIL | bb9dfb7 (request valid registered and level answers taken by tag since) | port | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 |
-| `update_context` | PASS | a346909 (changed since) | port | +222.9 / +263.9 | +26.4 / +22.5 | 39,877 | 2,682.3 |
-| `update_engine` | PASS | 2eceaca (the covered-order check ahead of the crossing dry walk since) | load | +4.9 / +736.5 | +39.4 / +5.5 | 76,651 | 4,011.2 |
+| `update_context` | PASS | 3764546 (current) | load | +252.5 / +344.0 | +34.9 / +2.5 | 32,556 | 2,313.0 |
+| `update_engine` | FAIL | 3764546 (current) | load | -0.9 / +706.8 | +33.6 / +0.9 | 80,424 | 4,169.6 |
 | `purge` | PASS | 2eceaca (current) | load | +88.8 / +349.9 | +41.2 / +7.2 | 92,320 | 5,064.7 |
-| `cfg` | synthesis FAIL, layout stopped | 6a942cf (current) | reference | -70.2 / +274.7 after synthesis, about -190 after global routing (layout stopped there) | | 37,396 cells after synthesis | |
-| `walk_share` | FAIL, 1,229 ports over the 100 ps slew limit (worst 215.7 ps), laid out before the port buffer hook | 5d4cb0c (current) | load | +77.1 / +226.5 | +44.7 / +7.2 | 78,856 | 4,317.0 |
-| `oid` | FAIL | dd1beea (changed since) | port | failed hold after clock tree synthesis | -187.3 | | |
-| `level` | FAIL | 7f04256 (changed since) | port | -18.8 after global routing | | 74,447 placed | |
-| `bucket` | not finished | 7e05bef (changed since) | port | -171.5 after clock tree synthesis | -205.2 | | |
+| `cfg` | synthesis PASS, not laid out | 4ce1500 (current) | load, synthesis only | +93.9 / +243.7 after synthesis | | 34,031 cells after synthesis | |
+| `walk_share` | PASS | 3764546 (current) | load | +101.9 / +232.2 | +41.2 / +4.3 | 76,990 | 4,386.9 |
+| `oid` | synthesis PASS, not laid out | ef5b31c (current) | load, synthesis only | +124.0 / +255.3 after synthesis | | 49,435 cells after synthesis | |
+| `level` | synthesis FAIL, over the cell limit | 0e04c66 (current) | load, synthesis only | -20.4 / +186.6 after synthesis | | 72,027 cells after synthesis | |
+| `bucket` | synthesis PASS, not laid out | 153a7f0 (current) | load, synthesis only | +33.4 / +216.5 after synthesis | | 45,822 cells after synthesis | |
 
 `ldw_update` as a whole (139,518 cells) is over the 60,000-cell partition
 limit, so its engine, its load step and one of its eight identical context
@@ -186,13 +186,13 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | Under the current SDC `update_engine` and `purge` pass, and the engine has changed since by the covered-order check ahead of the crossing dry walk. Every other partition must be laid out again under it: `walk_share` and `dispatch` left ports over the slew limit before the port buffer hook, `dispatch` also misses hold by 3.2 ps at the fast corner in two attempts, `cfg` misses setup by 70.2 ps after synthesis, `ingress`, `update_start`, `walk_context`, `update_context`, `oid`, `level`, `bucket` and `report` are from older RTL or SDC, `oid` synthesizes to 65,248 cells, over the 60,000-cell partition limit, and `make pnr-table` fails. `level` synthesizes to 72,027 cells, also over the limit. Its logic paths have at least +218 ps at the slow corner after synthesis, but the `rst_n` gate of `walk.rsp_valid` misses by 20.4 ps, because ABC hangs the port gates at the far end of a chain of six BUFx2 on the reset net. The chain changes from run to run (+50.7 ps before the issue-stage change) and the floorplan removes it |
+| Layout is not complete | Under the current SDC `update_start`, `report`, `update_context`, `walk_share` and `purge` pass. `update_engine` misses setup by 0.9 ps at the slow corner in its first layout since the covered-order check, on a path from one of its registers through about 20 cells to a `phase` output port (+4.9 ps at 2eceaca, before the check). `dispatch`, `walk_context`, `ingress`, `cfg`, `oid`, `level` and `bucket` must still be laid out under it. `dispatch` misses hold by 3.2 ps at the fast corner in two attempts under older SDCs, `walk_context` is from older RTL, and `ingress` passed only without port drive and load. After synthesis `cfg`, `oid` and `bucket` pass at +93.9, +124.0 and +33.4 ps at the slow corner. `level` synthesizes to 72,027 cells, over the 60,000-cell partition limit, so `make pnr PART=level` stops after synthesis. Its logic paths keep at least +218 ps, but the `rst_n` gate of `walk.rsp_valid` misses by 20.4 ps, because ABC hangs the port gates at the far end of a chain of six BUFx2 on the reset net, which the floorplan removes. The same reset chain leaves `cfg` and `bucket` under 100 ps after synthesis. `make pnr-table` fails |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
-| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 52 minutes 30 seconds |
+| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 65 minutes 23 seconds |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
 | A crossing add is slower while a filter that can cover its instrument is open | The engine reads the best level's oldest order first. Over a live order a crossing add is acknowledged 35 to 36 cycles after its last beat, against 20 with no filter and the 36 required of a non-crossing add (`make test-top_cross_rate_participant`). Over a covered oldest order a dry walk of one lot follows, and a run of covered orders is read twice, once dry and once to remove it (design review rows 94, 97 and 98) |
 | A `MASS_CANCEL` record that leaves ahead of its place in a message is not caught | At the ports it looks the same as one from background removal. A record after its place, out of sweep order or inside another message's records fails the scoreboard (design review row 95) |
-| The block is over its cell budgets at the `make pnr` sizes | `make gls` at bdfe319 gives 658,055 cells against 600,000, `ldw_update` 171,033 against 150,000, `ldw_dispatch` 27,338 against 25,000 and the walk contexts 50,639 and 50,822 against 50,000 each. Since 9d2e5ef (575,396) the level server grew by about 17,000 cells, the order-ID unit by 16,000, the purge by 8,900 and dispatch by 7,400, and the walk share skids added 27,400 |
+| The block is over its cell budgets at the `make pnr` sizes | `make gls` at bdfe319 gives 658,055 cells against 600,000, `ldw_update` 171,033 against 150,000, `ldw_dispatch` 27,338 against 25,000 and the walk contexts 50,639 and 50,822 against 50,000 each. Since 9d2e5ef (575,396) the level server grew by about 17,000 cells, the order-ID unit by 16,000, the purge by 8,900 and dispatch by 7,400, and the walk share skids added 27,400 The order-ID cut (65,248 to 49,435 cells in its partition), the cfg counter decode (37,396 to 34,031) and the bucket and level changes came after that count, which has not been made again |
 | The book model counts only levels of its own book against the capacity band | Levels that hold only covered orders not yet removed are not counted, so `top_cross_covered_full` and `top_requeue_covered_full` keep the model between 488 and 507 of 512 levels |
 | After a damaged hash set, the level-found check of a next stays off for every instrument that no recovery sweeps | The checker keeps one exemption bit per instrument, not per set |
 | The glue of `ldw_update` between its partitions has no port budget | The bucket response keep, the engine's pick and the start's token decode sit between two partitions and are deeper than one gate, so two partitions that pass alone can miss side by side (design review row 85). They must be registered, or timed on the whole unit with glue classes |
@@ -216,3 +216,7 @@ unit through global routing. That run has not been made.
 | The proofs need long time limits on a loaded machine | The level proof's limit is 5,400 s, the bucket proof's 2,400 s and the walk proof's 1,800 s |
 | Verilator 5.052 draws `dist` buckets as hard constraints | Derived stimulus classes set weights instead |
 | Two mutants are waived | M05 and M12, with their reasons in `dv/mutants/mutants.tsv` |
+| The delta reading rejects a removal delta in the epoch of a message that met a covered order on its own side | When an add reuses a covered order's ID, or an unfillable FOK meets covered orders, after a commit that came between the mass cancel and that message, the block puts the removal delta in the message's epoch. The specification gives that epoch for the add and leaves the FOK open, but the reading offers only the mass cancel's. `top_random_all` seed 17 and `top_mass_done_random` seeds 7 and 8 fail on it outside CI |
+| The constrained-random tests do not fill the level pool | They reach about 220 of 512 level records, so adds and requeues that reach only covered orders with every record in use are tested only by `top_cross_covered_full` and `top_requeue_covered_full` |
+| `top_mass_done_hold` seldom holds a message's records in the block as its generation retires | Of 32 held generations per seed, `MASS_DONE` came in the same released burst as the last records of a message 1, 3 and 0 times on seeds 1 to 3. `top_mass_done_late` is the test that reaches the case for sure |
+| The order-ID RAMs take the decide stage's write data during the start-up clear | It is zero in simulation because nothing issues before the clear ends, but `make gls` has not been run since, so unknown values reaching the RAMs from X are not ruled out (design review row 104) |
