@@ -18,15 +18,12 @@ tb_ldw_top_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1
 
 # All 256 instruments, for the sustained-rate target. CI runs one short test on
 # it, so it is compiled at -O0, which takes a fifth of the build CPU of -O1
-# and runs about three times as long. The long run gets -O1.
-WIDE_OPT := 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
-ifdef LONG
-WIDE_OPT := OPT_FAST=-O1
-endif
+# and runs about three times as long. The long run has an -O1 build of its own.
+WIDE_SIZES := -GINSTR_COUNT=256 -GBUCKET_COUNT=4096 -GLEVEL_COUNT=2048 -GLEVEL_SETS=128 -GOID_ROWS=1024
 tb_ldw_top_wide_TOP := tb_top
 tb_ldw_top_wide_FILES := $(LDW_TOP_FILES)
-tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS $(WIDE_OPT) -GINSTR_COUNT=256 -GBUCKET_COUNT=4096 \
-  -GLEVEL_COUNT=2048 -GLEVEL_SETS=128 -GOID_ROWS=1024
+tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0' \
+  $(WIDE_SIZES)
 
 # The classes are included into the package, so rebuild when they change
 $(BUILD)/tb_ldw_top/tb_ldw_top $(BUILD)/tb_ldw_top_wide/tb_ldw_top_wide: $(LDW_TOP_DEPS)
@@ -48,8 +45,14 @@ top_sustained_rate_ARGS := +seed=1 +test=sustained_rate +messages=20000
 
 # Full-length runs, outside CI: make test-top_sustained_rate_long LONG=1
 ifdef LONG
+TBS += tb_ldw_top_wide_long
+tb_ldw_top_wide_long_TOP := tb_top
+tb_ldw_top_wide_long_FILES := $(LDW_TOP_FILES)
+tb_ldw_top_wide_long_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 $(WIDE_SIZES)
+$(BUILD)/tb_ldw_top_wide_long/tb_ldw_top_wide_long: $(LDW_TOP_DEPS)
+
 TESTS += top_sustained_rate_long top_random_mix_long
-top_sustained_rate_long_TB := tb_ldw_top_wide
+top_sustained_rate_long_TB := tb_ldw_top_wide_long
 top_sustained_rate_long_ARGS := +seed=1 +test=sustained_rate +messages=200000 +max_cycles=4000000
 top_random_mix_long_TB := tb_ldw_top
 top_random_mix_long_ARGS := +seed=3 +test=random_mix +messages=50000 +max_cycles=8000000
