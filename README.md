@@ -93,7 +93,7 @@ the stash, and `OID_FULL` is not expected below 256 orders. `top_sustained_rate_
 
 ## Results
 
-Every row comes from one `.ci/run` on a fresh clone of 83ed062 (the commits after it change only documents) unless it
+Every row comes from one `.ci/run` on a fresh clone of 83ed062 (the commits after it change only documents and the build of a long run outside CI) unless it
 names another commit, in which case it was measured there and not repeated on
 the current RTL.
 
