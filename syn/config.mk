@@ -67,6 +67,13 @@ export HOLD_SLACK_MARGIN = 10
 # rather than chains of full-adder cells
 export ADDER_MAP_FILE :=
 
+ifeq ($(LDW_PART),update_engine)
+# Detailed routing took the last picoseconds of setup slack from a phase
+# output path that repair had left just above zero, so repair aims 20 ps past
+# zero here
+export SETUP_SLACK_MARGIN = 20
+endif
+
 ifeq ($(LDW_PART),bucket)
 export PRE_CTS_TCL = $(LDW_ROOT)/syn/bucket_cts_hook.tcl
 endif
