@@ -103,13 +103,13 @@ the current RTL.
 | 200,000 messages, one per 8 cycles, 256 instruments, full sizes | no ingress backpressure | 0 cycles in 1,617,044 (69ebbcb) | `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000` |
 | 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
 | Sweep of 1,000 orders over four levels, a quarter own under skip, aggressor's last ingress beat to its last report record | within 700 cycles | 553 cycles (the FOK version, with no requirement, 1,079) | `make test-top_sweep_target` |
-| Epoch commit under full load | within 64 cycles | within 4 cycles | `make test-top_commit_load` |
+| Epoch commit under full load | within 64 cycles | within 4 cycles, missed by a commit written after `REANCHOR_CTRL.GO` (known issues) | `make test-top_commit_load` |
 | Tests | all pass | 354 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,115 of 1,130), branch 98.9% (1,469 of 1,486) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
 | Formal proofs | all pass | 9 of 9 (level 562 s, walk 173 s and 372 s, bucket 117 s) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | aims at half an hour, at most 75 minutes | 65 minutes 23 seconds, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
+| `.ci/run` on two cores | aims at half an hour | 65 minutes 23 seconds, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed | `make gls` |
