@@ -6,3 +6,12 @@ rename repair_timing_helper repair_timing_helper_stock
 proc repair_timing_helper { args } {
   repair_timing_helper_stock {*}$args -max_buffer_percent 100
 }
+
+# Port buffers pushed away from their pins, upsized before the clock tree
+# step's detailed placement
+source [file join [file dirname [info script]] port_buffers.tcl]
+rename clock_tree_synthesis clock_tree_synthesis_ports
+proc clock_tree_synthesis { args } {
+  clock_tree_synthesis_ports {*}$args
+  ldw_resize_placed_port_buffers
+}
