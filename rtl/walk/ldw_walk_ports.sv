@@ -375,9 +375,11 @@ module ldw_walk_ports
     end
   end
 
-  // Level port, back-end writes ahead of front-end lookups
+  // Level port, back-end writes ahead of front-end lookups. The pick reads
+  // the count in place of m_valid, so that reset stays off the payload mux.
+  // The two differ only in reset, when the request valid is low.
   assign lvl_room = expect_ready;
-  assign lvl_pick_back = lvl_hold ? lvl_hold_back : lvl_head_valid;
+  assign lvl_pick_back = lvl_hold ? lvl_hold_back : lvl_count != '0;
   assign lvl.req_valid = (lvl_head_valid || front_lvl_valid) && lvl_room && rst_n;
   assign lvl_fire = lvl.req_valid && lvl.req_ready;
   assign lvl_head_ready = lvl_pick_back && lvl_fire;
