@@ -146,7 +146,10 @@ slower than 100 ps. These stand for the 325 ps of wire as a route with a
 BUFx4f every 100 µm, whose three segments take 316 ps at the slow corner.
 The resizer counts an output port over the limit but mends none, so after it
 `syn/port_hook.tcl` moves the buffer of every output port next to its pin and
-upsizes it until the port is under 80 ps. The sign-off fails unless this
+upsizes it until the port is under 80 ps. Detailed placement can push a buffer
+at a crowded pin edge 20 µm back from its pin, so before the clock tree step
+the buffers still over 80 ps where they stand are upsized again
+(`syn/port_buffers.tcl`). The sign-off fails unless this
 load, drive and limit are in force and no port is over its limit. The sign-off (`syn/pnr_check.tcl`) reports
 at both corners the late and early insertion at the reference register and
 the spread of the other clock pins around it. `make pnr-recheck` runs that sign-off again on a
@@ -161,16 +164,15 @@ made again.
 
 | Partition | Result | RTL | SDC | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) |
 |---|---|---|---|---|---|---|---|
-| `ingress` | PASS | 202eb45 (current) | reference | +133.6 / +261.3 | +43.0 / +7.1 | 29,609 | 1,708.3 |
+| `ingress` | PASS | 7670bdf (current) | load | +96.5 / +245.3 | +45.3 / +2.5 | 29,360 | 1,737.6 |
 | `update_start` | PASS | 3764546 (current) | load | +741.8 / +1,044.5 | +46.3 / +7.7 | 8,193 | 541.2 |
 | `report` | PASS | 3764546 (current) | load | +107.2 / +256.6 | +47.2 / +6.0 | 33,120 | 2,092.4 |
-| `dispatch` | FAIL | 6a942cf (current) | reference | +46.5 / +130.1 | +55.6 / -3.2 | 65,086 | 4,122.4 |
-| `dispatch` | FAIL | 6a942cf (current) | load, `make pnr-recheck` | -9.0 / +102.9 | +63.8 / -3.2, 777 ports over the slew limit (laid out before the port buffer hook) | 65,086 | 4,122.4 |
-| `walk_context` | FAIL | bb9dfb7 (request valid registered and level answers taken by tag since) | port | -1.4 / +191.6 | +35.5 / +27.1 | 123,922 | 6,986.1 |
+| `dispatch` | PASS | 2d73d0b (current) | load | +42.1 / +126.3 | +36.0 / +3.6 | 63,804 | 4,119.2 |
+| `walk_context` | synthesis PASS, not laid out | fd39e12 (current) | load, synthesis only | +74.1 / +233.7 after synthesis | | 45,548 cells after synthesis | |
 | `update_context` | PASS | 3764546 (current) | load | +252.5 / +344.0 | +34.9 / +2.5 | 32,556 | 2,313.0 |
-| `update_engine` | FAIL | 3764546 (current) | load | -0.9 / +706.8 | +33.6 / +0.9 | 80,424 | 4,169.6 |
+| `update_engine` | PASS | 7670bdf (current) | load | +13.3 / +713.8 | +34.2 / +2.8 | 80,420 | 4,171.2 |
 | `purge` | PASS | 2eceaca (current) | load | +88.8 / +349.9 | +41.2 / +7.2 | 92,320 | 5,064.7 |
-| `cfg` | synthesis PASS, not laid out | 4ce1500 (current) | load, synthesis only | +93.9 / +243.7 after synthesis | | 34,031 cells after synthesis | |
+| `cfg` | PASS | 7670bdf (current) | load | +123.9 / +230.8 | +41.1 / +7.7 | 85,565 | 4,627.2 |
 | `walk_share` | PASS | 3764546 (current) | load | +101.9 / +232.2 | +41.2 / +4.3 | 76,990 | 4,386.9 |
 | `oid` | synthesis PASS, not laid out | ef5b31c (current) | load, synthesis only | +124.0 / +255.3 after synthesis | | 49,435 cells after synthesis | |
 | `level` | synthesis FAIL, over the cell limit | 0e04c66 (current) | load, synthesis only | -20.4 / +186.6 after synthesis | | 72,027 cells after synthesis | |
@@ -186,7 +188,7 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | Under the current SDC `update_start`, `report`, `update_context`, `walk_share` and `purge` pass. `update_engine` misses setup by 0.9 ps at the slow corner in its first layout since the covered-order check, on a path from one of its registers through about 20 cells to a `phase` output port (+4.9 ps at 2eceaca, before the check). `dispatch`, `walk_context`, `ingress`, `cfg`, `oid`, `level` and `bucket` must still be laid out under it. `dispatch` misses hold by 3.2 ps at the fast corner in two attempts under older SDCs, `walk_context` is from older RTL, and `ingress` passed only without port drive and load. After synthesis `cfg`, `oid` and `bucket` pass at +93.9, +124.0 and +33.4 ps at the slow corner. `level` synthesizes to 72,027 cells, over the 60,000-cell partition limit, so `make pnr PART=level` stops after synthesis. Its logic paths keep at least +218 ps, but the `rst_n` gate of `walk.rsp_valid` misses by 20.4 ps, because ABC hangs the port gates at the far end of a chain of six BUFx2 on the reset net, which the floorplan removes. The same reset chain leaves `cfg` and `bucket` under 100 ps after synthesis. `make pnr-table` fails |
+| Layout is not complete | Under the current SDC `ingress`, `update_start`, `report`, `dispatch`, `update_context`, `update_engine`, `purge`, `cfg` and `walk_share` pass. `oid`, `walk_context`, `level` and `bucket` must still be laid out under it. After synthesis `oid`, `walk_context` and `bucket` pass at +124.0, +74.1 and +33.4 ps at the slow corner, and the detailed routing of `oid` used 22.7 GB of memory in its first optimization pass. `level` synthesizes to 72,027 cells, over the 60,000-cell partition limit, so `make pnr PART=level` stops after synthesis. Its logic paths keep at least +218 ps, but the `rst_n` gate of `walk.rsp_valid` misses by 20.4 ps, because ABC hangs the port gates at the far end of a chain of six BUFx2 on the reset net, which the floorplan removes. The same reset chain leaves `cfg` and `bucket` under 100 ps after synthesis, and the reset-gated outputs of `walk_context` at +74.1 ps. `make pnr-table` fails |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
 | `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 65 minutes 23 seconds |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
