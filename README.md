@@ -93,9 +93,12 @@ the stash, and `OID_FULL` is not expected below 256 orders. `top_sustained_rate_
 
 ## Results
 
-Every row comes from one `.ci/run` on a fresh clone of 83ed062 (the commits after it change only documents and the build of a long run outside CI) unless it
-names another commit, in which case it was measured there and not repeated on
-the current RTL.
+Every row comes from one `.ci/run` on a fresh clone of 77e3796 on eight
+cores, with an empty HOME and `CI=true`, unless it names another commit, in
+which case it was measured there and not repeated on the current RTL. The
+two-core time was measured at 83ed062. The commits since then add no test or
+proof. They change one line of the walk unit, the layout scripts, the build
+of a long run outside CI and the documents.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -107,9 +110,9 @@ the current RTL.
 | Tests | all pass | 354 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,115 of 1,130), branch 98.9% (1,469 of 1,486) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
-| Formal proofs | all pass | 9 of 9 (level 562 s, walk 173 s and 372 s, bucket 117 s) | `make formal` |
+| Formal proofs | all pass | 9 of 9 (level 529 s, walk 113 s and 542 s, bucket 123 s) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | aims at half an hour | 65 minutes 23 seconds, fresh clone | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
+| `.ci/run` on two cores | aims at half an hour | 65 minutes 23 seconds, fresh clone (83ed062) | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed | `make gls` |
