@@ -1971,7 +1971,11 @@ the findings.
        compare registers are unknown during the clear, and no zero is forced
        into the RAMs any more.
      - Low
-     - Not changed. ``make gls`` has not been run since, and if it shows
-       unknown RAM contents after the clear the zero must go back.
+     - Not changed. In the synthesized order-ID partition the decide stage's
+       valid, which is reset, gates every write data bit, so ``make oid-gls``
+       (every flop and RAM word at X, idle and unknown input data) leaves the
+       64 cleared rows of every entry RAM at zero and sees no unknown write.
+       The whole block has not been simulated at gate level on this RTL, and
+       if ``make gls`` shows unknown RAM contents the zero must go back.
      - ``oid_reset``, ``oid_queue_reset``, ``top_reset_traffic``,
-       ``top_delete_load_reset``
+       ``top_delete_load_reset``, ``make oid-gls``

@@ -49,7 +49,7 @@ GLS_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
   $(shell sed -e 's,//.*,,' -e 's,\#.*,,' rtl/common/fakeram/fakeram_models.f)
 
-.PHONY: synth pnr pnr-synth pnr-synth-recheck pnr-recheck pnr-grt pnr-table gls
+.PHONY: synth pnr pnr-synth pnr-synth-recheck pnr-recheck pnr-grt pnr-table gls oid-gls
 
 # A summary without PASS means a step did not run to the end
 synth:
@@ -127,3 +127,8 @@ gls:
 	  $(SYN_DIR)/ldw_gls_tb.sv $(GLS_NETLIST) $(GLS_MODELS)
 	cd $(GLS_BUILD) && timeout 3600 vvp -n ldw_gls | tee gls.log
 	@grep -qx 'PASS gls' $(GLS_BUILD)/gls.log
+
+# The order-ID partition's start-up clear at gate level from X, on the netlist
+# of make pnr-synth PART=oid in the same build folder
+oid-gls:
+	syn/oid_gls/run.sh $(SYN_BUILD)/pnr/oid/results/asap7/ldw_oid/base/1_2_yosys.v $(SYN_BUILD)/oid_gls

@@ -65,12 +65,13 @@ The test command is `.ci/run`. It installs what is missing and runs
 and `make test-<name>` runs one test. Long runs are enabled with `LONG=1`
 (for example `make test-top_sustained_rate_full LONG=1 TEST_TIMEOUT=30000`).
 `make synth`, `make pnr PART=<partition>`, `make pnr-recheck PART=<partition>`,
-`make pnr-grt PART=<partition>`, `make pnr-table` and `make gls` run the
-OpenROAD flow and the gate-level check outside CI.
+`make pnr-grt PART=<partition>`, `make pnr-table`, `make gls` and
+`make oid-gls` (after `make pnr-synth PART=oid`) run the OpenROAD flow and
+the gate-level checks outside CI.
 
 The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
 SymbiYosys and eqy with Bitwuzla, Yices (for the testbench's constrained
-randomization), Python 3, ccache, Icarus Verilog for `make gls` and, for
+randomization), Python 3, ccache, Icarus Verilog for `make gls` and `make oid-gls` and, for
 layout, OpenROAD-flow-scripts with the ASAP7 platform.
 
 ## Sizes
@@ -224,4 +225,4 @@ unit through global routing. That run has not been made.
 | The delta reading rejects a removal delta in the epoch of a message that met a covered order on its own side | When an add reuses a covered order's ID, or an unfillable FOK meets covered orders, after a commit that came between the mass cancel and that message, the block puts the removal delta in the message's epoch. The specification gives that epoch for the add and leaves the FOK open, but the reading offers only the mass cancel's. `top_random_all` seed 17 and `top_mass_done_random` seeds 7 and 8 fail on it outside CI |
 | The constrained-random tests do not fill the level pool | They reach about 220 of 512 level records, so adds and requeues that reach only covered orders with every record in use are tested only by `top_cross_covered_full` and `top_requeue_covered_full` |
 | `top_mass_done_hold` seldom holds a message's records in the block as its generation retires | Of 32 held generations per seed, `MASS_DONE` came in the same released burst as the last records of a message 1, 3 and 0 times on seeds 1 to 3. `top_mass_done_late` is the test that reaches the case for sure |
-| The order-ID RAMs take the decide stage's write data during the start-up clear | It is zero in simulation because nothing issues before the clear ends, but `make gls` has not been run since, so unknown values reaching the RAMs from X are not ruled out (design review row 104) |
+| The order-ID RAMs take the decide stage's write data during the start-up clear | It is zero because the reset decide valid gates it. `make oid-gls` shows this at gate level for the order-ID partition alone (netlist of fd39e12), but `make gls` has not been run on this RTL, so unknown RAM contents after a whole-block synthesis are not ruled out (design review row 104) |
