@@ -241,3 +241,27 @@ top_fifth_mass_cancel_ARGS := +seed=1 +test=fifth_mass_cancel
 TESTS += top_mass_done_hold
 top_mass_done_hold_TB := tb_ldw_top
 top_mass_done_hold_ARGS := +seed=1 +test=mass_done_hold
+
+# Recovery sweeps over both ends of the instrument range, hash sets shared by
+# several instruments, and a recovery under traffic and single-bit errors
+SWEEP_TESTS := sweep_span_lost sweep_span_owner sweep_shared_sets sweep_shared_sets_full \
+  sweep_under_load sweep_under_load_ecc sweep_under_load_moves
+TESTS += $(SWEEP_TESTS:%=top_%)
+$(foreach t,$(SWEEP_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
+$(foreach t,$(SWEEP_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
+
+# The same sweeps at the sizes of make pnr, at -O0 because only four short
+# tests run on it
+include syn/sizes.mk
+PNR_SIZE_FLAGS := $(shell echo $(LDW_PNR_SIZES) | awk '{ for (i = 1; i < NF; i += 2) printf "-G%s=%s ", $$i, $$(i + 1) }')
+TBS += tb_ldw_top_pnr
+tb_ldw_top_pnr_TOP := tb_top
+tb_ldw_top_pnr_FILES := $(LDW_TOP_FILES)
+tb_ldw_top_pnr_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0' \
+  $(PNR_SIZE_FLAGS)
+$(BUILD)/tb_ldw_top_pnr/tb_ldw_top_pnr: $(LDW_TOP_DEPS)
+
+SWEEP_PNR_TESTS := sweep_span_lost sweep_span_owner sweep_shared_sets sweep_shared_sets_full
+TESTS += $(SWEEP_PNR_TESTS:%=top_%_pnr)
+$(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_TB := tb_ldw_top_pnr))
+$(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_ARGS := +seed=1 +test=$(t)))
