@@ -450,6 +450,20 @@ The top-level tests are listed below. The last group runs only with
        way an order ends, the check order on halted and closed instruments,
        scopes that differ only in their top bits, and holes that must not
        let a later order ahead
+   * - Recovery sweeps across the instrument range
+     - ``top_sweep_span_lost``, ``top_sweep_span_owner``,
+       ``top_sweep_shared_sets``, ``top_sweep_shared_sets_full``,
+       ``top_sweep_under_load``, ``top_sweep_under_load_ecc``,
+       ``top_sweep_under_load_moves``, and the first four again at the
+       ``make pnr`` sizes (``top_sweep_*_pnr``, on ``tb_ldw_top_pnr``)
+     - Recoveries of instrument 0 and the highest instrument together and
+       alone, with deep books on their neighbours that must stay whole, a
+       recovery of one instrument among hash sets shared by up to five
+       instruments with the pool 80% and 97% full, and a recovery while two
+       other instruments trade back to back, also with a single-bit error
+       in every level RAM word. After each recovery every hash set is read
+       and compared with the model's book, and adds on every instrument must
+       find or create their levels as the model predicts
    * - Registers, epochs and ports, directed
      - ``top_counter_clear``, ``top_register_map``, ``top_write_strobes``,
        ``top_error_log``, ``top_sequence_limits``,
