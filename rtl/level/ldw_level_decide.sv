@@ -205,14 +205,39 @@ module ldw_level_decide
   end
 
   // A set sweep keeps the entries of instruments outside the mask, and a bank
-  // that did not decode goes back empty
+  // that did not decode goes back empty. The mask bit of a way is picked with
+  // a one-hot of each half of its instrument code, which maps to far fewer
+  // cells than a 256-way index. A bank that did not decode is empty either
+  // way, so the pick can use the read data as it came.
+  localparam int HALF_W = INSTR_W / 2;
+  localparam int HALF_SPACE = 1 << HALF_W;
+
+  logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] way_masked3;
   hash_set_t [LEVEL_BANKS-1:0] swept_rows3;
+
+  always_comb begin
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      for (int w = 0; w < LEVEL_WAYS; w++) begin
+        instr_t code;
+        logic [HALF_SPACE-1:0] low;
+        logic [HALF_SPACE-1:0] high;
+        logic [HALF_SPACE-1:0] group;
+        code = hash_rdata[b][w].tag.instrument;
+        low  = HALF_SPACE'(1) << code[HALF_W-1:0];
+        high = HALF_SPACE'(1) << code[INSTR_W-1:HALF_W];
+        for (int h = 0; h < HALF_SPACE; h++) begin
+          group[h] = (low & sweep_mask[h*HALF_SPACE+:HALF_SPACE]) != '0;
+        end
+        way_masked3[b][w] = (high & group) != '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < LEVEL_BANKS; b++) begin
       swept_rows3[b] = hash_rows[b];
       for (int w = 0; w < LEVEL_WAYS; w++) begin
-        if (sweep_mask[hash_rows[b][w].tag.instrument]) swept_rows3[b][w] = '0;
+        if (way_masked3[b][w]) swept_rows3[b][w] = '0;
       end
     end
   end

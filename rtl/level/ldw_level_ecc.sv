@@ -31,26 +31,68 @@ module ldw_level_ecc
   logic       [SOURCE_COUNT-1:0][COUNT_W-1:0] queue_count;
   logic       [SOURCE_COUNT-1:0]              dropped;
 
+  // Each queue keeps its events in slots written once and read by a one-hot
+  // pointer, so the head is an AND-OR of the slots rather than a binary mux.
   for (genvar s = 0; s < SOURCE_COUNT; s++) begin : g_source
     localparam int DEPTH = QUEUE_DEPTHS[s];
+    localparam int DEPTH_W = $clog2(DEPTH + 1);
 
-    logic [$clog2(DEPTH + 1)-1:0] count;
+    ecc_event_t slots[DEPTH];
+    logic [DEPTH-1:0] write_slot;
+    logic [DEPTH-1:0] read_slot;
+    logic [DEPTH_W-1:0] count;
+    logic [DEPTH_W-1:0] next_count;
+    logic not_full;
+    logic not_empty;
+    logic push;
 
-    ldw_fifo #(
-        .WIDTH($bits(ecc_event_t)),
-        .DEPTH(DEPTH),
-        .IMPL ("FLOP")
-    ) u_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(source_valid[s]),
-        .s_ready(queue_ready[s]),
-        .s_data (source_event[s]),
-        .m_valid(queue_valid[s]),
-        .m_ready(queue_pop[s]),
-        .m_data (queue_event[s]),
-        .count  (count)
-    );
+    assign queue_ready[s] = not_full && rst_n;
+    assign queue_valid[s] = not_empty && rst_n;
+    assign push = source_valid[s] && queue_ready[s];
+
+    always_comb begin
+      next_count = count;
+      if (push && !queue_pop[s]) begin
+        next_count = count + 1'b1;
+      end else if (queue_pop[s] && !push) begin
+        next_count = count - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_slot <= DEPTH'(1);
+        read_slot <= DEPTH'(1);
+        count <= '0;
+        not_full <= 1'b1;
+        not_empty <= 1'b0;
+      end else begin
+        if (push) begin
+          write_slot <= {write_slot[DEPTH-2:0], write_slot[DEPTH-1]};
+        end
+        if (queue_pop[s]) begin
+          read_slot <= {read_slot[DEPTH-2:0], read_slot[DEPTH-1]};
+        end
+        count <= next_count;
+        not_full <= next_count != DEPTH_W'(DEPTH);
+        not_empty <= next_count != '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (push && write_slot[i]) begin
+          slots[i] <= source_event[s];
+        end
+      end
+    end
+
+    always_comb begin
+      queue_event[s] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        queue_event[s] |= read_slot[i] ? slots[i] : '0;
+      end
+    end
 
     assign queue_count[s] = COUNT_W'(count);
   end
@@ -101,8 +143,22 @@ module ldw_level_ecc
     end
   end
 
+  // With no pop the register loads the head of source 0, as a binary pick of
+  // zero would
+  logic [SOURCE_COUNT-1:0] pick_slot;
+  ecc_event_t picked_event;
+
+  assign pick_slot = (queue_pop != '0) ? queue_pop : SOURCE_COUNT'(1);
+
+  always_comb begin
+    picked_event = '0;
+    for (int s = 0; s < SOURCE_COUNT; s++) begin
+      picked_event |= pick_slot[s] ? queue_event[s] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    out_event <= queue_event[pick];
+    out_event <= picked_event;
   end
 
 endmodule

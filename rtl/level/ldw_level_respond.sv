@@ -123,61 +123,91 @@ module ldw_level_respond
   assign short_entry = pack_response(short_rsp, short_op.op);
   assign long_entry  = pack_response(long_rsp, long_op.op);
 
+  // Each port keeps its answers in slots written once and read by a one-hot
+  // pointer, so the answer on the port is an AND-OR of the slots. The update
+  // port keeps whole entries, the others compact ones.
   for (genvar p = 0; p < PORT_COUNT; p++) begin : g_port
     localparam int DEPTH = (p == PORT_UPD) ? UPD_DEPTH : (p == PORT_WALK) ? WALK_DEPTH : PRG_DEPTH;
     localparam int PORT_COUNT_W = $clog2(DEPTH + 1);
+    localparam int ENTRY_W = (p == PORT_UPD) ? $bits(rsp_entry_t) : $bits(rsp_compact_t);
 
     logic long_push;
     logic short_push;
     rsp_entry_t entry;
+    logic [ENTRY_W-1:0] slot_data;
+    logic [ENTRY_W-1:0] slots[DEPTH];
+    logic [ENTRY_W-1:0] head_slot;
     rsp_entry_t head_entry;
+    logic [DEPTH-1:0] write_slot;
+    logic [DEPTH-1:0] read_slot;
     logic [PORT_COUNT_W-1:0] count;
-    // Credits keep the FIFO from filling, so ready is always high here
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic ready;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [PORT_COUNT_W-1:0] next_count;
+    logic not_full;
+    logic not_empty;
+    logic push;
+    logic pop;
 
-    assign long_push   = long_done && long_op.port == PORT_W'(p);
-    assign short_push  = short_done && short_op.port == PORT_W'(p);
-    assign entry       = long_push ? long_entry : short_entry;
-    assign rsp_push[p] = long_push || short_push;
+    assign long_push    = long_done && long_op.port == PORT_W'(p);
+    assign short_push   = short_done && short_op.port == PORT_W'(p);
+    assign entry        = long_push ? long_entry : short_entry;
+    assign rsp_push[p]  = long_push || short_push;
+
+    // Credits keep the queue from filling, so the full check never refuses
+    // an answer
+    assign push         = rsp_push[p] && not_full && rst_n;
+    assign rsp_valid[p] = not_empty && rst_n;
+    assign pop          = rsp_valid[p] && rsp_ready[p];
+
+    always_comb begin
+      next_count = count;
+      if (push && !pop) begin
+        next_count = count + 1'b1;
+      end else if (pop && !push) begin
+        next_count = count - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_slot <= DEPTH'(1);
+        read_slot <= DEPTH'(1);
+        count <= '0;
+        not_full <= 1'b1;
+        not_empty <= 1'b0;
+      end else begin
+        if (push) begin
+          write_slot <= {write_slot[DEPTH-2:0], write_slot[DEPTH-1]};
+        end
+        if (pop) begin
+          read_slot <= {read_slot[DEPTH-2:0], read_slot[DEPTH-1]};
+        end
+        count <= next_count;
+        not_full <= next_count != PORT_COUNT_W'(DEPTH);
+        not_empty <= next_count != '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (push && write_slot[i]) begin
+          slots[i] <= slot_data;
+        end
+      end
+    end
+
+    always_comb begin
+      head_slot = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        head_slot |= read_slot[i] ? slots[i] : '0;
+      end
+    end
 
     if (p == PORT_UPD) begin : g_full
-      ldw_fifo #(
-          .WIDTH($bits(rsp_entry_t)),
-          .DEPTH(DEPTH),
-          .IMPL ("FLOP")
-      ) u_rsp (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(rsp_push[p]),
-          .s_ready(ready),
-          .s_data (entry),
-          .m_valid(rsp_valid[p]),
-          .m_ready(rsp_ready[p]),
-          .m_data (head_entry),
-          .count  (count)
-      );
+      assign slot_data  = entry;
+      assign head_entry = head_slot;
     end else begin : g_compact
-      rsp_compact_t head_compact;
-
-      ldw_fifo #(
-          .WIDTH($bits(rsp_compact_t)),
-          .DEPTH(DEPTH),
-          .IMPL ("FLOP")
-      ) u_rsp (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(rsp_push[p]),
-          .s_ready(ready),
-          .s_data (compact_response(entry)),
-          .m_valid(rsp_valid[p]),
-          .m_ready(rsp_ready[p]),
-          .m_data (head_compact),
-          .count  (count)
-      );
-
-      assign head_entry = expand_response(head_compact);
+      assign slot_data  = compact_response(entry);
+      assign head_entry = expand_response(head_slot);
     end
 
     assign rsp_data[p] = unpack_response(head_entry);
