@@ -49,3 +49,30 @@ $(call add_test,level_band_seed2,tb_level,+seed=2 +test=band)
 $(call add_test,level_full_basic,tb_level_full,+seed=1 +test=basic)
 $(call add_test,level_full_random,tb_level_full,+seed=1 +test=random)
 $(call add_test,level_full_sweep,tb_level_full,+seed=1 +test=sweep)
+
+# Answer and event queues against their FIFO-based reference, and the set
+# sweep write-back for every instrument code at the sizes that are built
+LEVEL_QUEUE_FILES := $(LEVEL_RTL_FILES) \
+  dv/unit/level/tb_level_queues_ref.sv \
+  dv/unit/level/tb_level_queues.sv
+
+$(call add_tb,tb_level_queues,tb_level_queues,$(LEVEL_QUEUE_FILES),$(LEVEL_TB_FLAGS))
+
+LEVEL_QUEUE_TESTS := ecc_random ecc_burst ecc_reset rsp_random rsp_full rsp_reset
+$(call add_tests,level_queue,tb_level_queues,$(LEVEL_QUEUE_TESTS))
+
+LEVEL_PICK_FILES := $(LEVEL_RTL_FILES) dv/unit/level/tb_level_sweep_pick.sv
+
+$(call add_tb,tb_level_sweep_pick,tb_level_sweep_pick,$(LEVEL_PICK_FILES),$(LEVEL_TB_FLAGS))
+$(call add_tb,tb_level_sweep_pick_16,tb_level_sweep_pick,$(LEVEL_PICK_FILES), \
+  $(LEVEL_TB_FLAGS) -GINSTR_COUNT=16)
+$(call add_tb,tb_level_sweep_pick_256,tb_level_sweep_pick,$(LEVEL_PICK_FILES), \
+  $(LEVEL_TB_FLAGS) -GINSTR_COUNT=256)
+$(call add_tb,tb_level_sweep_pick_12,tb_level_sweep_pick,$(LEVEL_PICK_FILES), \
+  $(LEVEL_TB_FLAGS) -GINSTR_COUNT=12)
+$(call add_tb,tb_level_sweep_pick_100,tb_level_sweep_pick,$(LEVEL_PICK_FILES), \
+  $(LEVEL_TB_FLAGS) -GINSTR_COUNT=100)
+
+$(foreach size,8 16 256 12 100,$(foreach name,codes random, \
+  $(call add_test,level_sweep_pick_$(name)_$(size), \
+    tb_level_sweep_pick$(if $(filter 8,$(size)),,_$(size)),+seed=1 +test=$(name))))
