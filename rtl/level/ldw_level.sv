@@ -331,6 +331,7 @@ module ldw_level
   level_t push_level4;
 
   ldw_level_decide #(
+      .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(LEVEL_COUNT)
   ) u_decide (
       .clk                 (clk),

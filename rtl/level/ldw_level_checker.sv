@@ -5,6 +5,7 @@ module ldw_level_checker
 #(
     // Size parameters keep the names of the full sizes in ldw_pkg
     /* verilator lint_off VARHIDDEN */
+    parameter  int INSTR_COUNT  = ldw_pkg::INSTR_COUNT,
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     parameter  int RSP_COUNT_W  = 4,
@@ -223,6 +224,15 @@ module ldw_level_checker
   a_sweep_answer_owned :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_rsp_taken |-> sweep_outstanding != '0);
 
+  // The set sweep reads only the served instruments' mask bits
+  logic [INSTR_CODES-1:0] served_mask;
+
+  assign served_mask = INSTR_CODES'({INSTR_COUNT{1'b1}});
+
+  a_sweep_mask_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_active || sweep_client_active |-> (sweep_mask & ~served_mask) == '0);
+
   a_sweep_done_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_done && !sweep_client_active |=> !sweep_done);
@@ -290,6 +300,7 @@ module ldw_level_checker
 endmodule
 
 bind ldw_level ldw_level_checker #(
+    .INSTR_COUNT(INSTR_COUNT),
     .LEVEL_COUNT(LEVEL_COUNT),
     .RSP_COUNT_W(RSP_COUNT_W)
 ) u_level_checker (

@@ -8,6 +8,7 @@ module ldw_level_decide
 #(
     // Size parameters keep the names of the full sizes in ldw_pkg
     /* verilator lint_off VARHIDDEN */
+    parameter  int INSTR_COUNT  = ldw_pkg::INSTR_COUNT,
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
@@ -29,7 +30,10 @@ module ldw_level_decide
     input  logic                           side_uncorrectable,
     input  bitmap_word_t                   bitmap_rdata,
     input  logic                           bitmap_uncorrectable,
+    // Only the served instruments' bits can be set
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [INSTR_SPACE-1:0] sweep_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           word_live3,
     output logic                           set_hit,
     output level_t                         set_hit_level,
@@ -205,30 +209,37 @@ module ldw_level_decide
   end
 
   // A set sweep keeps the entries of instruments outside the mask, and a bank
-  // that did not decode goes back empty. The mask bit of a way is picked with
-  // a one-hot of each half of its instrument code, which maps to far fewer
-  // cells than a 256-way index. A bank that did not decode is empty either
-  // way, so the pick can use the read data as it came.
-  localparam int HALF_W = INSTR_W / 2;
-  localparam int HALF_SPACE = 1 << HALF_W;
+  // that did not decode goes back empty. Only the served instruments' mask
+  // bits are read, so a code at or above INSTR_COUNT never matches. The bit
+  // of a way is picked with a one-hot of each half of its code, which maps to
+  // fewer cells than a plain index at the full sizes. A bank that did not
+  // decode is empty either way, so the pick can use the read data as it came.
+  localparam int SERVED_W = (INSTR_COUNT > 4) ? $clog2(INSTR_COUNT) : 2;
+  localparam int LOW_W = SERVED_W / 2;
+  localparam int HIGH_W = SERVED_W - LOW_W;
+  localparam int LOW_SPACE = 1 << LOW_W;
+  localparam int HIGH_SPACE = 1 << HIGH_W;
 
+  logic [(1 << SERVED_W)-1:0] served_mask;
   logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] way_masked3;
   hash_set_t [LEVEL_BANKS-1:0] swept_rows3;
+
+  assign served_mask = (1 << SERVED_W)'(sweep_mask[INSTR_COUNT-1:0]);
 
   always_comb begin
     for (int b = 0; b < LEVEL_BANKS; b++) begin
       for (int w = 0; w < LEVEL_WAYS; w++) begin
         instr_t code;
-        logic [HALF_SPACE-1:0] low;
-        logic [HALF_SPACE-1:0] high;
-        logic [HALF_SPACE-1:0] group;
+        logic [LOW_SPACE-1:0] low;
+        logic [HIGH_SPACE-1:0] high;
+        logic [HIGH_SPACE-1:0] group;
         code = hash_rdata[b][w].tag.instrument;
-        low  = HALF_SPACE'(1) << code[HALF_W-1:0];
-        high = HALF_SPACE'(1) << code[INSTR_W-1:HALF_W];
-        for (int h = 0; h < HALF_SPACE; h++) begin
-          group[h] = (low & sweep_mask[h*HALF_SPACE+:HALF_SPACE]) != '0;
+        low  = LOW_SPACE'(1) << code[LOW_W-1:0];
+        high = HIGH_SPACE'(1) << code[SERVED_W-1:LOW_W];
+        for (int h = 0; h < HIGH_SPACE; h++) begin
+          group[h] = (low & served_mask[h*LOW_SPACE+:LOW_SPACE]) != '0;
         end
-        way_masked3[b][w] = (high & group) != '0;
+        way_masked3[b][w] = {1'b0, code} < (INSTR_W + 1)'(1 << SERVED_W) && (high & group) != '0;
       end
     end
   end
