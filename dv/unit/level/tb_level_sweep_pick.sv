@@ -35,6 +35,7 @@ module tb_level_sweep_pick;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ldw_level_decide #(
+      .INSTR_COUNT(INSTR_COUNT),
       .LEVEL_COUNT(128)
   ) u_dut (
       .clk                 (clk),

@@ -76,3 +76,12 @@ $(call add_tb,tb_level_sweep_pick_100,tb_level_sweep_pick,$(LEVEL_PICK_FILES), \
 $(foreach size,8 16 256 12 100,$(foreach name,codes random, \
   $(call add_test,level_sweep_pick_$(name)_$(size), \
     tb_level_sweep_pick$(if $(filter 8,$(size)),,_$(size)),+seed=1 +test=$(name))))
+
+# Set sweep of the whole server at the layout size and at instrument counts
+# that are not powers of two, with entries of unserved codes planted
+LEVEL_SERVED_FILES := $(LEVEL_TB_FILES) dv/unit/level/tb_level_sweep_served.sv
+
+$(foreach size,16 12 100,$(call add_tb,tb_level_sweep_served_$(size),tb_level_sweep_served, \
+  $(LEVEL_SERVED_FILES),$(LEVEL_TB_FLAGS) -GINSTR_COUNT=$(size)))
+$(foreach size,16 12 100,$(call add_test,level_sweep_served_$(size), \
+  tb_level_sweep_served_$(size),+seed=1 +test=served))
