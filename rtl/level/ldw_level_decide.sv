@@ -72,7 +72,9 @@ module ldw_level_decide
   logic set_full3;
   logic set_write3;
   logic set_write_bank3;
-  hash_set_t set_row3;
+  logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] insert_ways3;
+  logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] clear_ways3;
+  hash_entry_t new_entry3;
   side_row_t side_row3;
   bitmap_word_t side_word3;
   logic side_search3;
@@ -154,7 +156,9 @@ module ldw_level_decide
       .full       (set_full3),
       .write_valid(set_write3),
       .write_bank (set_write_bank3),
-      .write_row  (set_row3)
+      .insert_ways(insert_ways3),
+      .clear_ways (clear_ways3),
+      .new_entry  (new_entry3)
   );
 
   ldw_level_side u_side_update (
@@ -222,7 +226,6 @@ module ldw_level_decide
 
   logic [(1 << SERVED_W)-1:0] served_mask;
   logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] way_masked3;
-  hash_set_t [LEVEL_BANKS-1:0] swept_rows3;
 
   assign served_mask = (1 << SERVED_W)'(sweep_mask[INSTR_COUNT-1:0]);
 
@@ -244,11 +247,18 @@ module ldw_level_decide
     end
   end
 
+  // Write-back rows. Each bank starts from its own row, which is empty when
+  // it did not decode, and a create, delete or sweep changes single ways. A
+  // bank that is not written carries a row nobody reads.
+  hash_set_t [LEVEL_BANKS-1:0] write_rows3;
+
   always_comb begin
     for (int b = 0; b < LEVEL_BANKS; b++) begin
-      swept_rows3[b] = hash_rows[b];
       for (int w = 0; w < LEVEL_WAYS; w++) begin
-        if (way_masked3[b][w]) swept_rows3[b][w] = '0;
+        write_rows3[b][w] = insert_ways3[b][w] ? new_entry3 : hash_rows[b][w];
+        if (clear_ways3[b][w] || (op3.op == LVL_SWEEP_SET && way_masked3[b][w])) begin
+          write_rows3[b][w] = '0;
+        end
       end
     end
   end
@@ -384,14 +394,7 @@ module ldw_level_decide
   end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < LEVEL_BANKS; b++) begin
-      hash_row4[b] <= set_row3;
-      if (op3.op == LVL_SWEEP_SET) begin
-        hash_row4[b] <= swept_rows3[b];
-      end else if (hash_uncorrectable[b]) begin
-        hash_row4[b] <= '0;
-      end
-    end
+    hash_row4 <= write_rows3;
     word4 <= word_fault3 ? '0 : side_word3;
     pool_we4 <= op3.op inside {LVL_CREATE, LVL_DELETE, LVL_WRITE, LVL_RELEASE};
     pool_level4 <= track3.level;

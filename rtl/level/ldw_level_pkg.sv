@@ -14,7 +14,6 @@ package ldw_level_pkg;
   localparam int LONG_DONE_STAGE = 9;
 
   localparam int SET_INDEX_W = 16;
-  localparam int WAY_W = $clog2(LEVEL_WAYS);
   localparam int WAY_COUNT_W = $clog2(LEVEL_WAYS + 1);
 
   typedef logic [BAND_W-1:0] band_bit_t;
