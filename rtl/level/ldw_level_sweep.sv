@@ -13,6 +13,7 @@ module ldw_level_sweep
     parameter int INSTR_COUNT = ldw_pkg::INSTR_COUNT,
     parameter int LEVEL_SETS = ldw_pkg::LEVEL_SETS,
     /* verilator lint_on VARHIDDEN */
+    localparam int INSTR_ADDR_W = (INSTR_COUNT > 1) ? $clog2(INSTR_COUNT) : 1,
     localparam int SIDE_ROWS = 2 * INSTR_COUNT,
     localparam int SET_COUNT_W = $clog2(LEVEL_SETS + 1),
     localparam int ROW_COUNT_W = $clog2(SIDE_ROWS + 1),
@@ -50,9 +51,9 @@ module ldw_level_sweep
   assign active = state != SWEEP_IDLE;
   assign sweep.done = state == SWEEP_DONE;
 
-  // Side row of the row counter
+  // Side row of the row counter. Only served instruments have side rows.
   assign row_instrument = instr_t'(row_index >> 1);
-  assign row_masked = sweep.mask[row_instrument];
+  assign row_masked = sweep.mask[row_instrument[INSTR_ADDR_W-1:0]];
 
   always_comb begin
     req = '0;
