@@ -1,4 +1,5 @@
-// Set sweep write-back of ldw_level_decide for every instrument code
+// Hash set write-back of ldw_level_decide: set sweeps for every instrument
+// code, creates and deletes
 `timescale 1ns / 1ps
 
 module tb_level_sweep_pick;
@@ -32,6 +33,8 @@ module tb_level_sweep_pick;
   logic [INSTR_SPACE-1:0] sweep_mask;
   logic [LEVEL_BANKS-1:0] hash_write4;
   hash_set_t [LEVEL_BANKS-1:0] hash_row4;
+  logic set_hit;
+  level_t set_hit_level;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ldw_level_decide #(
@@ -53,8 +56,8 @@ module tb_level_sweep_pick;
       .bitmap_uncorrectable(1'b0),
       .sweep_mask          (sweep_mask),
       .word_live3          (),
-      .set_hit             (),
-      .set_hit_level       (),
+      .set_hit             (set_hit),
+      .set_hit_level       (set_hit_level),
       .track3              (),
       .second_read3        (),
       .second_word3        (),
@@ -202,6 +205,131 @@ module tb_level_sweep_pick;
     end
   endtask
 
+  // Creates and deletes against a model of the two candidate sets: a create
+  // fills the first free way of the emptier set (bank 0 on a tie), a delete
+  // clears the first way holding its key (bank 0 first) when that way names
+  // its level, and a bank that did not decode is written back empty. Tags
+  // come from a few keys so that sets hold matches, repeats and free ways.
+  function automatic hash_tag_t small_tag(int pick);
+    hash_tag_t tag;
+    tag.instrument = instr_t'(pick % 3);
+    tag.side = side_e'((pick / 3) % 2);
+    tag.band_bit = BAND_W'(pick / 6);
+    return tag;
+  endfunction
+
+  task automatic test_writes(int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      hash_set_t [LEVEL_BANKS-1:0] rows;
+      hash_set_t [LEVEL_BANKS-1:0] decoded;
+      hash_set_t [LEVEL_BANKS-1:0] want_rows;
+      logic [LEVEL_BANKS-1:0] want_write;
+      logic [LEVEL_BANKS-1:0] uncorrectable;
+      hash_tag_t key;
+      level_t level;
+      bit is_create;
+      bit alloc_valid;
+      int valid_percent;
+      int used[LEVEL_BANKS];
+      int hit_bank;
+      int hit_way;
+
+      valid_percent = (n % 4 == 0) ? 100 : 25 * (n % 4);
+      for (int b = 0; b < LEVEL_BANKS; b++) begin
+        rows[b] = SET_W'(random_wide());
+        for (int w = 0; w < LEVEL_WAYS; w++) begin
+          rows[b][w].valid = $urandom_range(99) < valid_percent;
+          rows[b][w].tag   = small_tag($urandom_range(11));
+          rows[b][w].level = level_t'($urandom_range(3));
+        end
+      end
+      uncorrectable = ($urandom_range(9) == 0) ? LEVEL_BANKS'($urandom) : '0;
+      key = small_tag($urandom_range(11));
+      level = level_t'($urandom_range(3));
+      is_create = $urandom_range(1);
+      alloc_valid = $urandom_range(9) != 0;
+
+      // Model
+      for (int b = 0; b < LEVEL_BANKS; b++) begin
+        decoded[b] = uncorrectable[b] ? '0 : rows[b];
+        used[b] = 0;
+        for (int w = 0; w < LEVEL_WAYS; w++) used[b] += int'(decoded[b][w].valid);
+      end
+      hit_bank = -1;
+      hit_way  = -1;
+      for (int b = 0; b < LEVEL_BANKS && hit_bank < 0; b++) begin
+        for (int w = 0; w < LEVEL_WAYS; w++) begin
+          if (decoded[b][w].valid && decoded[b][w].tag == key) begin
+            hit_bank = b;
+            hit_way  = w;
+            break;
+          end
+        end
+      end
+      want_rows  = decoded;
+      want_write = (uncorrectable != '0) ? uncorrectable : '0;
+      if (is_create && alloc_valid && uncorrectable == '0) begin
+        int bank;
+        bank = (used[1] < used[0]) ? 1 : 0;
+        for (int w = 0; w < LEVEL_WAYS; w++) begin
+          if (!decoded[bank][w].valid) begin
+            want_rows[bank][w] = '{valid: 1'b1, tag: key, level: level};
+            want_write[bank]   = 1'b1;
+            break;
+          end
+        end
+      end else if (!is_create && hit_bank >= 0 && decoded[hit_bank][hit_way].level == level) begin
+        want_rows[hit_bank][hit_way] = '0;
+        want_write[hit_bank] = 1'b1;
+      end
+
+      stages = STAGES_W'(random_wide());
+      track5 = TRACK_W'(random_wide());
+      track8 = TRACK_W'(random_wide());
+      track8.lookup_read = 1'b0;
+      stages[3].valid = 1'b1;
+      stages[3].op.op = is_create ? LVL_CREATE : LVL_DELETE;
+      stages[3].op.instrument = key.instrument;
+      stages[3].op.side = key.side;
+      stages[3].op.price = price_t'(key.band_bit);
+      stages[3].op.level = level;
+      stages[3].alloc_valid = alloc_valid;
+      stages[3].alloc_level = level;
+      stages[3].pool_empty = 1'b0;
+      hash_rdata = rows;
+      hash_uncorrectable = uncorrectable;
+      sweep_mask = random_mask(50);
+      #1;
+      checks++;
+      if (set_hit !== (hit_bank >= 0))
+        error($sformatf("hit %b, expected %0d", set_hit, hit_bank >= 0));
+      if (hit_bank >= 0 && set_hit_level !== decoded[hit_bank][hit_way].level) begin
+        error($sformatf(
+              "hit level %0d, expected %0d", set_hit_level, decoded[hit_bank][hit_way].level));
+      end
+      @(negedge clk);
+      if (hash_write4 !== want_write) begin
+        error($sformatf(
+              "%s wrote banks %b, expected %b",
+              is_create ? "create" : "delete",
+              hash_write4,
+              want_write
+              ));
+      end
+      for (int b = 0; b < LEVEL_BANKS; b++) begin
+        if (want_write[b] && hash_row4[b] !== want_rows[b]) begin
+          error($sformatf(
+                "%s bank %0d wrote %h, expected %h",
+                is_create ? "create" : "delete",
+                b,
+                hash_row4[b],
+                want_rows[b]
+                ));
+        end
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "codes";
     if (!$value$plusargs("test_name=%s", test_name)) test_name = test;
@@ -220,9 +348,10 @@ module tb_level_sweep_pick;
     case (test)
       "codes":  test_codes();
       "random": test_random(20000);
+      "writes": test_writes(40000);
       default:  $fatal(1, "FAIL unknown test %s", test);
     endcase
-    $display("%s: %0d set sweeps checked at %0d instruments", test_name, checks, INSTR_COUNT);
+    $display("%s: %0d set writes checked at %0d instruments", test_name, checks, INSTR_COUNT);
     if (errors == 0 && checks > 0) begin
       $display("PASS %s", test_name);
     end else begin

@@ -85,3 +85,5 @@ $(foreach size,16 12 100,$(call add_tb,tb_level_sweep_served_$(size),tb_level_sw
   $(LEVEL_SERVED_FILES),$(LEVEL_TB_FLAGS) -GINSTR_COUNT=$(size)))
 $(foreach size,16 12 100,$(call add_test,level_sweep_served_$(size), \
   tb_level_sweep_served_$(size),+seed=1 +test=served))
+$(call add_test,level_sweep_pick_writes_8,tb_level_sweep_pick,+seed=1 +test=writes)
+$(call add_test,level_sweep_pick_writes_256,tb_level_sweep_pick_256,+seed=1 +test=writes)
