@@ -1975,3 +1975,120 @@ the findings.
        unknown RAM contents after the clear the zero must go back.
      - ``oid_reset``, ``oid_queue_reset``, ``top_reset_traffic``,
        ``top_delete_load_reset``
+
+Level server queues and sweep mask
+----------------------------------
+
+To bring the level server under the 60,000-cell partition limit, its answer
+and ECC event queues now keep their entries in slots written once and read by
+one-hot pointers instead of ``ldw_fifo``, and the set sweep picks the mask bit
+of a way from one-hot halves of its instrument code. Later commits made the
+set sweep read only the mask bits of served instruments, let the set decision
+hand over one-hot ways per bank so that each bank builds its write-back row
+from its own read row, and index the side sweep's mask by the served
+instrument number. A reviewer who had no part in the change read the level
+server sections of the architecture, the changed modules, the checker and the
+cleanup that drives the mask. We ran the queues of the branch point next to
+the new ones cycle by cycle in a new testbench, drove ``ldw_level_decide``
+alone with every instrument code and with creates and deletes against a
+model, and swept the whole server at 12, 16 and 100 instruments with hash
+entries of unserved codes planted in it. Each new test was also run on a copy
+of the RTL with a matching fault put in, and failed there. The 23 level unit
+tests and the top-level tests named below passed on the change. Synthesis,
+layout and the formal runs were not repeated. Rows 105 to 111 are the
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 105
+     - No fault found in the slot queues. Next to the FIFO queues at the
+       depths that are built (events 10, 10, 6, 7, 8, 10 and 8, answers 7, 4
+       and 3), every queue gave the same ready, valid, count and head in every
+       cycle, and the event merger the same hold, drop count and output
+       register, including the head of source 0 that the register loads when
+       nothing pops. The runs reached every count from empty to full, pushes
+       while full, a push and a pop in one cycle at every slot, and resets of
+       one to three cycles in the middle of traffic.
+     - None
+     - None
+     - ``level_queue_ecc_random``, ``level_queue_ecc_burst``,
+       ``level_queue_ecc_reset``, ``level_queue_rsp_random``,
+       ``level_queue_rsp_full``, ``level_queue_rsp_reset``, ``level_ecc``,
+       ``level_ecc_burst``, ``level_reset``
+   * - 106
+     - The ten queues lost the assertions of ``ldw_fifo_checker``, which is
+       bound to every ``ldw_fifo_flop`` (count, order, ready exactly when not
+       full, held data, idle in reset), and the ``ldw_fifo`` proof does not
+       cover the new queues. On a copy whose event queues report full one
+       entry early, ``level_ecc``, ``level_ecc_burst`` and ``level_sweep``
+       still pass, because the issue hold keeps the queues far from full.
+     - Low
+     - Not changed. The checker could be bound to the slot queues, or the
+       slot queue could become an ``IMPL`` of ``ldw_fifo`` so that the
+       checker and the proof cover it again. The new queue tests fail on
+       that copy and on one whose answer read pointer turns the wrong way.
+     - ``level_queue_ecc_burst``, ``level_queue_ecc_random``,
+       ``level_queue_rsp_full``, ``level_queue_rsp_random``
+   * - 107
+     - No test swept an instrument code at or above 16, where the upper half
+       of the code picks the mask group. The unit sweeps use instruments 1,
+       2, 5 and 6 at 8 and 256 instruments, and the top-level testbench has
+       16. On a copy that ignores the upper half, ``level_sweep`` and
+       ``level_full_sweep`` pass.
+     - Low
+     - A new testbench drives every code into every way of both banks of
+       ``ldw_level_decide`` at 8, 16, 256, 12 and 100 instruments and checks
+       the written rows against a model. That copy fails it.
+     - ``level_sweep_pick_codes_*``, ``level_sweep_pick_random_*``
+   * - 108
+     - No fault found in reading only the served mask bits. With every bit at
+       or above ``INSTR_COUNT`` clear, every code is swept as before, and an
+       entry whose code is at or above ``INSTR_COUNT`` stays, also at 12 and
+       100 instruments and when its low bits name a masked instrument. The
+       ports differ only when such a mask bit is set, where the old sweep
+       removed that code's entries and the new one keeps them. The cleanup
+       widens a mask of ``INSTR_COUNT`` bits with zeros, so it never sets
+       one, and runs with the bit at ``INSTR_COUNT`` set stopped on
+       ``a_sweep_mask_served`` at 12, 16 and 100 instruments.
+     - None
+     - None. A copy without the range check on the code fails
+       ``level_sweep_pick_codes_12`` and ``level_sweep_served_12`` and passes
+       ``level_sweep``.
+     - ``a_sweep_mask_served``, ``level_sweep_pick_*``,
+       ``level_sweep_served_16``, ``level_sweep_served_12``,
+       ``level_sweep_served_100``, ``level_sweep``, ``level_full_sweep``
+   * - 109
+     - No fault found in the one-hot set decision. Creates and deletes over
+       sets with repeated keys, free ways, full sets, keys held by another
+       level and banks that did not decode wrote the same banks and rows as
+       the model, and the hit level was that of the first matching way, bank
+       0 first. A bank that is not written now carries different write data,
+       which ``ldw_level_ports`` passes to the RAM only with its write
+       enable.
+     - None
+     - None. A copy that fills every free way on a create fails
+       ``level_sweep_pick_writes_8``.
+     - ``level_sweep_pick_writes_8``, ``level_sweep_pick_writes_256``, the
+       level unit tests
+   * - 110
+     - No fault found in the side sweep's mask index. The row counter names
+       only served instruments while the side rows are swept, so the
+       narrower index reads the same bit.
+     - None
+     - None
+     - ``level_sweep``, ``level_full_sweep``, ``level_sweep_served_*``
+   * - 111
+     - The event queue table of the architecture gives 9, 5, 6, 7 and 10
+       entries and a pop within six cycles, while ``ldw_level_events`` builds
+       10, 10, 6, 7, 8, 10 and 8 entries and its comment counts seven
+       cycles. The change left both as they were.
+     - Low
+     - Not changed
+     - None
