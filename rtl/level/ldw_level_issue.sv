@@ -355,13 +355,25 @@ module ldw_level_issue
     end
   end
 
-  assign chosen = head_op[grant_port];
-  assign issue_record = head_req[grant_port].record;
+  // The heads are picked by the one-hot grant, port 0 when none is granted
+  logic [PORT_COUNT-1:0] pick;
+
+  assign pick = (grant == '0) ? PORT_COUNT'(1) : grant;
+
+  always_comb begin
+    chosen = '0;
+    issue_record = '0;
+    chosen_never_used = 1'b0;
+    for (int p = 0; p < PORT_COUNT; p++) begin
+      chosen |= pick[p] ? head_op[p] : '0;
+      issue_record |= pick[p] ? head_req[p].record : '0;
+      chosen_never_used |= pick[p] && head_never_used[p];
+    end
+  end
 
   // Only the purge holds a level, so the bit from any other port is dropped
   assign issue_hold = grant[PORT_PRG] && head_req[PORT_PRG].hold;
   assign chosen_create = (grant & head_create) != '0;
-  assign chosen_never_used = head_never_used[grant_port];
   assign alloc_take = chosen_create && alloc_ready;
 
   assign issue = '{
