@@ -1985,18 +1985,18 @@ one-hot pointers instead of ``ldw_fifo``, and the set sweep picks the mask bit
 of a way from one-hot halves of its instrument code. Later commits made the
 set sweep read only the mask bits of served instruments, let the set decision
 hand over one-hot ways per bank so that each bank builds its write-back row
-from its own read row, and index the side sweep's mask by the served
-instrument number. A reviewer who had no part in the change read the level
+from its own read row, index the side sweep's mask by the served instrument
+number and pick the issued head with the one-hot grant. A reviewer who had no part in the change read the level
 server sections of the architecture, the changed modules, the checker and the
 cleanup that drives the mask. We ran the queues of the branch point next to
 the new ones cycle by cycle in a new testbench, drove ``ldw_level_decide``
 alone with every instrument code and with creates and deletes against a
 model, and swept the whole server at 12, 16 and 100 instruments with hash
-entries of unserved codes planted in it. Each new test was also run on a copy
-of the RTL with a matching fault put in, and failed there. The 23 level unit
-tests and the top-level tests named below passed on the change. Synthesis,
-layout and the formal runs were not repeated. Rows 105 to 111 are the
-findings.
+entries of unserved codes planted in it. The new tests were also run on
+copies of the RTL with a fault put in, and the rows name those that failed
+there. The 23 level unit tests and the top-level tests named below passed on
+the change. Synthesis, layout and the formal runs were not repeated. Rows 105
+to 112 are the findings.
 
 .. list-table::
    :header-rows: 1
@@ -2053,7 +2053,9 @@ findings.
        entry whose code is at or above ``INSTR_COUNT`` stays, also at 12 and
        100 instruments and when its low bits name a masked instrument. The
        ports differ only when such a mask bit is set, where the old sweep
-       removed that code's entries and the new one keeps them. The cleanup
+       removed that code's entries and the new one keeps them. The mask is
+       still read in the cycle the set is decided, so a mask that changed
+       during a sweep would act as before. The cleanup
        widens a mask of ``INSTR_COUNT`` bits with zeros, so it never sets
        one, and runs with the bit at ``INSTR_COUNT`` set stopped on
        ``a_sweep_mask_served`` at 12, 16 and 100 instruments.
@@ -2085,6 +2087,15 @@ findings.
      - None
      - ``level_sweep``, ``level_full_sweep``, ``level_sweep_served_*``
    * - 111
+     - No fault found in picking the issued head with the one-hot grant. The
+       grant has at most one bit set, and with none the pick falls back to
+       port 0, which the binary grant port also gave. A copy that takes the
+       record of the wrong port fails ``level_basic``, ``level_random`` and
+       ``level_held``.
+     - None
+     - None
+     - The level unit tests
+   * - 112
      - The event queue table of the architecture gives 9, 5, 6, 7 and 10
        entries and a pop within six cycles, while ``ldw_level_events`` builds
        10, 10, 6, 7, 8, 10 and 8 entries and its comment counts seven
