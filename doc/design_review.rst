@@ -2021,7 +2021,8 @@ to 112 are the findings.
      - ``level_queue_ecc_random``, ``level_queue_ecc_burst``,
        ``level_queue_ecc_reset``, ``level_queue_rsp_random``,
        ``level_queue_rsp_full``, ``level_queue_rsp_reset``, ``level_ecc``,
-       ``level_ecc_burst``, ``level_reset``
+       ``level_ecc_burst``, ``level_reset``, ``top_ecc_corrected``,
+       ``top_ecc_fault``, ``top_reset_traffic``
    * - 106
      - The ten queues lost the assertions of ``ldw_fifo_checker``, which is
        bound to every ``ldw_fifo_flop`` (count, order, ready exactly when not
@@ -2065,7 +2066,9 @@ to 112 are the findings.
        ``level_sweep``.
      - ``a_sweep_mask_served``, ``level_sweep_pick_*``,
        ``level_sweep_served_16``, ``level_sweep_served_12``,
-       ``level_sweep_served_100``, ``level_sweep``, ``level_full_sweep``
+       ``level_sweep_served_100``, ``level_sweep``, ``level_full_sweep``,
+       ``top_recover_level_free``, ``top_recover_level_live``,
+       ``top_recover_kicks``, ``top_damage_side_row``
    * - 109
      - No fault found in the one-hot set decision. Creates and deletes over
        sets with repeated keys, free ways, full sets, keys held by another
@@ -2078,7 +2081,7 @@ to 112 are the findings.
      - None. A copy that fills every free way on a create fails
        ``level_sweep_pick_writes_8``.
      - ``level_sweep_pick_writes_8``, ``level_sweep_pick_writes_256``, the
-       level unit tests
+       level unit tests, ``top_level_full``
    * - 110
      - No fault found in the side sweep's mask index. The row counter names
        only served instruments while the side rows are swept, so the
@@ -2094,7 +2097,8 @@ to 112 are the findings.
        ``level_held``.
      - None
      - None
-     - The level unit tests
+     - The level unit tests, ``top_level_full``, ``top_random_mass``,
+       ``top_commit_mid_sweep``
    * - 112
      - The event queue table of the architecture gives 9, 5, 6, 7 and 10
        entries and a pop within six cycles, while ``ldw_level_events`` builds
