@@ -1986,17 +1986,17 @@ of a way from one-hot halves of its instrument code. Later commits made the
 set sweep read only the mask bits of served instruments, let the set decision
 hand over one-hot ways per bank so that each bank builds its write-back row
 from its own read row, index the side sweep's mask by the served instrument
-number and pick the issued head with the one-hot grant. A reviewer who had no part in the change read the level
-server sections of the architecture, the changed modules, the checker and the
-cleanup that drives the mask. We ran the queues of the branch point next to
-the new ones cycle by cycle in a new testbench, drove ``ldw_level_decide``
-alone with every instrument code and with creates and deletes against a
-model, and swept the whole server at 12, 16 and 100 instruments with hash
-entries of unserved codes planted in it. The new tests were also run on
-copies of the RTL with a fault put in, and the rows name those that failed
-there. The 23 level unit tests and the top-level tests named below passed on
-the change. Synthesis, layout and the formal runs were not repeated. Rows 105
-to 112 are the findings.
+number and pick the issued head with the one-hot grant. A reviewer who had no
+part in the change read the level server sections of the architecture, the
+changed modules, the checker and the cleanup that drives the mask. We ran the
+queues of the branch point next to the new ones cycle by cycle in a new
+testbench, drove ``ldw_level_decide`` alone with every instrument code and
+with creates and deletes against a model, and swept the whole server at 12, 16
+and 100 instruments with hash entries of unserved codes planted in it. The new
+tests were also run on copies of the RTL with a fault put in, and the rows
+name those that failed there. The 23 level unit tests and the top-level tests
+named below passed on the change. Synthesis, layout and the formal runs were
+not repeated. Rows 105 to 112 are the findings.
 
 .. list-table::
    :header-rows: 1
@@ -2056,10 +2056,10 @@ to 112 are the findings.
        ports differ only when such a mask bit is set, where the old sweep
        removed that code's entries and the new one keeps them. The mask is
        still read in the cycle the set is decided, so a mask that changed
-       during a sweep would act as before. The cleanup
-       widens a mask of ``INSTR_COUNT`` bits with zeros, so it never sets
-       one, and runs with the bit at ``INSTR_COUNT`` set stopped on
-       ``a_sweep_mask_served`` at 12, 16 and 100 instruments.
+       during a sweep would act as before. The cleanup widens a mask of
+       ``INSTR_COUNT`` bits with zeros, so it never sets one, and runs with
+       the bit at ``INSTR_COUNT`` set stopped on ``a_sweep_mask_served`` at
+       12, 16 and 100 instruments.
      - None
      - None. A copy without the range check on the code fails
        ``level_sweep_pick_codes_12`` and ``level_sweep_served_12`` and passes
