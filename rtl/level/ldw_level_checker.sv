@@ -1,4 +1,4 @@
-// Handshake, hazard and free-list checks, bound to ldw_level
+// Handshake, hazard, free-list and answer queue checks of the level server
 module ldw_level_checker
   import ldw_pkg::*;
   import ldw_level_pkg::*;
@@ -361,4 +361,54 @@ bind ldw_level ldw_level_checker #(
     .mark_write6(mark_write6),
     .mark_loss(mark_write6 && !row_free6),
     .stack_loss(stack_loss)
+);
+
+// Answer queues of ldw_level_respond. The walk and purge ports store compact
+// entries, so every port is checked on the slot word it stores and reads.
+bind ldw_level_respond ldw_fifo_checker #(
+    .WIDTH($bits(ldw_level_pkg::rsp_entry_t)),
+    .DEPTH(UPD_DEPTH),
+    .IMPL ("SLOT")
+) u_upd_queue_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(rsp_push[ldw_level_pkg::PORT_UPD]),
+    .s_ready(g_port[ldw_level_pkg::PORT_UPD].not_full && rst_n),
+    .s_data (g_port[ldw_level_pkg::PORT_UPD].slot_data),
+    .m_valid(rsp_valid[ldw_level_pkg::PORT_UPD]),
+    .m_ready(rsp_ready[ldw_level_pkg::PORT_UPD]),
+    .m_data (g_port[ldw_level_pkg::PORT_UPD].head_slot),
+    .count  (g_port[ldw_level_pkg::PORT_UPD].count)
+);
+
+bind ldw_level_respond ldw_fifo_checker #(
+    .WIDTH($bits(ldw_level_pkg::rsp_compact_t)),
+    .DEPTH(WALK_DEPTH),
+    .IMPL ("SLOT")
+) u_walk_queue_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(rsp_push[ldw_level_pkg::PORT_WALK]),
+    .s_ready(g_port[ldw_level_pkg::PORT_WALK].not_full && rst_n),
+    .s_data (g_port[ldw_level_pkg::PORT_WALK].slot_data),
+    .m_valid(rsp_valid[ldw_level_pkg::PORT_WALK]),
+    .m_ready(rsp_ready[ldw_level_pkg::PORT_WALK]),
+    .m_data (g_port[ldw_level_pkg::PORT_WALK].head_slot),
+    .count  (g_port[ldw_level_pkg::PORT_WALK].count)
+);
+
+bind ldw_level_respond ldw_fifo_checker #(
+    .WIDTH($bits(ldw_level_pkg::rsp_compact_t)),
+    .DEPTH(PRG_DEPTH),
+    .IMPL ("SLOT")
+) u_prg_queue_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(rsp_push[ldw_level_pkg::PORT_PRG]),
+    .s_ready(g_port[ldw_level_pkg::PORT_PRG].not_full && rst_n),
+    .s_data (g_port[ldw_level_pkg::PORT_PRG].slot_data),
+    .m_valid(rsp_valid[ldw_level_pkg::PORT_PRG]),
+    .m_ready(rsp_ready[ldw_level_pkg::PORT_PRG]),
+    .m_data (g_port[ldw_level_pkg::PORT_PRG].head_slot),
+    .count  (g_port[ldw_level_pkg::PORT_PRG].count)
 );

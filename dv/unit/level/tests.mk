@@ -27,7 +27,8 @@ LEVEL_RTL_FILES := \
   rtl/level/ldw_level_result.sv \
   rtl/level/ldw_level_decide.sv \
   rtl/level/ldw_level.sv \
-  rtl/level/ldw_level_checker.sv
+  rtl/level/ldw_level_checker.sv \
+  rtl/level/ldw_level_ecc_checker.sv
 
 LEVEL_TB_FILES := $(LEVEL_RTL_FILES) \
   dv/unit/level/tb_level_if.sv \
