@@ -687,10 +687,10 @@ test, limited by the three answer slots of the purge port.
 The ECC event port has no ready, so issue stops while any event queue holds
 two or more events. The operations already issued then push at most one event
 a cycle into a queue until they pass the last stage that reads its RAM, and
-the round robin pops a waiting queue within six cycles. A queue therefore
-needs one entry plus the events of those stages, less one pop when the events
-can keep coming for six cycles or more. The free list is not held by issue and
-drops a stack entry that it cannot decode, so its queue keeps ten entries.
+the round robin over the seven queues pops a waiting queue within seven
+cycles. Each queue has room for one event plus the events that those
+operations can still push, as given below. The free list is not held by issue
+and drops a stack entry that it cannot decode, so its queue keeps ten entries.
 
 .. list-table::
    :header-rows: 1
@@ -700,16 +700,19 @@ drops a stack entry that it cannot decode, so its queue keeps ten entries.
      - Entries
    * - Hash bank (each)
      - Stage 8
-     - 9
+     - 10
    * - Side row
      - Stage 3
-     - 5
+     - 6
    * - Bitmap word
      - Stage 5
-     - 6
-   * - Level records
-     - Stage 6
      - 7
+   * - Level record identity word
+     - Stage 6
+     - 8
+   * - Level record body word
+     - Stage 6
+     - 8
    * - Free list
      - Refill
      - 10

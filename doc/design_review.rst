@@ -2030,12 +2030,18 @@ to 112 are the findings.
        entry early, ``level_ecc``, ``level_ecc_burst`` and ``level_sweep``
        still pass, because the issue hold keeps the queues far from full.
      - Low
-     - Not changed. The checker could be bound to the slot queues, or the
-       slot queue could become an ``IMPL`` of ``ldw_fifo`` so that the
-       checker and the proof cover it again. The new queue tests fail on
-       that copy and on one whose answer read pointer turns the wrong way.
-     - ``level_queue_ecc_burst``, ``level_queue_ecc_random``,
-       ``level_queue_rsp_full``, ``level_queue_rsp_random``
+     - ``ldw_fifo_checker`` is now bound to all ten queues, to each answer
+       queue of ``ldw_level_respond`` on the slot word it stores and to each
+       event queue of ``ldw_level_ecc`` through ``ldw_level_ecc_checker``.
+       The checkers are only in the simulation file list, so the synthesized
+       logic is unchanged. On the copy above, ``level_queue_ecc_random``,
+       ``level_queue_ecc_burst``, ``level_queue_ecc_reset`` and
+       ``level_ecc_burst`` stop on ``a_ready_unless_full``, the last at the
+       side row queue with five events in it. ``level_ecc`` and
+       ``level_sweep`` still pass there. The ``ldw_fifo`` proof still does
+       not cover the slot queues.
+     - ``ldw_fifo_checker`` in every level unit test and top-level test,
+       ``level_queue_ecc_*``, ``level_queue_rsp_*``, ``level_ecc_burst``
    * - 107
      - No test swept an instrument code at or above 16, where the upper half
        of the code picks the mask group. The unit sweeps use instruments 1,
@@ -2101,5 +2107,10 @@ to 112 are the findings.
        10, 10, 6, 7, 8, 10 and 8 entries and its comment counts seven
        cycles. The change left both as they were.
      - Low
-     - Not changed
+     - The architecture now gives the depths that are built, with a row
+       for each level record word, and a pop within seven cycles. The
+       sentence that worked out each depth from the last read gave one entry
+       fewer than is built, so it now states the sizing rule of
+       ``ldw_level_ecc`` (one event plus the events that issued operations
+       can still push) and leaves the numbers to the table.
      - None
