@@ -8,6 +8,7 @@ module ldw_level_decide
 #(
     // Size parameters keep the names of the full sizes in ldw_pkg
     /* verilator lint_off VARHIDDEN */
+    parameter  int INSTR_COUNT  = ldw_pkg::INSTR_COUNT,
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
     /* verilator lint_on VARHIDDEN */
     localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
@@ -29,7 +30,10 @@ module ldw_level_decide
     input  logic                           side_uncorrectable,
     input  bitmap_word_t                   bitmap_rdata,
     input  logic                           bitmap_uncorrectable,
+    // Only the served instruments' bits can be set
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [INSTR_SPACE-1:0] sweep_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           word_live3,
     output logic                           set_hit,
     output level_t                         set_hit_level,
@@ -68,7 +72,9 @@ module ldw_level_decide
   logic set_full3;
   logic set_write3;
   logic set_write_bank3;
-  hash_set_t set_row3;
+  logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] insert_ways3;
+  logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] clear_ways3;
+  hash_entry_t new_entry3;
   side_row_t side_row3;
   bitmap_word_t side_word3;
   logic side_search3;
@@ -150,7 +156,9 @@ module ldw_level_decide
       .full       (set_full3),
       .write_valid(set_write3),
       .write_bank (set_write_bank3),
-      .write_row  (set_row3)
+      .insert_ways(insert_ways3),
+      .clear_ways (clear_ways3),
+      .new_entry  (new_entry3)
   );
 
   ldw_level_side u_side_update (
@@ -205,14 +213,52 @@ module ldw_level_decide
   end
 
   // A set sweep keeps the entries of instruments outside the mask, and a bank
-  // that did not decode goes back empty
-  hash_set_t [LEVEL_BANKS-1:0] swept_rows3;
+  // that did not decode goes back empty. Only the served instruments' mask
+  // bits are read, so a code at or above INSTR_COUNT never matches. The bit
+  // of a way is picked with a one-hot of each half of its code, which maps to
+  // fewer cells than a plain index at the full sizes. A bank that did not
+  // decode is empty either way, so the pick can use the read data as it came.
+  localparam int SERVED_W = (INSTR_COUNT > 4) ? $clog2(INSTR_COUNT) : 2;
+  localparam int LOW_W = SERVED_W / 2;
+  localparam int HIGH_W = SERVED_W - LOW_W;
+  localparam int LOW_SPACE = 1 << LOW_W;
+  localparam int HIGH_SPACE = 1 << HIGH_W;
+
+  logic [(1 << SERVED_W)-1:0] served_mask;
+  logic [LEVEL_BANKS-1:0][LEVEL_WAYS-1:0] way_masked3;
+
+  assign served_mask = (1 << SERVED_W)'(sweep_mask[INSTR_COUNT-1:0]);
 
   always_comb begin
     for (int b = 0; b < LEVEL_BANKS; b++) begin
-      swept_rows3[b] = hash_rows[b];
       for (int w = 0; w < LEVEL_WAYS; w++) begin
-        if (sweep_mask[hash_rows[b][w].tag.instrument]) swept_rows3[b][w] = '0;
+        instr_t code;
+        logic [LOW_SPACE-1:0] low;
+        logic [HIGH_SPACE-1:0] high;
+        logic [HIGH_SPACE-1:0] group;
+        code = hash_rdata[b][w].tag.instrument;
+        low  = LOW_SPACE'(1) << code[LOW_W-1:0];
+        high = HIGH_SPACE'(1) << code[SERVED_W-1:LOW_W];
+        for (int h = 0; h < HIGH_SPACE; h++) begin
+          group[h] = (low & served_mask[h*LOW_SPACE+:LOW_SPACE]) != '0;
+        end
+        way_masked3[b][w] = {1'b0, code} < (INSTR_W + 1)'(1 << SERVED_W) && (high & group) != '0;
+      end
+    end
+  end
+
+  // Write-back rows. Each bank starts from its own row, which is empty when
+  // it did not decode, and a create, delete or sweep changes single ways. A
+  // bank that is not written carries a row nobody reads.
+  hash_set_t [LEVEL_BANKS-1:0] write_rows3;
+
+  always_comb begin
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      for (int w = 0; w < LEVEL_WAYS; w++) begin
+        write_rows3[b][w] = insert_ways3[b][w] ? new_entry3 : hash_rows[b][w];
+        if (clear_ways3[b][w] || (op3.op == LVL_SWEEP_SET && way_masked3[b][w])) begin
+          write_rows3[b][w] = '0;
+        end
       end
     end
   end
@@ -348,14 +394,7 @@ module ldw_level_decide
   end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < LEVEL_BANKS; b++) begin
-      hash_row4[b] <= set_row3;
-      if (op3.op == LVL_SWEEP_SET) begin
-        hash_row4[b] <= swept_rows3[b];
-      end else if (hash_uncorrectable[b]) begin
-        hash_row4[b] <= '0;
-      end
-    end
+    hash_row4 <= write_rows3;
     word4 <= word_fault3 ? '0 : side_word3;
     pool_we4 <= op3.op inside {LVL_CREATE, LVL_DELETE, LVL_WRITE, LVL_RELEASE};
     pool_level4 <= track3.level;
