@@ -2038,10 +2038,14 @@ to 112 are the findings.
        ``level_queue_ecc_burst``, ``level_queue_ecc_reset`` and
        ``level_ecc_burst`` stop on ``a_ready_unless_full``, the last at the
        side row queue with five events in it. ``level_ecc`` and
-       ``level_sweep`` still pass there. The ``ldw_fifo`` proof still does
-       not cover the slot queues.
-     - ``ldw_fifo_checker`` in every level unit test and top-level test,
-       ``level_queue_ecc_*``, ``level_queue_rsp_*``, ``level_ecc_burst``
+       ``level_sweep`` still pass there. On a copy whose answer queues
+       report full one entry early, the three ``level_queue_rsp`` tests stop
+       on the same assertion, and on one whose event read pointer turns the
+       wrong way, ``level_queue_ecc_random`` stops on ``a_data_in_order``.
+       The ``ldw_fifo`` proof still does not cover the slot queues.
+     - ``ldw_fifo_checker`` on the ten queues, ``level_queue_ecc_*``,
+       ``level_queue_rsp_*``, ``level_ecc_burst``, the level unit tests,
+       ``top_recover_clear``, ``top_damage_side_row``
    * - 107
      - No test swept an instrument code at or above 16, where the upper half
        of the code picks the mask group. The unit sweeps use instruments 1,
