@@ -2033,7 +2033,9 @@ not repeated. Rows 105 to 112 are the findings.
        full, held data, idle in reset), and the ``ldw_fifo`` proof does not
        cover the new queues. On a copy whose event queues report full one
        entry early, ``level_ecc``, ``level_ecc_burst`` and ``level_sweep``
-       still pass, because the issue hold keeps the queues far from full.
+       still pass, because a queue that reports full early only makes the
+       issue hold wait longer. The side row queue reaches five of its six
+       entries in ``level_ecc_burst``, so it has one entry to spare.
      - Low
      - ``ldw_fifo_checker`` is now bound to all ten queues, to each answer
        queue of ``ldw_level_respond`` on the slot word it stores and to each
