@@ -116,7 +116,7 @@ of a long run outside CI and the documents.
 | `.ci/run` on two cores | aims at half an hour | 65 minutes 23 seconds, fresh clone (83ed062) | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
-| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed | `make gls` |
+| Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed. Not made on the current RTL, where the units' own syntheses add up to 536,465 | `make gls`, and for the sum `make pnr-synth PART=<unit>` |
 | Gate-level simulation from X | one top-level test passes, control outputs known | PASS (bdfe319) | `make gls` |
 
 ## Layout
@@ -172,14 +172,14 @@ made again.
 | `update_start` | PASS | 3764546 (current) | load | +741.8 / +1,044.5 | +46.3 / +7.7 | 8,193 | 541.2 |
 | `report` | PASS | 3764546 (current) | load | +107.2 / +256.6 | +47.2 / +6.0 | 33,120 | 2,092.4 |
 | `dispatch` | PASS | 2d73d0b (current) | load | +42.1 / +126.3 | +36.0 / +3.6 | 63,804 | 4,119.2 |
-| `walk_context` | synthesis PASS, not laid out | fd39e12 (current) | load, synthesis only | +74.1 / +233.7 after synthesis | | 45,548 cells after synthesis | |
+| `walk_context` | PASS | f9db805 (current) | load | +41.9 / +199.8 | +49.7 / +6.2 | 116,509 | 6,360.0 |
 | `update_context` | PASS | 3764546 (current) | load | +252.5 / +344.0 | +34.9 / +2.5 | 32,556 | 2,313.0 |
 | `update_engine` | PASS | 7670bdf (current) | load | +13.3 / +713.8 | +34.2 / +2.8 | 80,420 | 4,171.2 |
 | `purge` | PASS | 2eceaca (current) | load | +88.8 / +349.9 | +41.2 / +7.2 | 92,320 | 5,064.7 |
 | `cfg` | PASS | 7670bdf (current) | load | +123.9 / +230.8 | +41.1 / +7.7 | 85,565 | 4,627.2 |
 | `walk_share` | PASS | 3764546 (current) | load | +101.9 / +232.2 | +41.2 / +4.3 | 76,990 | 4,386.9 |
 | `oid` | synthesis PASS, not laid out | ef5b31c (current) | load, synthesis only | +124.0 / +255.3 after synthesis | | 49,435 cells after synthesis | |
-| `level` | synthesis FAIL, over the cell limit | 0e04c66 (current) | load, synthesis only | -20.4 / +186.6 after synthesis | | 72,027 cells after synthesis | |
+| `level` | synthesis FAIL on the `rst_n` port paths, not laid out | 32a8098 (current) | load, synthesis only | -58.3 / +167.5 after synthesis | | 59,942 cells after synthesis | |
 | `bucket` | synthesis PASS, not laid out | 153a7f0 (current) | load, synthesis only | +33.4 / +216.5 after synthesis | | 45,822 cells after synthesis | |
 
 `ldw_update` as a whole (139,518 cells) is over the 60,000-cell partition
@@ -192,13 +192,13 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | Under the current SDC `ingress`, `update_start`, `report`, `dispatch`, `update_context`, `update_engine`, `purge`, `cfg` and `walk_share` pass. `oid`, `walk_context`, `level` and `bucket` must still be laid out under it. After synthesis `oid`, `walk_context` and `bucket` pass at +124.0, +74.1 and +33.4 ps at the slow corner, and the detailed routing of `oid` used 22.7 GB of memory in its first optimization pass. `level` synthesizes to 72,027 cells, over the 60,000-cell partition limit, so `make pnr PART=level` stops after synthesis. Its logic paths keep at least +218 ps, but the `rst_n` gate of `walk.rsp_valid` misses by 20.4 ps, because ABC hangs the port gates at the far end of a chain of six BUFx2 on the reset net, which the floorplan removes. The same reset chain leaves `cfg` and `bucket` under 100 ps after synthesis, and the reset-gated outputs of `walk_context` at +74.1 ps. `make pnr-table` fails |
+| Layout is not complete | Under the current SDC `ingress`, `update_start`, `report`, `dispatch`, `update_context`, `update_engine`, `purge`, `cfg`, `walk_share` and `walk_context` pass. `oid`, `level` and `bucket` must still be laid out under it. BUCKET_RESULT After synthesis `oid` passes at +124.0 ps at the slow corner, and the detailed routing of `oid` reached 23.2 GB of memory at six threads in detailed routing before it was stopped, so it must run alone with fewer threads. `level` now synthesizes to 59,942 cells, 58 under the 60,000-cell partition limit. Its logic paths keep at least +61.1 ps, but the `rst_n` gates of `upd.rsp_valid` and `walk.rsp_valid` miss by 58.3 ps after synthesis, because ABC hangs the port gates at the far end of a chain of buffers on the reset net, which the floorplan removes. The same reset chain leaves `cfg` and `bucket` under 100 ps after synthesis. `make pnr-table` fails, because the sign-off summaries of `update_start`, `report`, `update_context`, `purge` and `walk_share` are not in one build folder with the others |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
 | `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 65 minutes 23 seconds |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
 | A crossing add is slower while a filter that can cover its instrument is open | The engine reads the best level's oldest order first. Over a live order a crossing add is acknowledged 35 to 36 cycles after its last beat, against 20 with no filter and the 36 required of a non-crossing add (`make test-top_cross_rate_participant`). Over a covered oldest order a dry walk of one lot follows, and a run of covered orders is read twice, once dry and once to remove it (design review rows 94, 97 and 98) |
 | A `MASS_CANCEL` record that leaves ahead of its place in a message is not caught | At the ports it looks the same as one from background removal. A record after its place, out of sweep order or inside another message's records fails the scoreboard (design review row 95) |
-| The block is over its cell budgets at the `make pnr` sizes | `make gls` at bdfe319 gives 658,055 cells against 600,000, `ldw_update` 171,033 against 150,000, `ldw_dispatch` 27,338 against 25,000 and the walk contexts 50,639 and 50,822 against 50,000 each. Since 9d2e5ef (575,396) the level server grew by about 17,000 cells, the order-ID unit by 16,000, the purge by 8,900 and dispatch by 7,400, and the walk share skids added 27,400 The order-ID cut (65,248 to 49,435 cells in its partition), the cfg counter decode (37,396 to 34,031) and the bucket and level changes came after that count, which has not been made again |
+| The cell budgets at the `make pnr` sizes are not measured on the current RTL | `make gls` at bdfe319 gave 658,055 cells against 600,000, `ldw_update` 171,033 against 150,000, `ldw_dispatch` 27,338 against 25,000 and the walk contexts 50,639 and 50,822 against 50,000 each. `make gls` has not been run since. The units' own syntheses (`make pnr-synth`, at f9db805 and the level server at 32a8098) give `ldw_update` 143,620, `ldw_dispatch` 24,825, a walk context 45,548, the walk share 27,951, the purge 36,792, `ldw_report` 11,732, `ldw_ingress` 11,219, `ldw_cfg` 34,031, the bucket store 45,822, the order-ID unit 49,435 and the level server 59,942, which add up to 536,465. That sum is an estimate, because a whole-block synthesis optimizes the units together, and at bdfe319 it gave the update unit and the walk contexts more cells than their partitions give now. Dispatch is 175 cells under its budget |
 | The book model counts only levels of its own book against the capacity band | Levels that hold only covered orders not yet removed are not counted, so `top_cross_covered_full` and `top_requeue_covered_full` keep the model between 488 and 507 of 512 levels |
 | After a damaged hash set, the level-found check of a next stays off for every instrument that no recovery sweeps | The checker keeps one exemption bit per instrument, not per set |
 | The glue of `ldw_update` between its partitions has no port budget | The bucket response keep, the engine's pick and the start's token decode sit between two partitions and are deeper than one gate, so two partitions that pass alone can miss side by side (design review row 85). They must be registered, or timed on the whole unit with glue classes |
@@ -226,3 +226,9 @@ unit through global routing. That run has not been made.
 | The constrained-random tests do not fill the level pool | They reach about 220 of 512 level records, so adds and requeues that reach only covered orders with every record in use are tested only by `top_cross_covered_full` and `top_requeue_covered_full` |
 | `top_mass_done_hold` seldom holds a message's records in the block as its generation retires | Of 32 held generations per seed, `MASS_DONE` came in the same released burst as the last records of a message 1, 3 and 0 times on seeds 1 to 3. `top_mass_done_late` is the test that reaches the case for sure |
 | The order-ID RAMs take the decide stage's write data during the start-up clear | It is zero because the reset decide valid gates it. `make oid-gls` shows this at gate level for the order-ID partition alone (netlist of fd39e12), but `make gls` has not been run on this RTL, so unknown RAM contents after a whole-block synthesis are not ruled out (design review row 104) |
+| A recovery that meets a level identity word that does not decode halts every instrument again | The specification counts the identity word as shared, and the recovery reads it once more before marking the record lost. After a recovery of only the instruments that the fault halted, `FAULT_HALT` reads all ones, so software that starts again on the new bits with scope 4 removes every book over one lost record (`make test-top_sweep_span_lost`) |
+| No top-level test fills a hash set | With two banks of eight ways for every set, the recovery sweep tests reach at most five ways of a bank at the test sizes and six at the `make pnr` sizes with the level pool nearly full |
+| Under steady traffic the scoreboard compares records up to about 20,000 cycles after they leave | Comparison waits while the model waits for a message's first record. A test that waits on the scoreboard's count of `MASS_DONE` records must also wait for the records not yet compared, as `top_sweep_under_load` does |
+| The recovery test helpers fail in loopback mode | Their checks of the shared-fault status and loss counters are not skipped there, so `top_recover_level_live` and the recovery sweep tests fail in loopback although their record and delta comparisons are clean |
+| The level server's answer and event queues are checked in simulation only | They are slot queues of their own, bound to `ldw_fifo_checker`, and the `ldw_fifo` proof does not cover them (design review row 106) |
+| The level partition is 58 cells under the partition limit | Any growth of the level server puts `make pnr PART=level` over 60,000 cells again |
