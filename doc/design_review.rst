@@ -1986,17 +1986,20 @@ of a way from one-hot halves of its instrument code. Later commits made the
 set sweep read only the mask bits of served instruments, let the set decision
 hand over one-hot ways per bank so that each bank builds its write-back row
 from its own read row, index the side sweep's mask by the served instrument
-number and pick the issued head with the one-hot grant. A reviewer who had no
-part in the change read the level server sections of the architecture, the
+number and pick the issued head with the one-hot grant. During the review
+``ldw_fifo_checker`` was bound to the new queues and the event queue table of
+the architecture was brought up to date (rows 106 and 112). A reviewer who had
+no part in the change read the level server sections of the architecture, the
 changed modules, the checker and the cleanup that drives the mask. We ran the
 queues of the branch point next to the new ones cycle by cycle in a new
 testbench, drove ``ldw_level_decide`` alone with every instrument code and
 with creates and deletes against a model, and swept the whole server at 12, 16
 and 100 instruments with hash entries of unserved codes planted in it. The new
 tests were also run on copies of the RTL with a fault put in, and the rows
-name those that failed there. The 23 level unit tests and the top-level tests
-named below passed on the change. Synthesis, layout and the formal runs were
-not repeated. Rows 105 to 112 are the findings.
+name those that failed there. The 23 level unit tests, the new tests and the
+top-level tests named below passed on the final change, checkers included.
+Synthesis, layout and the formal runs were not repeated. Rows 105 to 112 are
+the findings.
 
 .. list-table::
    :header-rows: 1
@@ -2039,8 +2042,9 @@ not repeated. Rows 105 to 112 are the findings.
        ``level_queue_ecc_burst``, ``level_queue_ecc_reset`` and
        ``level_ecc_burst`` stop on ``a_ready_unless_full``, the last at the
        side row queue with five events in it. ``level_ecc`` and
-       ``level_sweep`` still pass there. The ``ldw_fifo`` proof still does
-       not cover the slot queues.
+       ``level_sweep`` still pass there. On a copy whose answer read pointer
+       turns the wrong way, ``level_basic`` stops on ``a_data_in_order``. The
+       ``ldw_fifo`` proof still does not cover the slot queues.
      - ``ldw_fifo_checker`` in every level unit test and top-level test,
        ``level_queue_ecc_*``, ``level_queue_rsp_*``, ``level_ecc_burst``
    * - 107
