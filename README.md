@@ -94,12 +94,10 @@ the stash, and `OID_FULL` is not expected below 256 orders. `top_sustained_rate_
 
 ## Results
 
-Every row comes from one `.ci/run` on a fresh clone of 77e3796 on eight
-cores, with an empty HOME and `CI=true`, unless it names another commit, in
-which case it was measured there and not repeated on the current RTL. The
-two-core time was measured at 83ed062. The commits since then add no test or
-proof. They change one line of the walk unit, the layout scripts, the build
-of a long run outside CI and the documents.
+Every row comes from one `.ci/run` on a fresh clone of f779e0c on two cores
+(`taskset -c 0,1`), with an empty HOME and `CI=true`, unless it names another
+commit, in which case it was measured there and not repeated on the current
+RTL. The commits after f779e0c change only the documents.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -108,12 +106,12 @@ of a long run outside CI and the documents.
 | 20,000 messages, one per 8 cycles, 256 instruments, CI sizes | no ingress backpressure | 0 cycles in 161,686 | `make test-top_sustained_rate` |
 | Sweep of 1,000 orders over four levels, a quarter own under skip, aggressor's last ingress beat to its last report record | within 700 cycles | 553 cycles (the FOK version, with no requirement, 1,079) | `make test-top_sweep_target` |
 | Epoch commit under full load | within 64 cycles | within 4 cycles, missed by a commit written after `REANCHOR_CTRL.GO` (known issues) | `make test-top_commit_load` |
-| Tests | all pass | 354 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,115 of 1,130), branch 98.9% (1,469 of 1,486) | `make coverage` |
+| Tests | all pass | 386 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,132 of 1,147), branch 98.9% (1,492 of 1,508) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
-| Formal proofs | all pass | 9 of 9 (level 529 s, walk 113 s and 542 s, bucket 123 s) | `make formal` |
+| Formal proofs | all pass | 9 of 9 (level 376 s, walk 112 s and 444 s, bucket 124 s) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | aims at half an hour | 65 minutes 23 seconds, fresh clone (83ed062) | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
+| `.ci/run` on two cores | aims at half an hour | 70 minutes 20 seconds, fresh clone (f779e0c) | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed. Not made on the current RTL, where the units' own syntheses add up to 536,465 | `make gls`, and for the sum `make pnr-synth PART=<unit>` |
@@ -180,7 +178,7 @@ made again.
 | `walk_share` | PASS | 3764546 (current) | load | +101.9 / +232.2 | +41.2 / +4.3 | 76,990 | 4,386.9 |
 | `oid` | synthesis PASS, not laid out | ef5b31c (current) | load, synthesis only | +124.0 / +255.3 after synthesis | | 49,435 cells after synthesis | |
 | `level` | synthesis FAIL on the `rst_n` port paths, not laid out | 32a8098 (current) | load, synthesis only | -58.3 / +167.5 after synthesis | | 59,942 cells after synthesis | |
-| `bucket` | synthesis PASS, not laid out | 153a7f0 (current) | load, synthesis only | +33.4 / +216.5 after synthesis | | 45,822 cells after synthesis | |
+| `bucket` | FAIL in global routing (congestion) | f9db805 (current) | load | +33.4 / +216.5 after synthesis | | 45,822 cells after synthesis | |
 
 `ldw_update` as a whole (139,518 cells) is over the 60,000-cell partition
 limit, so its engine, its load step and one of its eight identical context
@@ -192,9 +190,9 @@ unit through global routing. That run has not been made.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | Under the current SDC `ingress`, `update_start`, `report`, `dispatch`, `update_context`, `update_engine`, `purge`, `cfg`, `walk_share` and `walk_context` pass. `oid`, `level` and `bucket` must still be laid out under it. BUCKET_RESULT After synthesis `oid` passes at +124.0 ps at the slow corner, and the detailed routing of `oid` reached 23.2 GB of memory at six threads in detailed routing before it was stopped, so it must run alone with fewer threads. `level` now synthesizes to 59,942 cells, 58 under the 60,000-cell partition limit. Its logic paths keep at least +61.1 ps, but the `rst_n` gates of `upd.rsp_valid` and `walk.rsp_valid` miss by 58.3 ps after synthesis, because ABC hangs the port gates at the far end of a chain of buffers on the reset net, which the floorplan removes. The same reset chain leaves `cfg` and `bucket` under 100 ps after synthesis. `make pnr-table` fails, because the sign-off summaries of `update_start`, `report`, `update_context`, `purge` and `walk_share` are not in one build folder with the others |
+| Layout is not complete | Under the current SDC `ingress`, `update_start`, `report`, `dispatch`, `update_context`, `update_engine`, `purge`, `cfg`, `walk_share` and `walk_context` pass. `oid`, `level` and `bucket` must still be laid out under it. `bucket` failed global routing at f9db805 with 10,991 units of overflow after 30 extra iterations, at most 8 in a gcell and most on M5 to M7, in the gcells behind the top pin edge where the request and response port nets of the update, walk and purge ports crowd. It needs the pin-edge routing adjustment that `level` and `update_context` use. After synthesis `oid` passes at +124.0 ps at the slow corner, and the detailed routing of `oid` reached 23.2 GB of memory at six threads in detailed routing before it was stopped, so it must run alone with fewer threads. `level` now synthesizes to 59,942 cells, 58 under the 60,000-cell partition limit. Its logic paths keep at least +61.1 ps, but the `rst_n` gates of `upd.rsp_valid` and `walk.rsp_valid` miss by 58.3 ps after synthesis, because ABC hangs the port gates at the far end of a chain of buffers on the reset net, which the floorplan removes. The same reset chain leaves `cfg` and `bucket` under 100 ps after synthesis. `make pnr-table` fails, because the sign-off summaries of `update_start`, `report`, `update_context`, `purge` and `walk_share` are not in one build folder with the others |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | The commit waits until the re-anchor is sequenced (specification, Epochs). With four filters open and a fifth mass cancel waiting at the sequence point it stays pending 4,695 cycles at the test sizes, so `make test-top_commit_after_go_load` is a known failure. The requirement of 64 cycles under full load is missed there |
-| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 65 minutes 23 seconds |
+| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 70 minutes 20 seconds |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
 | A crossing add is slower while a filter that can cover its instrument is open | The engine reads the best level's oldest order first. Over a live order a crossing add is acknowledged 35 to 36 cycles after its last beat, against 20 with no filter and the 36 required of a non-crossing add (`make test-top_cross_rate_participant`). Over a covered oldest order a dry walk of one lot follows, and a run of covered orders is read twice, once dry and once to remove it (design review rows 94, 97 and 98) |
 | A `MASS_CANCEL` record that leaves ahead of its place in a message is not caught | At the ports it looks the same as one from background removal. A record after its place, out of sweep order or inside another message's records fails the scoreboard (design review row 95) |
