@@ -94,9 +94,10 @@ export ROUTING_LAYER_ADJUSTMENT = 0.10
 export PRE_GLOBAL_ROUTE_TCL = $(LDW_ROOT)/syn/route_hook.tcl
 endif
 
-ifeq ($(LDW_PART),update_context)
-# Global routing left 22 units of overflow, one track per gcell behind the
-# left edge, where a pin sits on every M4 and M6 track
+ifneq ($(filter update_context bucket,$(LDW_PART)),)
+# Global routing left overflow in the gcells behind the pin edge, where a pin
+# sits on every M4 and M6 track: 22 units on update_context, and 10,991 on
+# bucket, mostly on M5 to M7 behind its top edge
 export FASTROUTE_TCL = $(LDW_ROOT)/syn/fastroute.tcl
 export ROUTING_LAYER_ADJUSTMENT = 0.10
 endif
