@@ -972,3 +972,181 @@ error, eight busy tags, re-anchor applied and refused, corrected and
 uncorrectable ECC events, kick chains, stash use, a level created in the
 second hash bank, the bucket port's starvation rule, the purge cap and four
 skip slots in one bucket). The measured figures are in the README.
+
+Layout and sign-off
+-------------------
+
+The logic, not the storage, sets the cell count, so we lay the block out
+unit by unit at the ``make pnr`` sizes. ``make pnr PART=<name>`` cuts one
+instance out of ``ldw_top`` as a module with flat ports
+(``syn/partition.tcl``) and runs the stock OpenROAD flow with
+``syn/config.mk`` and ``syn/constraint.sdc``, which every partition shares.
+The results are in the README.
+
+Clock and port budgets
+~~~~~~~~~~~~~~~~~~~~~~
+
+The SDC assumes a chip clock tree that brings the registers of every
+partition to one clock arrival, as a hierarchical tree balanced through each
+block's own insertion does. Up to 50 ps of skew remains between two
+partitions, and the port budgets carry it as clock uncertainty. The 50 ps
+applies between the late clock arrivals at the two reference registers for
+setup and between the early arrivals for hold, so the chip tree must balance
+both.
+
+Every port delay is given against the clock at one register of the partition
+(the first positive-edge flop by name), so a partition pays neither its own
+insertion nor its neighbour's. A port's class is the time after the edge by
+which the sender drives it. A plain port is driven by 1,375 ps, and the
+receiver allows for 325 ps of wire and the 50 ps of skew, which leaves it
+1,375 ps. The reset must reach every partition by 1,000 ps after the edge,
+earlier than a plain port, because several outputs are gated by ``rst_n``
+without a register so that they are idle in the first cycle of a reset. The
+table lookups and commit through cfg and dispatch, the fault halt mask
+through cfg and the bucket store handshakes pass through a unit without a
+register, so their ports have earlier and later classes that add up to one
+cycle along each chain. For hold, every output holds 25 ps past its own edge
+and every input may change 25 ps before it.
+
+Older layouts took their budgets from the clock port ("port" in the README's
+SDC column), or from the reference register without the port drive and load
+below ("reference"). The current SDC ("load") has both.
+
+Port drive and load
+~~~~~~~~~~~~~~~~~~~
+
+Every input but the clock is driven by a BUFx4f from a 100 ps slew, every
+output drives 18.25 fF, and no port may be slower than 100 ps. These stand
+for the 325 ps of wire as a route with a BUFx4f every 100 µm, whose three
+segments take 316 ps at the slow corner.
+
+The resizer counts an output port over the limit but mends none, so after it
+``syn/port_hook.tcl`` moves the buffer of every output port next to its pin
+and upsizes it until the port is under 80 ps. Detailed placement can push a
+buffer at a crowded pin edge 20 µm back from its pin, so before clock tree
+synthesis ``syn/port_buffers.tcl`` upsizes again the buffers that are still
+over 80 ps where they stand.
+
+Sign-off
+~~~~~~~~
+
+The sign-off (``syn/pnr_check.tcl``) fails unless this drive, load and limit
+are in force and no port is over its limit. It reports at both corners the
+late and early insertion at the reference register and the spread of the
+other clock pins around it. ``make pnr-recheck`` runs the sign-off again on a
+standing layout against the current SDC, and ``make pnr-synth-recheck`` does
+the same for the timing of a synthesized partition. ``make pnr-table`` prints
+one row per partition from the sign-off summaries in one build folder and
+fails on a missing one.
+
+Open items
+~~~~~~~~~~
+
+These are the details behind the README's known issues where its line gives
+only the reason.
+
+``bucket`` failed global routing at f9db805 with 10,991 units of overflow
+after 30 extra iterations, at most 8 in a gcell and most of it on M5 to M7.
+The overflow sits in the gcells behind the top pin edge, where the request
+and response nets of the update, walk and purge ports crowd.
+``syn/config.mk`` now gives ``bucket`` the pin-edge layer adjustment that
+``level`` and ``update_context`` use, and the partition has not been laid out
+with it.
+
+``oid`` passes synthesis under the current SDC. Its detailed routing reached
+23.2 GB of memory at six threads before it was stopped, so it must run alone
+with fewer threads.
+
+``level`` synthesizes to 59,942 cells at 32a8098, 58 under the 60,000-cell
+partition limit. Its logic paths keep at least +61.1 ps after synthesis, but
+the ``rst_n`` gates of ``upd.rsp_valid`` and ``walk.rsp_valid`` miss by
+58.3 ps. ABC hangs those port gates at the far end of a chain of buffers on
+the reset net, which the floorplan removes. The same reset chain leaves
+``cfg`` and ``bucket`` under 100 ps after synthesis.
+
+``make pnr-table`` fails, because the sign-off summaries of ``update_start``,
+``report``, ``update_context``, ``purge`` and ``walk_share`` are not in one
+build folder with the others.
+
+``make gls`` at bdfe319 gave 658,055 cells for the whole block against
+600,000, ``ldw_update`` 171,033 against 150,000, ``ldw_dispatch`` 27,338
+against 25,000 and the two walk contexts 50,639 and 50,822 against 50,000
+each. ``make gls`` has not been run since. The units' own syntheses
+(``make pnr-synth``, at f9db805 and for the level server at 32a8098) give
+these counts, which add up to 536,465 cells with both walk contexts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+   * - ``ldw_update``
+     - 143,620
+   * - ``ldw_dispatch``
+     - 24,825
+   * - Walk context (two in the block)
+     - 45,548
+   * - Walk share
+     - 27,951
+   * - Purge
+     - 36,792
+   * - ``ldw_report``
+     - 11,732
+   * - ``ldw_ingress``
+     - 11,219
+   * - ``ldw_cfg``
+     - 34,031
+   * - Bucket store
+     - 45,822
+   * - Order-ID unit
+     - 49,435
+   * - Level server
+     - 59,942
+
+The sum is an estimate, because a whole-block synthesis optimizes the units
+together, and at bdfe319 it gave the update unit and the walk contexts more
+cells than their partitions give now. In its own synthesis dispatch is 175
+cells under its budget.
+
+A level cut outside a recovery is held, and a cancel, modify or add that
+reaches it ends with ``FAULT``, because an order behind the cut reaches the
+same record. Refusing a fault-halt clear while such a level is held needs a
+held set from the purge in cfg.
+
+``make test-top_recover_cycles`` recovers a full book at the test sizes (512
+levels, 2,560 orders) and measures 25,640 cycles from the mass cancel to
+``MASS_DONE``, against 23,507 summed from the architecture's rates. Scaled by
+the same ratio, a recovery at the full sizes takes about 615,000 cycles
+(1.9 ms), an estimate that was not run.
+
+The specification counts a level record's identity word as shared, and a
+recovery that meets one that does not decode reads it once more before
+marking the record lost, which halts every instrument again. After a
+recovery of only the instruments that the fault halted, ``FAULT_HALT`` then
+reads all ones, so software that starts again on the new bits with scope 4
+removes every book over one lost record (``make test-top_sweep_span_lost``).
+
+A damaged hash set met by a lookup holds the level server's issue for up to
+about 10 cycles while it is written back. Under load ``top_level_age``
+measures a worst create latency of 46 cycles against its bound of 188, with
+and without the age hold.
+
+The book model leaves levels that hold only covered orders not yet removed
+out of its count against the capacity band, so ``top_cross_covered_full`` and
+``top_requeue_covered_full`` keep the model between 488 and 507 of 512
+levels.
+
+When an add reuses a covered order's ID, or an unfillable FOK meets covered
+orders, after a commit that came between the mass cancel and that message,
+the block puts the removal delta in the message's epoch. The specification
+gives that epoch for the add and leaves the FOK open, but the delta reading
+offers only the mass cancel's epoch. ``top_random_all`` seed 17 and
+``top_mass_done_random`` seeds 7 and 8 fail on it outside CI.
+
+Under steady traffic the scoreboard compares records up to about 20,000
+cycles after they leave the block, because comparison waits while the model
+waits for a message's first record.
+
+Of 32 held generations per seed,
+``top_mass_done_hold`` saw ``MASS_DONE`` in the same released burst as the
+last records of a message 1, 3 and 0 times on seeds 1 to 3.
