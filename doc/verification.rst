@@ -483,6 +483,15 @@ The top-level tests are listed below. The last group runs only with
    * - Scoreboard
      - ``top_delta_readings``
      - Hand-made delta and record streams fed to a scoreboard of its own
+   * - Loopback
+     - ``top_<name>_loopback`` for ``recover_level_free``,
+       ``recover_level_live``, ``recover_level_body``, ``recover_bitmap``,
+       ``recover_side``, ``recover_kicks``, ``free_list_cut`` and the seven
+       ``sweep_*`` tests on ``tb_ldw_top``
+     - The recovery and sweep tests with ``+loopback``, where the model's
+       records and deltas stand in for the block's. The comparisons run,
+       and each check that reads a register or the storage prints that it
+       was not run
    * - Outside CI
      - ``top_random_mix_long``, ``top_random_all_long``,
        ``top_sustained_rate_long``, ``top_sustained_rate_full``

@@ -3,6 +3,14 @@
 localparam int AuditQuietCycles = 600;
 localparam int AuditQuietTimeout = 200_000;
 
+// A check that reads the block's registers or storage has nothing to read in
+// loopback, so it says so and is left out
+function automatic bit skipped_in_loopback(ldw_env env, string check,
+                                           string reason = "there are no registers");
+  if (env.loopback) $display("%s: not run in loopback, %s", check, reason);
+  return env.loopback;
+endfunction
+
 // The harness reads the storage once nothing has been written and no stream
 // has moved for AuditQuietCycles. Background compaction stops writing on a
 // quiet book, so a block that never goes quiet is an error too.
@@ -11,10 +19,7 @@ task automatic audit_storage(ldw_env env, int relaxed = -1);
   bit [31:0] lost_buckets;
   bit [31:0] lost_levels;
   int        waited = 0;
-  if (env.loopback) begin
-    $display("storage audit: not run in loopback, there is no storage");
-    return;
-  end
+  if (skipped_in_loopback(env, "storage audit", "there is no storage")) return;
   while (env.ctrl.audit_quiet_cycles < AuditQuietCycles && waited < AuditQuietTimeout) begin
     @(posedge env.ctrl.clk);
     waited++;

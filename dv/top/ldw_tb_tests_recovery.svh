@@ -63,6 +63,7 @@ virtual class ldw_test_recovery extends ldw_test_damage;
     bit [31:0] data;
     bit [31:0] where;
     int        found = 0;
+    if (skipped_in_loopback(env, $sformatf("%s: error log of RAM %0d", name, ram))) return;
     env.read_reg(REG_ERRLOG_COUNT, count);
     for (int i = 0; i < int'(count); i++) begin
       env.read_reg(REG_ERRLOG_DATA0, data);
@@ -81,33 +82,39 @@ virtual class ldw_test_recovery extends ldw_test_damage;
       if (address >= 0 && where != 32'(address))
         env.error($sformatf("RAM %0d log entry at address %0d, expected %0d", ram, where, address));
     end
-    if (found == 0 && !env.loopback)
+    if (found == 0)
       env.error($sformatf("no uncorrectable log entry of RAM %0d among %0d entries", ram, count));
   endtask
 
   // Every instrument halted and the shared-fault bits set
   task expect_shared_fault();
     bit [31:0] status;
-    for (int k = 0; k < halt_words(); k++)
-      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), all_halted(k), $sformatf("FAULT_HALT[%0d]", k));
-    env.read_reg(REG_STATUS, status);
-    if (!status[STATUS_SHARED_FAULT])
-      env.error("STATUS.SHARED_FAULT is clear after a shared fault");
-    env.read_reg(REG_INT_STATUS, status);
-    if (!status[INT_SHARED_FAULT])
-      env.error("INT_STATUS.SHARED_FAULT is clear after a shared fault");
+    if (!skipped_in_loopback(env, $sformatf("%s: shared-fault halts and status", name))) begin
+      for (int k = 0; k < halt_words(); k++) begin
+        env.expect_reg(REG_FAULT_HALT + 16'(4 * k), all_halted(k), $sformatf("FAULT_HALT[%0d]", k));
+      end
+      env.read_reg(REG_STATUS, status);
+      if (!status[STATUS_SHARED_FAULT])
+        env.error("STATUS.SHARED_FAULT is clear after a shared fault");
+      env.read_reg(REG_INT_STATUS, status);
+      if (!status[INT_SHARED_FAULT])
+        env.error("INT_STATUS.SHARED_FAULT is clear after a shared fault");
+    end
     env.model.shared_fault();
   endtask
 
   // Only the target halted, no shared fault
   task expect_owner_fault();
     bit [31:0] status;
-    for (int k = 0; k < halt_words(); k++)
-      env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == target / 32 ? 32'(1) << (target % 32) : 0,
-                     $sformatf("FAULT_HALT[%0d]", k));
-    env.read_reg(REG_STATUS, status);
-    if (status[STATUS_SHARED_FAULT])
-      env.error("STATUS.SHARED_FAULT is set by a word of one instrument");
+    if (!skipped_in_loopback(env, $sformatf("%s: fault halts and status", name))) begin
+      for (int k = 0; k < halt_words(); k++) begin
+        env.expect_reg(REG_FAULT_HALT + 16'(4 * k), k == target / 32 ? 32'(1) << (target % 32) : 0,
+                       $sformatf("FAULT_HALT[%0d]", k));
+      end
+      env.read_reg(REG_STATUS, status);
+      if (status[STATUS_SHARED_FAULT])
+        env.error("STATUS.SHARED_FAULT is set by a word of one instrument");
+    end
     env.model.fault_halt[target] = 1'b1;
   endtask
 
@@ -115,6 +122,11 @@ virtual class ldw_test_recovery extends ldw_test_damage;
   task recover_faulted(bit reanchor_bid = 1'b0);
     bit [31:0] halted[8];
     for (int k = 0; k < halt_words(); k++) env.read_reg(REG_FAULT_HALT + 16'(4 * k), halted[k]);
+
+    // Loopback has no register to read, so the model's halts stand in for them
+    if (env.loopback)
+      for (int k = 0; k < halt_words(); k++)
+        for (int j = 0; j < 32; j++) halted[k][j] = env.model.fault_halt[32*k+j];
     mass_cancel(SCOPE_FAULT_HALTED, 0);
     if (env.sb.mass_done.num() != 0) env.error("a mass cancel is still open after the recovery");
     if (reanchor_bid) env.reanchor(target, 1'b0, env.model.anchor[target][0]);
@@ -132,6 +144,7 @@ virtual class ldw_test_recovery extends ldw_test_damage;
   // Changes of the loss registers since take_base, block and model
   task expect_losses(int buckets, int orders, int levels);
     bit [31:0] value;
+    if (skipped_in_loopback(env, $sformatf("%s: loss counters", name))) return;
     env.expect_reg(REG_LOST_BUCKETS, base_lost_buckets + 32'(buckets), "LOST_BUCKETS");
     env.expect_reg(REG_LOST_ORDERS, base_lost_orders + 32'(orders), "LOST_ORDERS");
     env.expect_reg(REG_LOST_LEVELS, base_lost_levels + 32'(levels), "LOST_LEVELS");
@@ -328,13 +341,15 @@ class ldw_test_recover_level_body extends ldw_test_recovery;
                 "%0d deltas of total and count 0 for the level deleted by its identity", zeros));
     env.read_reg(REG_CNT_MASS_REMOVED, removed);
     env.read_reg(REG_LOST_ORDERS, lost);
-    if ((removed - base_removed) + (lost - base_lost_orders) != 32'(held))
-      env.error($sformatf(
-                "MASS_DONE count %0d and lost orders %0d do not add up to the %0d held",
-                removed - base_removed,
-                lost - base_lost_orders,
-                held
-                ));
+    if (!skipped_in_loopback(env, $sformatf("%s: removed and lost orders", name))) begin
+      if ((removed - base_removed) + (lost - base_lost_orders) != 32'(held))
+        env.error($sformatf(
+                  "MASS_DONE count %0d and lost orders %0d do not add up to the %0d held",
+                  removed - base_removed,
+                  lost - base_lost_orders,
+                  held
+                  ));
+    end
     expect_losses(3, 12, 0);
 
     list.push_back(target);

@@ -68,7 +68,7 @@ virtual class ldw_sweep_test extends ldw_test_recovery;
     fullest    = 0;
     full_sets  = 0;
     mixed_sets = 0;
-    if (env.loopback) return;
+    if (skipped_in_loopback(env, $sformatf("%s: hash sets", what), "there is no storage")) return;
     foreach (env.model.stale_levels[k]) skip[int'(k[40:33])] = 1'b1;
     foreach (env.model.held_levels[k]) skip[int'(k[40:33])] = 1'b1;
     foreach (env.model.levels[k])
@@ -222,6 +222,7 @@ virtual class ldw_sweep_test extends ldw_test_recovery;
     bit [31:0] data;
     bit [31:0] where;
     int        found = 0;
+    if (skipped_in_loopback(env, $sformatf("%s: identity entries in the error log", name))) return;
     env.read_reg(REG_ERRLOG_COUNT, entries);
     for (int i = 0; i < int'(entries); i++) begin
       env.read_reg(REG_ERRLOG_DATA0, data);
@@ -229,7 +230,7 @@ virtual class ldw_sweep_test extends ldw_test_recovery;
       env.write_reg(REG_ERRLOG_POP, 0);
       if (data[7:0] == ERRLOG_ECC_UNCORRECTABLE && data[15:8] == 8'(RAM_LEVEL_IDENTITY)) found++;
     end
-    if (found < count && !env.loopback)
+    if (found < count)
       env.error($sformatf(
                 "%0d uncorrectable identity entries in the log, expected %0d", found, count));
   endtask
@@ -614,6 +615,7 @@ class ldw_test_sweep_under_load extends ldw_sweep_test;
     bit [31:0] value;
     bit [31:0] entries;
     bit [31:0] data;
+    if (skipped_in_loopback(env, $sformatf("%s: ECC status, counters and log", name))) return;
     env.read_reg(REG_INT_STATUS, value);
     if (!value[IntEccCorrected]) env.error("INT_STATUS.ECC_CORRECTED clear after the flips");
     if (value[INT_ECC_UNCORRECTABLE])

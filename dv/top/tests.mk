@@ -265,3 +265,10 @@ SWEEP_PNR_TESTS := sweep_span_lost sweep_span_owner sweep_shared_sets sweep_shar
 TESTS += $(SWEEP_PNR_TESTS:%=top_%_pnr)
 $(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_TB := tb_ldw_top_pnr))
 $(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_ARGS := +seed=1 +test=$(t)))
+
+# The recovery and sweep tests against the model alone, which checks their
+# helpers without a design in well under a second each
+LOOPBACK_TESTS := $(RECOVERY_TESTS) $(SWEEP_TESTS)
+TESTS += $(LOOPBACK_TESTS:%=top_%_loopback)
+$(foreach t,$(LOOPBACK_TESTS),$(eval top_$(t)_loopback_TB := tb_ldw_top))
+$(foreach t,$(LOOPBACK_TESTS),$(eval top_$(t)_loopback_ARGS := +seed=1 +test=$(t) +loopback))
