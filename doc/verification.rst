@@ -480,6 +480,15 @@ The top-level tests are listed below. The last group runs only with
        and re-anchors behind stalled streams, stalls of 3,000 cycles on both
        output streams, counters that count at the report port, and 260
        commits through the epoch wrap
+   * - Counter lag
+     - ``top_counter_lag``
+     - Twelve adds, and eight more whose ``ACK_ADD`` is held behind a stalled
+       report stream, each with one read of ``CNT_MSG_ADD`` or ``CNT_ACKS``
+       whose AR handshake comes a different number of cycles after the
+       message's last beat or the record's beat. A read before the third
+       cycle must return the old count and a read from it the new one, and
+       reads in the second and third cycles must both occur. The lag of
+       framing errors, sequence gaps and ECC events is not timed
    * - Scoreboard
      - ``top_delta_readings``
      - Hand-made delta and record streams fed to a scoreboard of its own

@@ -266,6 +266,11 @@ TESTS += $(SWEEP_PNR_TESTS:%=top_%_pnr)
 $(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_TB := tb_ldw_top_pnr))
 $(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_ARGS := +seed=1 +test=$(t)))
 
+# Counters read cycle by cycle around their lag
+TESTS += top_counter_lag
+top_counter_lag_TB := tb_ldw_top
+top_counter_lag_ARGS := +seed=1 +test=counter_lag
+
 # The recovery and sweep tests against the model alone, which checks their
 # helpers without a design in well under a second each
 LOOPBACK_TESTS := $(RECOVERY_TESTS) $(SWEEP_TESTS)
