@@ -7,12 +7,14 @@ module ldw_level_checker
     /* verilator lint_off VARHIDDEN */
     parameter  int INSTR_COUNT  = ldw_pkg::INSTR_COUNT,
     parameter  int LEVEL_COUNT  = ldw_pkg::LEVEL_COUNT,
+    parameter  int LEVEL_SETS   = ldw_pkg::LEVEL_SETS,
     /* verilator lint_on VARHIDDEN */
     parameter  int RSP_COUNT_W  = 4,
     parameter  int SHORT_LIMIT  = 56,
     parameter  int LONG_LIMIT   = 59,
     localparam int POOL_COUNT_W = $clog2(LEVEL_COUNT + 1),
-    localparam int INSTR_CODES  = 1 << INSTR_W
+    localparam int INSTR_CODES  = 1 << INSTR_W,
+    localparam int SET_W        = $clog2(LEVEL_SETS)
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -47,8 +49,11 @@ module ldw_level_checker
     input logic                                           next_found,
     input logic                                           next_level_hit,
     input instr_t                                         next_instrument,
-    input logic                                           hash_repair,
+    input logic       [ LEVEL_BANKS-1:0][      SET_W-1:0] next_sets,
+    input logic       [ LEVEL_BANKS-1:0]                  hash_damage,
+    input logic       [ LEVEL_BANKS-1:0][      SET_W-1:0] damage_sets,
     input logic                                           sweep_set,
+    input logic       [       SET_W-1:0]                  sweep_set_index,
     input logic       [ INSTR_CODES-1:0]                  sweep_mask,
     input logic                                           ecc_hold,
     input logic                                           repair_hold,
@@ -180,26 +185,49 @@ module ldw_level_checker
   a_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
 
-  // Every bit in a bitmap has a hash entry, except on instruments that can
-  // have lost entries. A damaged hash set can hold entries of any instrument,
-  // so its empty write-back takes every instrument out of the check, and the
-  // set sweep of a recovery takes out the masked instruments. The end of a
-  // sweep puts its masked instruments back, because by then they have no hash
-  // entry and their side rows are empty.
-  logic [INSTR_CODES-1:0] entries_lost;
+  // Every bitmap bit has a hash entry, except where an entry can have been
+  // lost. A hash set that does not decode is written back empty, so it can
+  // have held entries of any instrument, and the set sweep of a recovery
+  // removes the entries of its masked instruments before their side rows are
+  // emptied. We keep one exemption bit per instrument and hash set. The end of
+  // a sweep clears its masked instruments' bits, because by then they have no
+  // hash entry and their side rows are empty.
+  typedef logic [LEVEL_BANKS-1:0][LEVEL_SETS-1:0] set_bits_t;
+
+  set_bits_t entries_lost[INSTR_CODES];
+  logic      next_exempt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entries_lost <= '0;
+      for (int i = 0; i < INSTR_CODES; i++) entries_lost[i] <= '0;
     end else begin
-      entries_lost <= (entries_lost | {INSTR_CODES{hash_repair}} | (sweep_set ? sweep_mask : '0))
-          & ~(sweep_done && sweep_client_active ? sweep_mask : '0);
+      for (int i = 0; i < INSTR_CODES; i++) begin
+        for (int b = 0; b < LEVEL_BANKS; b++) begin
+          if (hash_damage[b]) entries_lost[i][b][damage_sets[b]] <= 1'b1;
+          if (sweep_set && sweep_mask[i]) entries_lost[i][b][sweep_set_index] <= 1'b1;
+        end
+        if (sweep_done && sweep_client_active && sweep_mask[i]) entries_lost[i] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    next_exempt = 1'b0;
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      if (entries_lost[next_instrument][b][next_sets[b]]) next_exempt = 1'b1;
     end
   end
 
   a_next_finds_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_done && next_found && !entries_lost[next_instrument] |-> next_level_hit);
+      next_done && next_found && !next_exempt |-> next_level_hit)
+  else
+    $error(
+        "next of instrument %0d found a price with no hash entry, sets %0d and %0d",
+        next_instrument,
+        next_sets[0],
+        next_sets[1]
+    );
 
   // ECC events
   a_no_issue_on_ecc_hold :
@@ -302,6 +330,7 @@ endmodule
 bind ldw_level ldw_level_checker #(
     .INSTR_COUNT(INSTR_COUNT),
     .LEVEL_COUNT(LEVEL_COUNT),
+    .LEVEL_SETS (LEVEL_SETS),
     .RSP_COUNT_W(RSP_COUNT_W)
 ) u_level_checker (
     .clk(clk),
@@ -337,8 +366,15 @@ bind ldw_level ldw_level_checker #(
     .next_found(track[9].found),
     .next_level_hit(track[9].lookup_hit),
     .next_instrument(stages[9].op.instrument),
-    .hash_repair(hash_repair4 != '0 || repair_valid),
+    .next_sets({track[9].lookup_set1[SET_W-1:0], track[9].lookup_set0[SET_W-1:0]}),
+    .hash_damage((stages[3].valid && ldw_level_pkg::uses_hash_key(
+        stages[3].op.op
+    ) || track[8].lookup_read) ? hash_uncorrectable : '0),
+    .damage_sets(track[8].lookup_read ?
+        {track[8].lookup_set1[SET_W-1:0], track[8].lookup_set0[SET_W-1:0]} :
+        {stages[3].op.set1[SET_W-1:0], stages[3].op.set0[SET_W-1:0]}),
     .sweep_set(stages[4].valid && stages[4].op.op == ldw_level_pkg::LVL_SWEEP_SET),
+    .sweep_set_index(stages[4].op.set0[SET_W-1:0]),
     .sweep_mask(sweep.mask),
     .ecc_hold(ecc_hold),
     .repair_hold(repair_hold),
