@@ -1716,6 +1716,191 @@ module tb_level;
     expect_no_event("after the sweep");
   endtask
 
+  // Set sweep at any instrument count, with hash entries whose codes are at
+  // or above INSTR_COUNT planted in free ways. Every way whose code has its
+  // mask bit set must leave, and every other way must stay as it was.
+  localparam int INSTR_SPACE = 1 << INSTR_W;
+
+  typedef logic [INSTR_SPACE-1:0] mask_t;
+
+  int planted;
+  int removed_total;
+
+  function automatic ldw_level_pkg::hash_set_t read_set(int bank, int set_index);
+    if (bank == 0) return u_dut.g_bank[0].u_hash.backdoor_read_codeword(set_index);
+    return u_dut.g_bank[1].u_hash.backdoor_read_codeword(set_index);
+  endfunction
+
+  task automatic write_set(int bank, int set_index, ldw_level_pkg::hash_set_t row);
+    if (bank == 0) u_dut.g_bank[0].u_hash.backdoor_write(set_index, row);
+    else u_dut.g_bank[1].u_hash.backdoor_write(set_index, row);
+  endtask
+
+  // Levels on every served instrument, on one side only when the pool has
+  // too few for both
+  task automatic create_served_levels();
+    int per_side;
+    bit one_side;
+    per_side = LEVEL_COUNT / (4 * INSTR_COUNT);
+    if (per_side < 1) per_side = 1;
+    one_side = 2 * INSTR_COUNT > LEVEL_COUNT - 8;
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (one_side && s != i % 2) continue;
+        for (int n = 0; n < per_side; n++) begin
+          int band_bit;
+          int bank;
+          if (env.model.live_count >= LEVEL_COUNT - 8) break;
+          band_bit = 40 + 97 * n + 13 * i + 5 * s;
+          if (!env.model.create_fits(instr_t'(i), side_e'(s), band_bit, bank)) continue;
+          env.clients[0].send(create_req(i, side_e'(s), price_t'(band_bit)));
+          wait_idle();
+        end
+      end
+    end
+  endtask
+
+  // The planted codes share their low bits with served instruments, so a pick
+  // that drops the high bits would take them for those
+  task automatic plant_unserved();
+    int code;
+    code = INSTR_COUNT;
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      for (int i = 0; i < LEVEL_SETS; i++) begin
+        ldw_level_pkg::hash_set_t row;
+        row = read_set(b, i);
+        for (int w = 0; w < LEVEL_WAYS; w++) begin
+          if (!row[w].valid && code < INSTR_SPACE) begin
+            row[w].valid = 1'b1;
+            row[w].tag.instrument = instr_t'(code);
+            row[w].tag.side = side_e'(code % 2);
+            row[w].tag.band_bit = BAND_W'($urandom);
+            row[w].level = level_t'($urandom_range(LEVEL_COUNT - 1));
+            planted++;
+            code += (code < 40) ? 1 : 7;
+            break;
+          end
+        end
+        write_set(b, i, row);
+      end
+    end
+  endtask
+
+  // One sweep with no other traffic
+  task automatic served_sweep(mask_t mask);
+    ldw_level_pkg::hash_set_t prior[LEVEL_BANKS][LEVEL_SETS];
+    int masked_levels[$];
+    int removed;
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      for (int i = 0; i < LEVEL_SETS; i++) prior[b][i] = read_set(b, i);
+    end
+
+    @(negedge clk);
+    sweep.mask   = mask;
+    sweep.active = 1'b1;
+    while (!sweep.done) @(negedge clk);
+    sweep.active = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+
+    removed = 0;
+    for (int b = 0; b < LEVEL_BANKS; b++) begin
+      for (int i = 0; i < LEVEL_SETS; i++) begin
+        ldw_level_pkg::hash_set_t after;
+        after = read_set(b, i);
+        for (int w = 0; w < LEVEL_WAYS; w++) begin
+          ldw_level_pkg::hash_entry_t want;
+          want = prior[b][i][w];
+          if (mask[int'(want.tag.instrument)]) want = '0;
+          if (prior[b][i][w].valid && want != prior[b][i][w]) removed++;
+          if (after[w] !== want) begin
+            env.model.error($sformatf(
+                            "bank %0d set %0d way %0d instrument %0d: %p, expected %p",
+                            b,
+                            i,
+                            w,
+                            prior[b][i][w].tag.instrument,
+                            after[w],
+                            want
+                            ));
+          end
+        end
+      end
+    end
+    removed_total += removed;
+
+    // Masked levels leave the model, their records stay allocated
+    foreach (env.model.live_domain[l]) begin
+      if (mask[env.model.live_domain[l]/2]) masked_levels.push_back(l);
+    end
+    foreach (masked_levels[i]) begin
+      env.model.remove(masked_levels[i]);
+      env.model.lost_records++;
+    end
+    $display("%s: sweep of %0d masked instruments removed %0d entries, %0d levels", test_name,
+             $countones(mask), removed, masked_levels.size());
+  endtask
+
+  // Best price and range of every served side, and a lookup of every level
+  // that was created, against the model
+  task automatic read_book(int created_bits[$], int created_domains[$]);
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      for (int s = 0; s < 2; s++) begin
+        env.clients[0].send(level_env::make_req(LVL_BEST, instr_t'(i), side_e'(s)));
+        env.clients[1].send(level_env::make_req(LVL_RANGE, instr_t'(i), side_e'(s)));
+      end
+    end
+    foreach (created_bits[k]) begin
+      env.clients[0].send(level_env::make_req(
+                          LVL_LOOKUP,
+                          instr_t'(created_domains[k] / 2),
+                          side_e'(created_domains[k] % 2),
+                          price_t'(created_bits[k])
+                          ));
+    end
+    wait_idle();
+  endtask
+
+  // Masks reach the low and the high part of the served codes and always
+  // hold the last served instrument
+  function automatic mask_t pick_mask(int round);
+    mask_t mask;
+    mask = '0;
+    for (int i = 0; i < INSTR_COUNT; i++) begin
+      case (round)
+        0: mask[i] = i % 3 == 1;
+        1: mask[i] = i % 3 != 1;
+        default: mask[i] = $urandom_range(1);
+      endcase
+    end
+    mask[INSTR_COUNT-1] = 1'b1;
+    return mask;
+  endfunction
+
+  // With unserved set, the first mask also holds the bit of the first planted
+  // code, which the checker must refuse as soon as the sweep starts. That run
+  // is expected to stop on a_sweep_mask_served and is not in the test list.
+  task automatic test_served(bit unserved);
+    int created_bits[$];
+    int created_domains[$];
+    create_served_levels();
+    foreach (env.model.live_domain[l]) begin
+      created_domains.push_back(env.model.live_domain[l]);
+      created_bits.push_back(env.model.live_bit[l]);
+    end
+    plant_unserved();
+    $display("%s: %0d levels on %0d instruments, %0d entries of unserved codes", test_name,
+             created_bits.size(), INSTR_COUNT, planted);
+    for (int round = 0; round < 3; round++) begin
+      mask_t mask;
+      mask = pick_mask(round);
+      if (unserved && round == 0) mask[INSTR_COUNT] = 1'b1;
+      served_sweep(mask);
+      read_book(created_bits, created_domains);
+    end
+    if (removed_total == 0) env.model.error("the sweeps removed no entry");
+  endtask
+
   // ECC burst: bit 0 flipped in every word of every level RAM under full-rate
   // traffic. We follow each RAM port to know which reads still see a flipped
   // word and expect one corrected event for each of them. A start word read
@@ -2009,6 +2194,8 @@ module tb_level;
         end
       end
       "sweep": test_sweep();
+      "served": test_served(1'b0);
+      "unserved": test_served(1'b1);
       "starve": test_starve();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase

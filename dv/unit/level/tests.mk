@@ -82,11 +82,9 @@ $(foreach size,8 16 256 12 100,$(foreach name,codes random, \
 # Set sweep of the whole server at the layout size and at instrument counts
 # that are not powers of two, with entries of unserved codes planted. These
 # short tests build without C++ optimization, as the queue testbench does.
-LEVEL_SERVED_FILES := $(LEVEL_TB_FILES) dv/unit/level/tb_level_sweep_served.sv
-
-$(foreach size,16 12 100,$(call add_tb,tb_level_sweep_served_$(size),tb_level_sweep_served, \
-  $(LEVEL_SERVED_FILES),$(LEVEL_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) -GINSTR_COUNT=$(size)))
+$(foreach size,16 12 100,$(call add_tb,tb_level_$(size),tb_level,$(LEVEL_TB_FILES), \
+  $(LEVEL_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) -GINSTR_COUNT=$(size)))
 $(foreach size,16 12 100,$(call add_test,level_sweep_served_$(size), \
-  tb_level_sweep_served_$(size),+seed=1 +test=served))
+  tb_level_$(size),+seed=1 +test=served))
 $(call add_test,level_sweep_pick_writes_8,tb_level_sweep_pick,+seed=1 +test=writes)
 $(call add_test,level_sweep_pick_writes_256,tb_level_sweep_pick_256,+seed=1 +test=writes)
