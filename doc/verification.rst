@@ -67,7 +67,9 @@ cheap directed and random tests.
        ``LVL_FULL`` only when both candidate sets are full, pool exhaustion,
        best and next-best over unaligned anchors and the band wrap, ECC,
        deletes that meet a damaged hash set, side row or bitmap word and the
-       later delete that frees the level, reset
+       later delete that frees the level, the recovery sweep at several
+       instrument counts and after a damaged hash set, with next-price reads
+       on the instruments it does not cover, reset
    * - ``ldw_bucket``
      - ``bucket_*``
      - All four clients at random, reuse of a freed bucket, exhaustion and

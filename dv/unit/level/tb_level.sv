@@ -1716,6 +1716,119 @@ module tb_level;
     expect_no_event("after the sweep");
   endtask
 
+  // Recovery sweep after a damaged hash set. A lookup meets a damaged set in
+  // bank 0 that holds levels of instruments 1, 2 and possibly 3, and the
+  // levels that were in it are deleted. The sweep then covers instruments 1
+  // and 5 while instruments 2, 3 and 6 read their next prices, and after it
+  // every level they have is reached by a next. The checker must keep these
+  // nexts under its level-found check outside the damaged set.
+  task automatic test_sweep_damaged();
+    level_rsp_t rsp;
+    level_t level;
+    int level_a;
+    int level_b;
+    int set_index;
+    price_t price_b;
+    int damaged[$];
+    int masked_levels[$];
+    int instruments[4] = '{1, 2, 5, 6};
+    int readers[3] = '{2, 3, 6};
+    longint start;
+
+    shared_set(level_a, level_b, price_b, set_index);
+    foreach (instruments[i]) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int n = 0; n < 6; n++) begin
+          int band_bit;
+          int bank;
+          band_bit = 300 + 150 * n + 7 * instruments[i];
+          if (env.model.hash(
+                  0, instr_t'(instruments[i]), side_e'(s), band_bit
+              ) != set_index && !env.model.is_occupied(
+                  level_model::domain_of(instr_t'(instruments[i]), side_e'(s)), band_bit
+              ) && env.model.create_fits(
+                  instr_t'(instruments[i]), side_e'(s), band_bit, bank
+              )) begin
+            create(instruments[i], side_e'(s), price_t'(band_bit), level);
+          end
+        end
+      end
+    end
+
+    // Damaged set met by a lookup, then every level that was in it deleted
+    damage_set(set_index);
+    expect_fault(level_env::make_req(LVL_LOOKUP, 1, SIDE_SELL, 100));
+    expect_event("lookup", 1, 3, set_index, 1);
+    foreach (env.model.live_domain[l]) begin
+      if (env.model.bank_of(
+              l
+          ) == 0 && env.model.hash(
+              0,
+              instr_t'(env.model.live_domain[l] / 2),
+              side_e'(env.model.live_domain[l] % 2),
+              env.model.live_bit[l]
+          ) == set_index)
+        damaged.push_back(l);
+    end
+    foreach (damaged[i]) run_op(0, live_delete(damaged[i]), rsp);
+    expect_no_event("levels of the damaged set deleted");
+    $display("%s: set %0d of bank 0 damaged, %0d levels in it deleted", test_name, set_index,
+             damaged.size());
+
+    // Sweep while the other instruments read their next prices
+    @(negedge clk);
+    sweep.mask = '0;
+    sweep.mask[1] = 1'b1;
+    sweep.mask[5] = 1'b1;
+    sweep.active = 1'b1;
+    start = cycle;
+    while (!sweep.done) begin
+      foreach (readers[r]) begin
+        side_e  side;
+        price_t from;
+        side = side_e'($urandom_range(1));
+        from = price_t'($urandom_range(2047));
+        if (env.clients[1].send_queue.size() < 4) begin
+          env.clients[1].send(level_env::make_req(LVL_NEXT, instr_t'(readers[r]), side, from));
+        end
+      end
+      @(negedge clk);
+    end
+    $display("%s: sweep from cycle %0d to %0d", test_name, start, cycle);
+    sweep.active = 1'b0;
+    wait_idle();
+
+    foreach (env.model.live_domain[l]) begin
+      if (swept(env.model.live_domain[l] / 2)) masked_levels.push_back(l);
+    end
+    foreach (masked_levels[i]) begin
+      env.model.remove(masked_levels[i]);
+      env.model.lost_records++;
+    end
+
+    // A next from every level left, and from new levels of the swept instruments
+    foreach (env.model.live_domain[l]) begin
+      env.clients[l%2].send(level_env::make_req(
+                            LVL_NEXT,
+                            instr_t'(env.model.live_domain[l] / 2),
+                            side_e'(env.model.live_domain[l] % 2),
+                            price_t'(env.model.live_bit[l])
+                            ));
+    end
+    wait_idle();
+    create(1, SIDE_SELL, 500, level);
+    create(1, SIDE_SELL, 900, level);
+    create(5, SIDE_BUY, 700, level);
+    create(5, SIDE_BUY, 200, level);
+    simple_op(LVL_NEXT, 1, SIDE_SELL, 0, rsp);
+    expect_price("next after the sweep", rsp, 500);
+    simple_op(LVL_NEXT, 1, SIDE_SELL, 500, rsp);
+    expect_price("next after the sweep", rsp, 900);
+    simple_op(LVL_NEXT, 5, SIDE_BUY, 2047, rsp);
+    expect_price("next after the sweep", rsp, 700);
+    expect_no_event("after the sweep");
+  endtask
+
   // Set sweep at any instrument count, with hash entries whose codes are at
   // or above INSTR_COUNT planted in free ways. Every way whose code has its
   // mask bit set must leave, and every other way must stay as it was.
@@ -2194,6 +2307,7 @@ module tb_level;
         end
       end
       "sweep": test_sweep();
+      "sweep_damaged": test_sweep_damaged();
       "served": test_served(1'b0);
       "unserved": test_served(1'b1);
       "starve": test_starve();

@@ -42,7 +42,7 @@ $(call add_tb,tb_level_full,tb_level,$(LEVEL_TB_FILES), \
   $(LEVEL_TB_FLAGS) -GINSTR_COUNT=256 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096)
 
 LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete starve \
-  delete_fault hash_set records free_stack sweep held held_random
+  delete_fault hash_set records free_stack sweep sweep_damaged held held_random
 
 $(call add_tests,level,tb_level,$(LEVEL_TESTS))
 $(call add_test,level_random_seed2,tb_level,+seed=2 +test=random)
