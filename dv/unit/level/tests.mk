@@ -42,7 +42,7 @@ $(call add_tb,tb_level_full,tb_level,$(LEVEL_TB_FILES), \
   $(LEVEL_TB_FLAGS) -GINSTR_COUNT=256 -GLEVEL_COUNT=16384 -GLEVEL_SETS=4096)
 
 LEVEL_TESTS := basic random stream collision pool band ecc ecc_burst reset next_delete starve \
-  delete_fault hash_set records free_stack sweep held held_random
+  delete_fault hash_set records free_stack sweep sweep_damaged held held_random
 
 $(call add_tests,level,tb_level,$(LEVEL_TESTS))
 $(call add_test,level_random_seed2,tb_level,+seed=2 +test=random)
@@ -82,11 +82,9 @@ $(foreach size,8 16 256 12 100,$(foreach name,codes random, \
 # Set sweep of the whole server at the layout size and at instrument counts
 # that are not powers of two, with entries of unserved codes planted. These
 # short tests build without C++ optimization, as the queue testbench does.
-LEVEL_SERVED_FILES := $(LEVEL_TB_FILES) dv/unit/level/tb_level_sweep_served.sv
-
-$(foreach size,16 12 100,$(call add_tb,tb_level_sweep_served_$(size),tb_level_sweep_served, \
-  $(LEVEL_SERVED_FILES),$(LEVEL_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) -GINSTR_COUNT=$(size)))
+$(foreach size,16 12 100,$(call add_tb,tb_level_$(size),tb_level,$(LEVEL_TB_FILES), \
+  $(LEVEL_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) -GINSTR_COUNT=$(size)))
 $(foreach size,16 12 100,$(call add_test,level_sweep_served_$(size), \
-  tb_level_sweep_served_$(size),+seed=1 +test=served))
+  tb_level_$(size),+seed=1 +test=served))
 $(call add_test,level_sweep_pick_writes_8,tb_level_sweep_pick,+seed=1 +test=writes)
 $(call add_test,level_sweep_pick_writes_256,tb_level_sweep_pick_256,+seed=1 +test=writes)
