@@ -137,6 +137,10 @@ class ldw_tables;
 endclass
 
 class ldw_model;
+  // Ways of a level hash set, and the offset of bank 1 in a set number
+  localparam int HashWays = 8;
+  localparam int HashBank = 1 << 16;
+
   int unsigned          instr_count;
   int unsigned          part_count;
   int unsigned          bucket_count;
@@ -203,6 +207,11 @@ class ldw_model;
   // A cut-off order keeps its order-ID entry until the recovery.
   bit                   held_levels[bit               [40:0]];
   bit            [40:0] cut_ids[bit                   [71:0]];
+
+  // Hash sets of level keys in bank 0 and bank 1, as a test found them. A
+  // new level of such a key needs a way in one of its two sets. They stay
+  // known across a reset.
+  int                   hash_sets[bit                 [40:0]] [  2];
 
   // Requeued modifies that the block may refuse for capacity, by sequence number
   ldw_requeue           requeues[bit                  [63:0]];
@@ -664,10 +673,100 @@ class ldw_model;
     return levels.num();
   endfunction
 
+  // Whether every live level of a known key, with one more at the given key,
+  // can hold a way of one of its two sets. Each level is placed along an
+  // augmenting path, so the answer does not depend on where the block put
+  // them, and a refusal means that both sets of the key are full however
+  // they were filled.
+  function bit hash_fits(bit [40:0] key);
+    bit [40:0] items     [$];
+    int        choices   [$]   [2];
+    int        where     [$];
+    int        load      [int];
+    int        reached_by[int];
+    int        frontier  [$];
+    int        found;
+    int        bin;
+    int        mover;
+    int        from;
+
+    // A level that still holds covered orders takes the new order
+    if (ghosts.exists(key[40:32]))
+      foreach (ghosts[key[40:32]][i])
+      if (order_level(ghosts[key[40:32]][i].order) == key) return 1'b1;
+
+    foreach (levels[k]) if (hash_sets.exists(k) && k != key) items.push_back(k);
+    items.push_back(key);
+    foreach (items[i])
+    choices.push_back('{hash_sets[items[i]][0], HashBank + hash_sets[items[i]][1]});
+
+    foreach (items[i]) begin
+      found = -1;
+      reached_by.delete();
+      frontier.delete();
+      for (int b = 0; b < 2; b++) begin
+        reached_by[choices[i][b]] = i;
+        frontier.push_back(choices[i][b]);
+      end
+      while (frontier.size() > 0 && found < 0) begin
+        bin = frontier.pop_front();
+        if (!load.exists(bin)) load[bin] = 0;
+        if (load[bin] < HashWays) found = bin;
+        else
+          foreach (where[j]) begin
+            if (where[j] != bin) continue;
+            from = choices[j][0] == bin ? choices[j][1] : choices[j][0];
+            if (reached_by.exists(from)) continue;
+            reached_by[from] = j;
+            frontier.push_back(from);
+          end
+      end
+      if (found < 0) return 1'b0;
+
+      // Each level on the path moves into the set it was reached through
+      load[found]++;
+      where.push_back(-1);
+      bin   = found;
+      mover = reached_by[bin];
+      while (mover != i) begin
+        from = where[mover];
+        where[mover] = bin;
+        bin = from;
+        mover = reached_by[bin];
+      end
+      where[i] = bin;
+    end
+    return 1'b1;
+  endfunction
+
+  // Whether both sets of a known key can be full: each has at least as many
+  // levels that may sit in it as it has ways, and the two together twice as
+  // many. Levels of unknown keys and levels that may still hold covered
+  // orders count as well.
+  function bit hash_may_fill(bit [40:0] key);
+    bit [40:0] present    [bit           [40:0]];
+    int        in_set     [2] = '{0, 0};
+    int        either = 0;
+    bit        hit        [2];
+    foreach (levels[k]) present[k] = 1'b1;
+    foreach (ghosts[s]) foreach (ghosts[s][i]) present[order_level(ghosts[s][i].order)] = 1'b1;
+    foreach (present[k]) begin
+      if (k == key) continue;
+      for (int b = 0; b < 2; b++)
+      hit[b] = !hash_sets.exists(k) || hash_sets[k][b] == hash_sets[key][b];
+      foreach (hit[b]) in_set[b] += int'(hit[b]);
+      either += int'(hit[0] || hit[1]);
+    end
+    return in_set[0] >= HashWays && in_set[1] >= HashWays && either >= 2 * HashWays;
+  endfunction
+
   // Capacity by the specification's rule: definite only at the nominal sizes,
   // and a warning in the band where a reject is allowed but not required.
+  // A key whose hash sets a test gave is refused when they are full.
   function bit [7:0] capacity_code(bit [7:0] instrument, bit side, bit [31:0] price);
-    bit new_level = !levels.exists(level_key(instrument, side, price));
+    bit [40:0] k = level_key(instrument, side, price);
+    bit new_level = !levels.exists(k);
+    if (new_level && hash_sets.exists(k) && !hash_fits(k)) return RJ_LEVEL_FULL;
     if (new_level && levels.num() >= int'(level_count)) return RJ_LEVEL_FULL;
     if (resting_count() >= 4 * int'(bucket_count)) return RJ_BUCKET_FULL;
     if ((new_level && levels.num() * 10 >= int'(level_count) * 9) ||
@@ -680,7 +779,9 @@ class ldw_model;
   // modify keeps its order-ID entry, so only an add can meet OID_FULL.
   function bit capacity_allowed(bit [7:0] instrument, bit side, bit [31:0] price,
                                 bit needs_id = 1'b1);
-    bit new_level = !levels.exists(level_key(instrument, side, price));
+    bit [40:0] k = level_key(instrument, side, price);
+    bit new_level = !levels.exists(k);
+    if (new_level && hash_sets.exists(k) && hash_may_fill(k)) return 1'b1;
     if (new_level && levels.num() * 10 >= int'(level_count) * 9) return 1'b1;
     if (resting_count() * 10 >= int'(bucket_count) * 9) return 1'b1;
     return needs_id && orders.num() * 2 >= 2 * int'(oid_rows) * 4 + 8;
