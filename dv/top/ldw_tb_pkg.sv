@@ -34,4 +34,5 @@ package ldw_tb_pkg;
   `include "dv/top/ldw_tb_tests_cross_rate.svh"
   `include "dv/top/ldw_tb_tests_done_hold.svh"
   `include "dv/top/ldw_tb_tests_sweep_span.svh"
+  `include "dv/top/ldw_tb_tests_hash_set.svh"
 endpackage

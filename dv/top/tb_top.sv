@@ -291,6 +291,7 @@ module tb_top #(
     if (test == null) test = make_cross_rate_test(test_name, env);
     if (test == null) test = make_done_hold_test(test_name, env);
     if (test == null) test = make_sweep_span_test(test_name, env);
+    if (test == null) test = make_hash_set_test(test_name, env);
     if (test == null) $fatal(1, "unknown test %s", test_name);
     if ($value$plusargs("test_name=%s", test_name)) test.name = test_name;
     test.run();

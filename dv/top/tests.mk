@@ -250,7 +250,7 @@ TESTS += $(SWEEP_TESTS:%=top_%)
 $(foreach t,$(SWEEP_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(SWEEP_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
 
-# The same sweeps at the sizes of make pnr, at -O0 because only four short
+# The same sweeps at the sizes of make pnr, at -O0 because only a few short
 # tests run on it
 include syn/sizes.mk
 PNR_SIZE_FLAGS := $(shell echo $(LDW_PNR_SIZES) | awk '{ for (i = 1; i < NF; i += 2) printf "-G%s=%s ", $$i, $$(i + 1) }')
@@ -265,3 +265,11 @@ SWEEP_PNR_TESTS := sweep_span_lost sweep_span_owner sweep_shared_sets sweep_shar
 TESTS += $(SWEEP_PNR_TESTS:%=top_%_pnr)
 $(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_TB := tb_ldw_top_pnr))
 $(foreach t,$(SWEEP_PNR_TESTS),$(eval top_$(t)_pnr_ARGS := +seed=1 +test=$(t)))
+
+# A level hash set filled in both banks, at the test sizes and at those of
+# make pnr
+TESTS += top_hash_set_full top_hash_set_full_pnr
+top_hash_set_full_TB := tb_ldw_top
+top_hash_set_full_ARGS := +seed=1 +test=hash_set_full
+top_hash_set_full_pnr_TB := tb_ldw_top_pnr
+top_hash_set_full_pnr_ARGS := +seed=1 +test=hash_set_full
