@@ -464,6 +464,21 @@ The top-level tests are listed below. The last group runs only with
        in every level RAM word. After each recovery every hash set is read
        and compared with the model's book, and adds on every instrument must
        find or create their levels as the model predicts
+   * - Level hash sets
+     - ``top_hash_set_full``, and again at the ``make pnr`` sizes
+       (``top_hash_set_full_pnr``, on ``tb_ldw_top_pnr``)
+     - Sixteen levels whose keys share one set in each bank fill both sets,
+       and eight more fill a third set beside the same bank-1 set. New
+       levels of those sets on both sides, a requeue onto them from a level
+       elsewhere and a requeue of the lone order of a level in them are
+       refused with ``LEVEL_FULL``, and the refused requeue keeps its place
+       for a market order. A cancel and a background mass cancel free ways
+       that the next keys take until the sets are full again. The
+       specification does not give the hash, so the test learns each key's
+       two sets from the error log under single-bit errors in every hash set,
+       takes them to be an affine function of the key bits and checks every
+       key it uses. The model refuses a key when its sets cannot hold every
+       level of a known key with it, however they were placed
    * - Registers, epochs and ports, directed
      - ``top_counter_clear``, ``top_register_map``, ``top_write_strobes``,
        ``top_error_log``, ``top_sequence_limits``,
