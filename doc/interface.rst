@@ -800,7 +800,10 @@ nominal sizes are reached. A held record (see Storage errors) counts against
 ``LEVEL_COUNT`` until the recovery of its instrument. Below 0.9 x
 ``BUCKET_COUNT`` resting orders and below 90% of ``LEVEL_COUNT`` levels,
 ``LEVEL_FULL`` and ``BUCKET_FULL`` are not expected, and below 50% of the
-order-ID entries ``OID_FULL`` is not expected. Near full, which of two adds on
+order-ID entries ``OID_FULL`` is not expected. The level figure assumes keys
+that spread over the hash sets. Each level key has one 8-way set in each bank,
+so 16 levels whose keys share both sets fill them, and a new level of another
+key with the same two sets is rejected with ``LEVEL_FULL`` at any pool use. Near full, which of two adds on
 different instruments gets the last free resource is not specified.
 
 Storage errors
