@@ -172,18 +172,17 @@ sign-off, or in the section that a line names.
 | The top level cannot reach the level server's starving pattern | `top_level_age` passes with and without the age hold, and `make test-level_starve` is the test of the rule |
 | The level server's answer and event queues are checked in simulation only | They are slot queues of their own, bound to `ldw_fifo_checker`, and the `ldw_fifo` proof does not cover them (design review row 106) |
 | The proofs need long time limits on a loaded machine | The level proof's limit is 5,400 s, the bucket proof's 2,400 s and the walk proof's 1,800 s |
-| After a damaged hash set, the level-found check of a next stays off for every instrument that no recovery sweeps | The checker keeps one exemption bit per instrument, not per set |
+| Inside a damaged hash set, the level-found check of a next stays off for the instruments that no recovery sweeps | The checker exempts each instrument in the damaged set until a sweep of that instrument is done |
 | The book model counts only levels of its own book against the capacity band | Levels that hold only covered orders not yet removed are not counted |
 | The book model cannot tell whether a participant, firm or STP-key mass cancel passes over a level where it covers no order | The storage-error tests rest a covered order beside the damaged one to avoid the case |
 | The delta reading rejects a removal delta in the epoch of a message that met a covered order on its own side | The reading offers only the mass cancel's epoch, so `top_random_all` seed 17 and `top_mass_done_random` seeds 7 and 8 fail outside CI |
 | The scoreboard widens a level's covered-order states after 16,384 search steps or 1,024 states | Later deltas are checked against bounds, not exact states, and `top_purge_load_back_to_back` widens 6,721 searches |
 | Under steady traffic the scoreboard compares records up to about 20,000 cycles after they leave | A test that waits on the count of `MASS_DONE` records must also wait for the records not yet compared, as `top_sweep_under_load` does |
-| The recovery test helpers fail in loopback mode | Their shared-fault and loss counter checks are not skipped there, so `top_recover_level_live` and the recovery sweep tests fail although their comparisons are clean |
 | `top_shared_delete_queue` turns every design assertion off while the delete queue holds flipped words | Verilator 5.052 ignores the scope of `$assertoff`, and the queue's data checker would otherwise stop the test at the flip |
 | Verilator 5.052 draws `dist` buckets as hard constraints | Derived stimulus classes set weights instead |
 | Two mutants are waived | M05 and M12, each with its reason (Verification, Mutants) |
 | Held levels are tested only as a mass cancel leaves them | No test cuts a chain by compaction or clears a fault halt before the recovery, and the book model does not count held records against `LEVEL_COUNT` |
-| No test checks the counter lag cycle by cycle | A record or message reaches its counter from the third cycle after it (specification, Registers), and only the counts at the end of each test are checked |
+| The counter lag is checked cycle by cycle only for `CNT_MSG_ADD` and `CNT_ACKS` | Framing errors, sequence gaps and ECC events have no event cycle at the ports (`make test-top_counter_lag`) |
 | The constrained-random tests do not fill the level pool | They reach about 220 of 512 level records, so adds and requeues that reach only covered orders with every record in use are tested only by `top_cross_covered_full` and `top_requeue_covered_full` |
 | `top_mass_done_hold` seldom holds a message's records in the block as its generation retires | `top_mass_done_late` is the test that reaches the case for sure |
-| No top-level test fills a hash set | The recovery sweep tests reach at most five of a bank's eight ways at the test sizes and six at the `make pnr` sizes with the level pool nearly full |
+| The specification does not give the level hash | `top_hash_set_full` learns each key's two sets from the error log, so the model decides `LEVEL_FULL` for a full set pair only where a test gives it the sets |
