@@ -35,8 +35,7 @@ cov_points = $(if $(call cov_defines,$(1)),$(COV_POINTS))
 .PHONY: coverage
 
 # Runs only the tests without a current result, so after make test it only
-# reports. The top-level testbenches come first in TBS, so their long builds
-# start first.
+# reports
 coverage:
 	@rm -rf $(COV_DIR)/annotated
 	@$(if $(STATUS_FILES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -s --no-print-directory -k -j $(JOBS) \
