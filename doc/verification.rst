@@ -573,6 +573,11 @@ Each unit is checked at small sizes by a harness in ``formal/``.
        per level answer, with servers that may take any time (see Walk
        response time)
      - Bounded, depth 38 (step) and 35 (own)
+   * - ``ldw_walk_level`` (bmc, cover)
+     - A walk context on the built level server answers a sweep of one level
+       of at most two buckets within 50 counted cycles, with the update and
+       purge ports quiet during the command (see Walk response time)
+     - Bounded, depth 60
    * - ``ldw_fifo``
      - Both FIFO implementations keep every entry exactly once and in order
      - Unbounded (flop FIFO), bounded depth 16 (banked FIFO)
@@ -582,7 +587,11 @@ runs in every simulation: ``a_one_tag_per_instrument`` and
 ``a_purge_apart_from_tags`` in ``ldw_dispatch_checker``, the shadow free map
 and ``a_free_count`` in ``ldw_bucket_checker`` (up to 1,024 buckets),
 ``a_answer_time`` in ``ldw_level_checker``, ``a_step_time`` and
-``a_own_time`` in ``ldw_walk_checker`` and the FIFO checkers.
+``a_own_time`` in ``ldw_walk_checker`` and the FIFO checkers. The
+walk-level proof states its property also as the concurrent assertion
+``a_walk_level_response`` in its harness and proves it beside the immediate
+one. No bound checker carries it, because in the system the update and purge
+ports and the other context also load the level server.
 
 Each ``.sby`` file gives its time limit in a ``# limit`` line, and
 ``formal/run.sh`` stops the proof there (``FORMAL_TIMEOUT`` overrides every
@@ -631,7 +640,9 @@ builds kept the load average between 13 and 21. CPU time is user plus system
 time. The level proof stays with ``abc bmc3``, which needed the least CPU
 time of the engines we tried. The walk proof's limit of 1,800 s is five times
 its longest wall time here, because in CI it shares two cores with the
-tests.
+tests. The walk-level proof was run the same way at 68c25a8, on one core
+with a load average near 7, and its limit of 2,400 s is five times the wall
+time of its cover task for the same reason.
 
 .. list-table::
    :header-rows: 1
@@ -655,6 +666,16 @@ tests.
      - ``abc bmc3``
      - 349 s
      - 357 s
+     - PASS
+   * - ``ldw_walk_level`` (bmc), depth 60
+     - ``abc bmc3``
+     - 247 s
+     - 249 s
+     - PASS
+   * - ``ldw_walk_level`` (cover), depth 40 from step 36
+     - ``smtbmc bitwuzla``
+     - 447 s
+     - 449 s
      - PASS
    * - ``ldw_level``
      - ``abc bmc3``
@@ -885,6 +906,54 @@ delete rows, one delta and three bucket writes and frees (195 port cycles,
 cycles. Each of its ten level requests, record beats, delete rows and deltas
 also spends one cycle in a skid. It is answered within 412 cycles. ECC hold at the level server is
 not counted, as in the level proof.
+
+The walk-level proof puts the same context on the walk port of the built
+level server (``ldw_level``, two instruments, four levels and two sets per
+bank), so that the level cycles come from the server's own pipeline. The
+bucket store, order-ID delete, record and delta ports stay abstract as in the
+walk proof, and the context has the same cut points. The level RAM stand-ins
+are read as black boxes and cut, so every read returns free data and ECC
+flags. We black-box them because ``read_slang`` folds the stand-ins' constant
+outputs into the logic, and a cut point on the wires afterwards changes
+nothing. The update port sends creates while the context is idle, so the
+walk can read levels that exist, and is quiet while a command is pending.
+The purge port is quiet and the cleanup is off. Two assumptions keep the
+sweep to one level of at most two buckets: the second bucket read has no next
+link, and the answer to the next never crosses the command's limit. All else
+is free, so the level can be traded, skipped, stopped, faulted or emptied.
+
+The proof counts every cycle of a pending command except those in which the
+bucket, order-ID delete, record or delta port refuses the context while no
+level request is unanswered, and those of ECC or set repair hold. Own, level
+and level port cycles therefore all count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Limit
+   * - Counted cycles of a command (``a_walk_level_response``)
+     - 50
+
+It is a bounded proof with ``abc bmc3`` to depth 60. The level server takes
+its first request at step 5, so the depth decides every command taken by step
+8 whose cycles all count. A limit of 46 fails at step 53. There the read and
+the next are answered 8 and 11 cycles after they were taken, the bucket store
+refuses the chain reads until the next is answered, and the delete goes out
+only after both reads and the record beats, to be answered 11 cycles later.
+A limit of 47 passes to depth 57 and one of 48 to depth 60. The cover task
+reaches the answer to a sweep that empties a level of two buckets at step 38,
+which a run from step 0 showed to be the earliest.
+
+For the emptied level of two buckets above, on a level server that nothing
+else uses, the command is therefore answered within 1 + 50 + 60 + 10 = 121
+cycles. The 60 port cycles at the bucket store, order-ID delete, record and
+delta ports and the 10 skid cycles are still the stated waits of the table
+above, because the harness has neither those servers nor the skids. The
+412-cycle figure for a loaded server also still rests on stated figures: the
+56 and 59 cycles of the level proof under update and purge traffic, and the
+45-cycle level port wait behind the other context, which this harness does
+not have.
 
 ``a_step_time`` and ``a_own_time`` check the same counts in every simulation.
 ``a_response_time`` keeps an older check. It counts the cycles from the
