@@ -204,6 +204,10 @@ class ldw_model;
   bit                   held_levels[bit               [40:0]];
   bit            [40:0] cut_ids[bit                   [71:0]];
 
+  // Records of held levels that have left the book, by instrument. They
+  // count against LEVEL_COUNT until a recovery covers the instrument.
+  int                   held_records[int];
+
   // Requeued modifies that the block may refuse for capacity, by sequence number
   ldw_requeue           requeues[bit                  [63:0]];
 
@@ -305,6 +309,7 @@ class ldw_model;
     forgiven_levels.delete();
     held_levels.delete();
     cut_ids.delete();
+    held_records.delete();
     requeues.delete();
     ghosts.delete();
     arrivals          = 0;
@@ -554,14 +559,16 @@ class ldw_model;
     reanchor_fault[instrument] = 1'b1;
   endfunction
 
-  function void fault(bit [7:0] flags);
+  // A held level ends its message with FAULT, but no word fails to decode,
+  // so nothing sets the fault halt
+  function void fault(bit [7:0] flags, bit halts = 1'b1);
     ldw_record r = record(REC_FAULT, msg.instrument);
     r.order_id = msg.order_id;
     r.other    = msg.seq_num;
     r.code     = RJ_ENGINE_FAULT;
     r.flags    = flags;
     emit(r);
-    fault_halt[msg.instrument] = 1'b1;
+    if (halts) fault_halt[msg.instrument] = 1'b1;
   endfunction
 
   function bit known(bit [71:0] k);
@@ -600,6 +607,59 @@ class ldw_model;
     foreach (held_levels[k])
     if (k[40:33] == instrument && k[32] != side && price_crosses(side, price, k[31:0])) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // A cut level stays in the book while it keeps orders. An emptied one has
+  // left it, and only its record stays held.
+  function void hold_level(bit [40:0] k);
+    if (levels.exists(k)) held_levels[k] = 1'b1;
+    else hold_record(k[40:33]);
+  endfunction
+
+  function void hold_record(int instrument);
+    if (!held_records.exists(instrument)) held_records[instrument] = 0;
+    held_records[instrument]++;
+  endfunction
+
+  // A compaction pass with no mass cancel reaches a level whose chain is cut.
+  // The orders behind the cut leave without a record, the buckets behind it
+  // are lost, and the level is held. The outcome belongs to no message and
+  // gives the scoreboard the orders that the level's delta takes off.
+  function ldw_outcome compaction_cut(int index, bit [7:0] instrument, bit side, bit [31:0] price);
+    bit         [40:0] k = level_key(instrument, side, price);
+    ldw_level          lvl = levels[k];
+    ldw_order          left                                   [$];
+    ldw_covered        c;
+    out                    = new();
+    out.index              = index;
+    out.instrument         = instrument;
+    msg                    = null;
+    lost_buckets           = saturate(lost_buckets, lvl.cut_buckets);
+    lvl.cut_buckets        = 0;
+    fault_halt[instrument] = 1'b1;
+    foreach (lvl.orders[i])
+    if (lvl.orders[i].cut_off || lvl.orders[i].damaged) left.push_back(lvl.orders[i]);
+    foreach (left[i]) begin
+      ldw_order o = left[i];
+      silent[o.key()] = 1'b1;
+      lost_orders     = saturate(lost_orders, 1);
+      if (o.cut_off) cut_ids[o.key()] = k;
+      c          = new();
+      c.level    = k;
+      c.quantity = o.remaining;
+      c.order    = o.key();
+      out.covered.push_back(c);
+      foreach (lvl.orders[j]) begin
+        if (lvl.orders[j] == o) begin
+          lvl.orders.delete(j);
+          break;
+        end
+      end
+      forget(o);
+    end
+    if (lvl.orders.size() == 0) drop_level(lvl);
+    hold_level(k);
+    return out;
   endfunction
 
   // Book queries
@@ -661,16 +721,18 @@ class ldw_model;
   endfunction
 
   function int level_count_now();
-    return levels.num();
+    int count = levels.num();
+    foreach (held_records[i]) count += held_records[i];
+    return count;
   endfunction
 
   // Capacity by the specification's rule: definite only at the nominal sizes,
   // and a warning in the band where a reject is allowed but not required.
   function bit [7:0] capacity_code(bit [7:0] instrument, bit side, bit [31:0] price);
     bit new_level = !levels.exists(level_key(instrument, side, price));
-    if (new_level && levels.num() >= int'(level_count)) return RJ_LEVEL_FULL;
+    if (new_level && level_count_now() >= int'(level_count)) return RJ_LEVEL_FULL;
     if (resting_count() >= 4 * int'(bucket_count)) return RJ_BUCKET_FULL;
-    if ((new_level && levels.num() * 10 >= int'(level_count) * 9) ||
+    if ((new_level && level_count_now() * 10 >= int'(level_count) * 9) ||
         resting_count() * 10 >= int'(bucket_count) * 9)
       near_capacity_warnings++;
     return 0;
@@ -681,7 +743,7 @@ class ldw_model;
   function bit capacity_allowed(bit [7:0] instrument, bit side, bit [31:0] price,
                                 bit needs_id = 1'b1);
     bit new_level = !levels.exists(level_key(instrument, side, price));
-    if (new_level && levels.num() * 10 >= int'(level_count) * 9) return 1'b1;
+    if (new_level && level_count_now() * 10 >= int'(level_count) * 9) return 1'b1;
     if (resting_count() * 10 >= int'(bucket_count) * 9) return 1'b1;
     return needs_id && orders.num() * 2 >= 2 * int'(oid_rows) * 4 + 8;
   endfunction
@@ -1330,7 +1392,7 @@ class ldw_model;
     if (!market && reaches_held(o.instrument, o.side, o.price, crossing)) begin
       if (crossing)
         open_cases.push_back($sformatf("a crossing add reaches a held level: %s", msg.describe()));
-      fault(FLAG_TERMINAL);
+      fault(FLAG_TERMINAL, 1'b0);
       return;
     end
 
@@ -1373,7 +1435,7 @@ class ldw_model;
     ldw_record r;
     if (oid_fault_now()) return;
     if (held_by_id(k)) begin
-      fault(8'h00);
+      fault(8'h00, 1'b0);
       return;
     end
     if (!known(k)) begin
@@ -1407,7 +1469,7 @@ class ldw_model;
 
     if (oid_fault_now()) return;
     if (held_by_id(k)) begin
-      fault(8'h00);
+      fault(8'h00, 1'b0);
       return;
     end
     if (!known(k)) begin
@@ -1695,15 +1757,19 @@ class ldw_model;
 
     // A level cut by an ordinary pass is held while it keeps orders. One that
     // empties leaves the book, and a recovery ends both kinds.
-    if (!recovery) foreach (cut[i]) if (levels.exists(cut[i])) held_levels[cut[i]] = 1'b1;
+    if (!recovery) foreach (cut[i]) hold_level(cut[i]);
     gone.delete();
     foreach (held_levels[k])
     if (!levels.exists(k) || (recovery && mask_now[k[40:33]])) gone.push_back(k);
-    foreach (gone[i]) held_levels.delete(gone[i]);
+    foreach (gone[i]) begin
+      held_levels.delete(gone[i]);
+      if (!(recovery && mask_now[gone[i][40:33]])) hold_record(gone[i][40:33]);
+    end
     if (recovery) begin
       bit [71:0] freed[$];
       foreach (cut_ids[k]) if (mask_now[k[71:64]]) freed.push_back(k);
       foreach (freed[i]) cut_ids.delete(freed[i]);
+      foreach (mask_now[i]) if (mask_now[i]) held_records.delete(i);
     end
 
     r          = record(REC_MASS_DONE, msg.instrument);
