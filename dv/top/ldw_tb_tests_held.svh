@@ -174,9 +174,271 @@ class ldw_test_held_orders extends ldw_test_held;
   endtask
 endclass
 
+// Compaction reaches the cut link while the target is quiet. Head and middle
+// bucket keep two orders each, so the pair can merge. Ballast on the
+// instruments without a book takes the bucket store down until the block
+// shows the cut: one-order levels first, then chains of a full bucket and a
+// bucket of one order in turn, which have no pair to merge.
+class ldw_test_held_compaction extends ldw_test_held;
+  localparam int SingleLevels = 400;
+  localparam int FreeFloor = 8;
+
+  bit [7:0] ballast_instruments[$];
+  bit [63:0] ballast_id = 100000;
+
+  function new(ldw_env env);
+    super.new(env, "held_compaction");
+  endfunction
+
+  // The model takes the cut at once, as an outcome of no message. Nothing is
+  // sent to the target until the block has made the cut too, so its delta
+  // falls at one boundary of the target's messages.
+  function void expect_compaction_cut();
+    ldw_outcome outcome;
+    int         index = env.next_index++;
+    outcome = env.model.compaction_cut(index, target, 1'b0, 100);
+    env.sb.note_message(target, index, env.model.epoch, 1'b0, 1'b0, 1'b0);
+    env.sb.add_outcome(outcome);
+    if (env.loopback) env.echo(outcome);
+  endfunction
+
+  function bit near_capacity();
+    return env.model.resting_count() * 10 >= int'(env.model.bucket_count) * 9 ||
+        env.model.resting_count() * 2 >= 2 * int'(env.model.oid_rows) * 4 + 8;
+  endfunction
+
+  // Near capacity the block may refuse an add, which the model can only undo
+  // before the next message on that instrument
+  task pace();
+    if (near_capacity()) env.settle();
+    else while (env.ingress.pending.size() > 16) @(posedge env.ctrl.clk);
+  endtask
+
+  task free_buckets(output int free);
+    logic [511:0] word;
+    env.peek(PEEK_BUCKET_FREE_LIST, 0, 0, word);
+    free = int'(word[63:32]) + int'(env.model.bucket_count) - int'(word[127:96]);
+  endtask
+
+  // One bucket of a chain on every ballast instrument, four orders or one
+  task chain_bucket(bit full);
+    bit [63:0] first_id = ballast_id;
+    for (int k = 0; k < 4; k++) begin
+      foreach (ballast_instruments[i])
+      env.send(builder.add(ballast_instruments[i], first_id + 64'(4 * i + k), SIDE_SELL, 500, 1, 7
+               ));
+      pace();
+    end
+    if (!full)
+      foreach (ballast_instruments[i])
+        for (int k = 0; k < 3; k++)
+          env.send(builder.cancel(ballast_instruments[i], first_id + 64'(4 * i + k)));
+    ballast_id += 64'(4 * ballast_instruments.size());
+    pace();
+  endtask
+
+  // The link word halts the target when the pass reads it
+  task wait_cut(int cycles, output bit found);
+    bit [31:0] halts;
+    found = env.loopback;
+    for (int waited = 0; waited < cycles && !found; waited += 250) begin
+      env.wait_cycles(250);
+      env.read_reg(REG_FAULT_HALT + 16'(4 * (target / 32)), halts);
+      found = halts[target%32];
+    end
+  endtask
+
+  task body();
+    int slot;
+    int free;
+    bit found = 1'b0;
+    other_books();
+    for (int n = 0; n < 12; n++)
+      env.send(builder.add(target, 64'(21 + n), SIDE_BUY, 100, 32'(10 + n), 16'(1 + n % 3)));
+    env.send(builder.add(target, 40, SIDE_BUY, 99, 5, 4));
+    env.send(builder.add(target, 41, SIDE_SELL, 110, 6, 4));
+    env.settle();
+    locate_order(22, slot, buckets[0]);
+    locate_order(26, slot, buckets[1]);
+    locate_order(30, slot, buckets[2]);
+    if (!env.loopback &&
+        (buckets[0] == buckets[1] || buckets[1] == buckets[2] || buckets[0] == buckets[2]))
+      env.error($sformatf("the level does not span three buckets: %p", buckets));
+
+    // Orders 21, 24, 27 and 28 stay in front of the cut
+    env.send(builder.cancel(target, 22));
+    env.send(builder.cancel(target, 23));
+    env.send(builder.cancel(target, 25));
+    env.send(builder.cancel(target, 26));
+    env.settle();
+    plant(RAM_BUCKET_LINK, 0, buckets[1]);
+    env.model.cut_chain(target, 1'b0, 100, 4, 1);
+    expect_compaction_cut();
+
+    for (int n = 0; n < int'(env.instr_count); n++)
+      if (n != int'(target) && !(8'(n) inside {others})) ballast_instruments.push_back(8'(n));
+    for (int n = 0; n < SingleLevels && !found; n++) begin
+      bit [7:0] instrument = ballast_instruments[n%ballast_instruments.size()];
+      bit       side = (n / ballast_instruments.size()) % 2;
+      int       step = n / (2 * ballast_instruments.size());
+      env.send(builder.add(
+               instrument, ballast_id++, side, side ? 32'(1000 + step) : 32'(50 - step), 1, 7));
+      while (env.ingress.pending.size() > 16) @(posedge env.ctrl.clk);
+      if (n % 50 == 49) begin
+        env.settle();
+        wait_cut(1500, found);
+      end
+    end
+    free_buckets(free);
+    while (!found && free > FreeFloor) begin
+      chain_bucket(1'b1);
+      chain_bucket(1'b0);
+      env.settle();
+      wait_cut(1500, found);
+      free_buckets(free);
+    end
+    if (!found) wait_cut(20000, found);
+    $display("%s: cut found with %0d buckets free, %0d orders resting", name, free,
+             env.model.resting_count());
+    if (!found) env.error("compaction never reached the cut link word");
+    env.wait_cycles(2000);
+    expect_fault_halt(1'b1);
+    expect_lost(1, 4, 0);
+    expect_held(1'b1);
+
+    // The halted target: the held level faults, the others trade
+    env.send(builder.cancel(target, 21));
+    env.send(builder.cancel(target, 30));
+    env.send(builder.modify(target, 27, 100, 1));
+    env.send(builder.add(target, 70, SIDE_BUY, 100, 4, 5));
+    env.send(builder.add(target, 71, SIDE_SELL, 100, 2, 5));
+    env.send(builder.add(target, 72, SIDE_BUY, 98, 3, 5));
+    env.send(builder.cancel(target, 40));
+    env.send(builder.modify(target, 41, 110, 2));
+    env.settle();
+    trade_on(others);
+    expect_fault_halt(1'b1);
+    expect_lost(1, 4, 0);
+    expect_one_log_entry();
+
+    recover(1'b1, 1, 4, 0);
+  endtask
+endclass
+
+// Software clears the fault halt before any recovery. The level stays held
+// on an open instrument, a mass cancel of scope 4 no longer covers it, and
+// once an ordinary mass cancel has emptied it its record stays held and
+// counts against LEVEL_COUNT. Only a block reset returns the record, which
+// the storage audit at the end checks.
+class ldw_test_held_clear extends ldw_test_held;
+  bit [63:0] next_order_id          = 10000;
+  int        next_price[bit [8:0]];
+
+  function new(ldw_env env);
+    super.new(env, "held_clear");
+  endfunction
+
+  // Bids fall from 90 and asks climb from 1000, so nothing crosses
+  function ldw_msg new_level(int slot);
+    bit [ 7:0] instrument = 8'(slot % env.instr_count);
+    bit        side = (slot / env.instr_count) % 2;
+    bit [ 8:0] k = {instrument, side};
+    bit [31:0] price;
+    if (!next_price.exists(k)) next_price[k] = 0;
+    price = side ? 32'(1000 + next_price[k]) : 32'(90 - next_price[k]);
+    next_price[k]++;
+    return builder.add(instrument, next_order_id++, side, price, 1, 40);
+  endfunction
+
+  // Single adds near the band, so the model can undo one that the block refuses
+  task fill_levels();
+    int level_count = int'(env.model.level_count);
+    int slot = 0;
+    int tries = 0;
+    int below_band = level_count * 9 / 10 - 8 - env.model.level_count_now();
+    while (slot < below_band) begin
+      env.send(new_level(slot++));
+      while (env.ingress.pending.size() > 8) @(posedge env.ctrl.clk);
+    end
+    env.settle();
+    while (env.model.level_count_now() < level_count && tries < level_count / 2) begin
+      env.send(new_level(slot++));
+      env.settle();
+      tries++;
+    end
+    $display("%s: %0d live levels and %0d held records, %0d adds refused", name,
+             env.model.levels.num(), env.model.level_count_now() - env.model.levels.num(),
+             env.sb.capacity_rejects);
+  endtask
+
+  task body();
+    bit [15:0] participants [12] = '{1, 2, 1, 3, 2, 3, 2, 3, 1, 2, 3, 2};
+    int        full_rejects;
+    cut_level(participants);
+    mass_cancel(SCOPE_PARTICIPANT, 1);
+    expect_fault_halt(1'b1);
+    expect_lost(1, 4, 0);
+    expect_held(1'b1);
+
+    env.write_reg(REG_FAULT_HALT + 16'(4 * (target / 32)), 32'(1) << (target % 32));
+    env.model.fault_halt[target] = 1'b0;
+    env.write_reg(REG_INT_STATUS, 32'h7f);
+    expect_fault_halt(1'b0);
+
+    // Held, but a FAULT from it halts nothing, so the open target trades
+    env.send(builder.cancel(target, 22));
+    env.send(builder.cancel(target, 30));
+    env.send(builder.modify(target, 24, 100, 1));
+    env.send(builder.add(target, 70, SIDE_BUY, 100, 4, 5));
+    env.send(builder.add(target, 71, SIDE_BUY, 110, 6, 5));
+    env.send(builder.add(target, 72, SIDE_BUY, 98, 3, 5));
+    env.settle();
+    expect_fault_halt(1'b0);
+
+    // Scope 4 masks no instrument now
+    mass_cancel(SCOPE_FAULT_HALTED, 0);
+    env.send(builder.cancel(target, 25));
+    env.settle();
+    expect_held(1'b1);
+
+    // An ordinary mass cancel of the instrument empties the level, and the
+    // cut-off orders keep their order-ID entries
+    mass_cancel(SCOPE_INSTRUMENT, 0);
+    expect_held(1'b0);
+    env.send(builder.cancel(target, 30));
+    env.send(builder.modify(target, 31, 100, 1));
+    env.send(builder.add(target, 32, SIDE_BUY, 97, 1, 5));
+    env.send(builder.add(target, 73, SIDE_BUY, 100, 2, 5));
+    env.settle();
+    expect_fault_halt(1'b0);
+    expect_lost(1, 4, 0);
+    expect_one_log_entry();
+
+    // With every other record live, a new price gets LEVEL_FULL
+    fill_levels();
+    full_rejects = env.sb.reject_seen[RJ_LEVEL_FULL];
+    for (int n = 0; n < 4; n++) env.send(new_level(n));
+    env.send(builder.add(target, 74, SIDE_BUY, 100, 3, 5));
+    env.settle();
+    $display("%s: %0d adds at new prices refused with LEVEL_FULL", name,
+             env.sb.reject_seen[RJ_LEVEL_FULL] - full_rejects);
+    if (env.model.level_count_now() < int'(env.model.level_count))
+      env.error($sformatf(
+                "the pool never filled: %0d levels and held records", env.model.level_count_now()));
+    env.check_counters();
+
+    env.pulse_reset(8);
+    env.wait_clear_done();
+    expect_lost(0, 0, 0);
+    expect_fault_halt(1'b0);
+  endtask
+endclass
+
 function automatic ldw_test make_held_test(string name, ldw_env env);
   ldw_test_held_emptied held_emptied;
-  ldw_test_held_orders  held_orders;
+  ldw_test_held_orders held_orders;
+  ldw_test_held_compaction held_compaction;
+  ldw_test_held_clear held_clear;
   case (name)
     "held_emptied": begin
       held_emptied = new(env);
@@ -185,6 +447,14 @@ function automatic ldw_test make_held_test(string name, ldw_env env);
     "held_orders": begin
       held_orders = new(env);
       return held_orders;
+    end
+    "held_compaction": begin
+      held_compaction = new(env);
+      return held_compaction;
+    end
+    "held_clear": begin
+      held_clear = new(env);
+      return held_clear;
     end
     default: return null;
   endcase

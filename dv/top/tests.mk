@@ -204,7 +204,7 @@ $(foreach t,$(SHARED_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(SHARED_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
 
 # Levels held after an ordinary mass cancel cut their chain
-HELD_TESTS := held_emptied held_orders
+HELD_TESTS := held_emptied held_orders held_compaction held_clear
 TESTS += $(HELD_TESTS:%=top_%)
 $(foreach t,$(HELD_TESTS),$(eval top_$(t)_TB := tb_ldw_top))
 $(foreach t,$(HELD_TESTS),$(eval top_$(t)_ARGS := +seed=1 +test=$(t)))
