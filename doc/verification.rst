@@ -214,10 +214,13 @@ which orders were hit: a damaged order leaves with the mass cancel that covers
 it, without a record, an order whose order-ID entry was lost stays in the book
 but can no longer be cancelled or modified, and an add of its ID is accepted
 beside it. The orders behind a cut link leave without a record, and the loss
-registers are checked against the model's counts. A level whose delete faults
-keeps its chain and gets one more delta from the recovery pass. An instrument
-whose book the model cannot follow after a fault is checked by rule, and comes
-back to exact checking once a mass cancel has emptied its book.
+registers are checked against the model's counts. A test that waits for
+compaction to cut a chain gives the cut to the model as an outcome of no
+message while the instrument is quiet, and the record of a held level counts
+against ``LEVEL_COUNT`` until a recovery covers its instrument. A level whose
+delete faults keeps its chain and gets one more delta from the recovery pass.
+An instrument whose book the model cannot follow after a fault is checked by
+rule, and comes back to exact checking once a mass cancel has emptied its book.
 
 Every top-level test ends with an audit of the storage through hierarchical
 reads, once the block has been quiet for 600 cycles. Every bucket must be free
@@ -384,7 +387,8 @@ The top-level tests are listed below. The last group runs only with
        words and side rows, level deletes that fault, and the recovery of the
        instrument by a mass cancel
    * - Held levels
-     - ``top_held_emptied``, ``top_held_orders``
+     - ``top_held_emptied``, ``top_held_orders``, ``top_held_compaction``,
+       ``top_held_clear``
      - A mass cancel of the instrument that cuts a level's chain at a damaged
        link word and empties the level, followed by creates on the halted
        instrument after every level record was handed out once, and cancels,
@@ -392,7 +396,14 @@ The top-level tests are listed below. The last group runs only with
        participant that leaves orders in front of the cut, after which every
        cancel, modify and add that reaches the level faults, a second mass
        cancel still removes its orders with records, and the recovery
-       removes the rest
+       removes the rest. A compaction pass with no mass cancel that meets the
+       damaged link once ballast has taken the bucket store down, with its
+       delta compared, traffic on the halted instrument and on others, and
+       the recovery. A fault halt cleared before any recovery, after which
+       the level stays held on the open instrument, a mass cancel of scope 4
+       leaves it alone, its record stays held once an ordinary mass cancel
+       has emptied it, a new price gets ``LEVEL_FULL`` when that record is
+       the only one not live, and a block reset returns the record
    * - Shared faults and recovery
      - ``top_shared_hash_two``, ``top_shared_oid_row``,
        ``top_shared_delete_queue``, ``top_recover_wait``,

@@ -182,7 +182,7 @@ sign-off, or in the section that a line names.
 | `top_shared_delete_queue` turns every design assertion off while the delete queue holds flipped words | Verilator 5.052 ignores the scope of `$assertoff`, and the queue's data checker would otherwise stop the test at the flip |
 | Verilator 5.052 draws `dist` buckets as hard constraints | Derived stimulus classes set weights instead |
 | Two mutants are waived | M05 and M12, each with its reason (Verification, Mutants) |
-| Held levels are tested only as a mass cancel leaves them | No test cuts a chain by compaction or clears a fault halt before the recovery, and the book model does not count held records against `LEVEL_COUNT` |
+| A held level whose fault halt was cleared is tested only on an open instrument | The specification says that only a block reset returns it, and no test halts its instrument again and sends a recovery (`make test-top_held_clear`) |
 | No test checks the counter lag cycle by cycle | A record or message reaches its counter from the third cycle after it (specification, Registers), and only the counts at the end of each test are checked |
 | The constrained-random tests do not fill the level pool | They reach about 220 of 512 level records, so adds and requeues that reach only covered orders with every record in use are tested only by `top_cross_covered_full` and `top_requeue_covered_full` |
 | `top_mass_done_hold` seldom holds a message's records in the block as its generation retires | `top_mass_done_late` is the test that reaches the case for sure |
