@@ -1160,13 +1160,15 @@ Open items
 These are the details behind the README's known issues where its line gives
 only the reason.
 
-``bucket`` failed global routing at f9db805 with 10,991 units of overflow
-after 30 extra iterations, at most 8 in a gcell and most of it on M5 to M7.
-The overflow sits in the gcells behind the top pin edge, where the request
-and response nets of the update, walk and purge ports crowd.
-``syn/config.mk`` now gives ``bucket`` the pin-edge layer adjustment that
-``level`` and ``update_context`` use, and the partition has not been laid out
-with it.
+``bucket`` failed global routing twice on the same RTL. At f9db805 it left
+10,991 units of overflow after 30 extra iterations, at most 8 in a gcell and
+most of it on M5 to M7. With the pin-edge layer adjustment that ``level`` and
+``update_context`` use (``syn/config.mk`` from 68c25a8) it left 964, at most
+11 in a gcell (M5 367, M7 291, M6 116, M3 91, M4 54 and M2 45). All of it
+lies within 20 µm of the top edge, between x = 60 and 130 µm of the 211 µm
+die, where the pin placer puts the request and response pins of the update,
+walk and purge ports. A third attempt would spread those pins along more of
+the edge or give the partition a larger die.
 
 ``oid`` passes synthesis under the current SDC. Its detailed routing reached
 23.2 GB of memory at six threads before it was stopped, so it must run alone
@@ -1179,9 +1181,9 @@ the ``rst_n`` gates of ``upd.rsp_valid`` and ``walk.rsp_valid`` miss by
 the reset net, which the floorplan removes. The same reset chain leaves
 ``cfg`` and ``bucket`` under 100 ps after synthesis.
 
-``make pnr-table`` fails, because the sign-off summaries of ``update_start``,
-``report``, ``update_context``, ``purge`` and ``walk_share`` are not in one
-build folder with the others.
+``make pnr-table`` fails, because the sign-off summaries of the partitions
+are not in one build folder. ``update_start`` was laid out again at 68c25a8
+and gave the figures of the table exactly.
 
 ``make gls`` at bdfe319 gave 658,055 cells for the whole block against
 600,000, ``ldw_update`` 171,033 against 150,000, ``ldw_dispatch`` 27,338
