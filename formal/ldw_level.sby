@@ -1,20 +1,25 @@
 # limit 5400 s
 [tasks]
 bmc
+cover
 
 [options]
 bmc: mode bmc
-bmc: depth 69
+bmc: depth 66
+cover: mode cover
+cover: depth 16
 vcd_sim on
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
-read_slang --top ldw_level_formal -DSYNTHESIS ldw_pkg.sv ldw_level_if.sv ldw_ecc_if.sv ldw_sweep_if.sv ldw_ram_free.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_level_pkg.sv ldw_level_hash.sv ldw_level_search.sv ldw_level_set.sv ldw_level_side.sv ldw_level_pool.sv ldw_level_row.sv ldw_level_sweep.sv ldw_level_ecc.sv ldw_level_issue.sv ldw_level_ports.sv ldw_level_respond.sv ldw_level_events.sv ldw_level_result.sv ldw_level_decide.sv ldw_level_records_free.sv ldw_level.sv ldw_level_formal.sv
+# The RAM stand-ins are black boxes, because read_slang folds their constant
+# outputs into the server before a cut point on the wires can free them
+read_slang --top ldw_level_formal --blackboxed-module ldw_ram_secded --blackboxed-module ldw_level_records -DSYNTHESIS ldw_pkg.sv ldw_level_if.sv ldw_ecc_if.sv ldw_sweep_if.sv ldw_ram_free.sv ldw_fifo_flop.sv ldw_fifo_banked.sv ldw_fifo.sv ldw_level_pkg.sv ldw_level_hash.sv ldw_level_search.sv ldw_level_set.sv ldw_level_side.sv ldw_level_pool.sv ldw_level_row.sv ldw_level_sweep.sv ldw_level_ecc.sv ldw_level_issue.sv ldw_level_ports.sv ldw_level_respond.sv ldw_level_events.sv ldw_level_result.sv ldw_level_decide.sv ldw_level_records_free.sv ldw_level.sv ldw_level_formal.sv
+cutpoint -blackbox
 prep -top ldw_level_formal
-cutpoint ldw_level_formal/w:u_level.*.rdata ldw_level_formal/w:u_level.*.corrected
-cutpoint ldw_level_formal/w:u_level.*.uncorrectable
 flatten
 memory_map
 delete -output

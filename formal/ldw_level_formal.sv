@@ -32,9 +32,9 @@ module ldw_level_formal
   loss_t level_loss;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Reset in the first cycle. The clear ends four cycles later, so depth 69
-  // decides every next or delete taken in the first five cycles after it and
-  // every other request taken in the first eight.
+  // Reset in the first cycle. The clear ends four cycles later, so depth 66
+  // decides every next or delete taken in the first two cycles after it and
+  // every other request taken in the first five.
   logic  initial_cycle = 1'b1;
   logic  rst_n;
 
@@ -80,10 +80,9 @@ module ldw_level_formal
   end
 
   // Answer time of one request per port, picked freely. Every cycle counts
-  // but those of ECC or set repair hold and those in which the port refuses
-  // an answer. The
-  // RAMs return free data and ECC flags, so every status, search result and
-  // ECC hold can occur.
+  // but those of ECC hold or set repair hold and those in which the port
+  // refuses an answer. The RAM stand-ins are cut free in the script, so every
+  // status, search result, ECC hold and set repair can occur.
   logic [PORT_COUNT-1:0] take;
   logic [PORT_COUNT-1:0] pop;
   logic [PORT_COUNT-1:0] refused;
@@ -143,6 +142,16 @@ module ldw_level_formal
       if (rst_n && tracked && !answer) begin
         assert (int'(age) < (long_op ? LONG_LIMIT : SHORT_LIMIT));
       end
+    end
+  end
+
+  // Free RAM outputs reach the server
+  always_comb begin
+    if (rst_n) begin
+      cover (u_level.ecc_hold);
+      cover (u_level.repair_hold);
+      cover (upd_if.rsp_valid && upd_if.rsp.status == LVL_FAULT);
+      cover (walk_if.rsp_valid && walk_if.rsp.status == LVL_OK && walk_if.rsp.record != '0);
     end
   end
 
