@@ -1,5 +1,6 @@
 // RAM stand-in for proofs in which read data and ECC flags are left free.
-// The script cuts the outputs, so every read may return anything.
+// Read it as a black box and cut it, because read_slang folds the constant
+// outputs below into the logic before a cut point on the wires can act.
 module ldw_ram_secded #(
     parameter int DEPTH = 256,
     parameter int DATA_WIDTH = 32,
