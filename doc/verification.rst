@@ -597,11 +597,12 @@ Each unit is checked at small sizes by a harness in ``formal/``.
        bucket twice or loses one, and ``free_count`` matches (four buckets,
        clients write only buckets they own and free only real chains)
      - Bounded, depth 16
-   * - ``ldw_level``
+   * - ``ldw_level`` (bmc, cover)
      - A request is answered within 56 cycles of being taken, 59 for
        a next or delete, not counting the cycles named under Level answer
-       time (two instruments, four levels, two sets per bank)
-     - Bounded, depth 69
+       time (two instruments, four levels, two sets per bank, free RAM data
+       and ECC flags)
+     - Bounded, depth 66
    * - ``ldw_walk`` (step, own)
      - A walk context spends at most 14 own cycles between two events, and
        at most 4 own cycles per command plus 8 per bucket read answer and 4
@@ -633,9 +634,10 @@ Each ``.sby`` file gives its time limit in a ``# limit`` line, and
 limit). A proof must finish with at least twice its run time to spare, so
 each limit is at least three times the longest time measured with
 ``taskset -c 0,1 env FORMAL_JOBS=2 formal/run.sh``. The first table gives two
-such runs, made before f7038e0, for every proof but the walk proof, which has
-changed since. ``formal/run.sh`` starts the proofs longest limit first, and CI
-runs them beside lint, the tests and elaboration. Other builds kept the
+such runs, made before f7038e0, for every proof but the walk and level
+proofs, which have changed since. ``formal/run.sh`` starts the proofs
+longest limit first, and CI runs them beside lint, the tests and
+elaboration. Other builds kept the
 machine's load average between 7 and 20 during the first run and near 10
 during the second, so a proof had a fifth of a core to a whole one.
 
@@ -654,28 +656,29 @@ during the second, so a proof had a fifth of a core to a whole one.
      - 704 s, 322 s
      - 258 s, 124 s
      - 2,400 s
-   * - ``ldw_level``
-     - 252 s
-     - 81 s
-     - 5,400 s
    * - ``ldw_fifo`` (flop, banked)
      - 3 s, 37 s
      - 1 s, 11 s
      - 120 s
 
-The times in the first table were measured at depth 37 for ``ldw_level``. At
-depth 69, ``ldw_level`` took 1,826 s of wall time (508 s of CPU time) on a
-machine with a load average near 25, so its limit is three times that wall
-time.
-
 The second table gives the walk proof, and the level proof at depth 69 with
 several engines, each run alone with ``sby`` under ``/usr/bin/time -v`` at
-91f9d61, while other
-builds kept the load average between 13 and 21. CPU time is user plus system
-time. The level proof stays with ``abc bmc3``, which needed the least CPU
-time of the engines we tried. The walk proof's limit of 1,800 s is five times
-its longest wall time here, because in CI it shares two cores with the
-tests. The walk-level proof was run the same way at 68c25a8, on one core
+91f9d61, while other builds kept the load average between 13 and 21. CPU
+time is user plus system time. At 91f9d61 the level proof's RAM stand-ins
+still read as zero, because ``read_slang`` had folded their constant outputs
+into the server, and on that model ``abc bmc3`` needed the least CPU time of
+the engines we tried. The rows marked "free" are of the proof as it is now,
+run with ``sby`` under ``/usr/bin/time`` at 25019be with the script change
+alone, two proofs at a time and a load average between 5 and 9. Free data
+and ECC flags make the proof about three times as slow. About half of that
+comes from the ECC and set repair holds, because with the flags tied to zero
+and the data left free the solver passed step 63 after 277 s, against 515 s
+with free flags and 116 s with both at zero. The level proof therefore stops
+at depth 66 (see Level answer time). The depth 69 run passed step 65, the
+last of depth 66, after 811 s of solver time, so the limit of 5,400 s is
+more than five times the time of the bmc task. The walk proof's limit of
+1,800 s is five times its longest wall time here, because in CI it shares
+two cores with the tests. The walk-level proof was run the same way at 68c25a8, on one core
 with a load average near 7, and its limit of 2,400 s is five times the wall
 time of its cover task for the same reason.
 
@@ -712,26 +715,41 @@ time of its cover task for the same reason.
      - 447 s
      - 449 s
      - PASS
-   * - ``ldw_level``
+   * - ``ldw_level``, depth 69, zero
      - ``abc bmc3``
      - 466 s
      - 761 s
      - PASS
-   * - ``ldw_level``
+   * - ``ldw_level``, depth 69, zero
      - ``abc bmc3`` after ``dc2``
      - 506 s
      - 697 s
      - PASS
-   * - ``ldw_level``
+   * - ``ldw_level``, depth 69, zero
      - ``abc bmc3`` after ``scorr`` and ``dc2``
      - 624 s
      - 1,370 s
      - PASS
-   * - ``ldw_level``
+   * - ``ldw_level``, depth 69, zero
      - ``smtbmc yices``
      - About 450 s when stopped
      - About 930 s when stopped
      - Not finished, at step 52 of 69
+   * - ``ldw_level``, depth 69, zero, run beside the next row
+     - ``abc bmc3``
+     - 967 s
+     - 1,000 s
+     - PASS
+   * - ``ldw_level``, depth 69, free, not used
+     - ``abc bmc3``
+     - 2,836 s
+     - 2,929 s
+     - PASS
+   * - ``ldw_level`` (cover), depth 20, free, same cover points
+     - ``smtbmc bitwuzla``
+     - 161 s
+     - 172 s
+     - PASS, last point at step 14
 
 Level answer time
 ~~~~~~~~~~~~~~~~~
@@ -789,15 +807,22 @@ walk ports in turn:
      - 50, or 53 for a next or delete
 
 The checker and the proof use 56 and 59, which keeps a few cycles of margin
-over this count. They leave two kinds of cycle out:
+over this count. They leave three kinds of cycle out:
 
 * Cycles in which the port refuses an answer. Each one delays the answers
   behind it by one cycle, through the port's answer FIFO and its credits.
   A head without a credit ages but does not take the hold, so a client that
   refuses answers never stops another port.
-* Cycles of ECC hold. Nothing issues while an ECC event queue holds two or
-  more events, and how long that lasts depends on how many errors the RAMs
-  return.
+* Cycles of ECC hold (``ecc_hold``). Nothing issues while an ECC event queue
+  holds two or more events, and how long that lasts depends on how many
+  errors the RAMs return.
+* Cycles of set repair hold (``repair_hold``). Nothing issues from the cycle
+  a lookup meets a damaged hash set until that set has been written back
+  empty, which waits for a cycle in which the hash port is idle.
+
+Both stop their count in every cycle in which ``ecc_hold`` or
+``repair_hold`` is high, so the bound says nothing about how long a burst of
+errors holds the server.
 
 When the purge also deletes, as it does in the system, a third port can
 hold the head on its side, and the same steps allow up to 68, or 71 for a next or
@@ -805,13 +830,21 @@ delete. In the system only one tag or the purge holds an instrument at a
 time, so no other port holds the side of a request.
 
 The proof runs the server with two instruments, four levels and two sets per
-bank. The RAMs return free read data and ECC flags, so every status, search
-result and ECC event is possible. The update port may send any operation,
-the walk port reads, writes, nexts and deletes, and the purge port reads. The
+bank. Its RAM stand-ins are read as black boxes and cut, so the RAMs return
+free read data and free ECC flags in every cycle, whether a read was made or
+not. Every status, search result, ECC hold and set repair can therefore
+occur. The proof's cover task asks for a set repair hold, an ECC hold, a
+faulted update answer and a walk answer with a nonzero record, which a run
+to depth 20 reached at steps 1, 3, 13 and 14. With the outputs folded to
+zero, as they were before the stand-ins became black boxes, none of the four
+was reached within 20 steps. The update port may send any operation, the
+walk port reads, writes, nexts and deletes, and the purge port reads. The
 proof follows one request per port, picked freely, and checks the count above
 every cycle until its answer is valid. The clear ends four cycles after
-reset, so depth 69 decides every next or delete taken in the first five
-cycles after it and every other request taken in the first eight.
+reset, so depth 66 decides every next or delete taken in the first two
+cycles after it and every other request taken in the first five. Depth 69,
+which decides three more cycles of each, also passes, but it took 2,929 s
+and passed step 65, the last of depth 66, after 811 s (see Formal proofs).
 
 The unit test ``level_starve`` runs the pattern above until the create is
 answered, and its watchdog stops a starved run.
