@@ -1,5 +1,6 @@
 // Level record RAM stand-in for proofs in which read data and ECC flags are
-// left free. The script cuts the outputs, so every read may return anything.
+// left free. Read it as a black box and cut it, because read_slang folds the
+// constant outputs below into the logic before a cut point on the wires can act.
 module ldw_level_records
   import ldw_level_pkg::*;
 #(
