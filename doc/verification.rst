@@ -1207,12 +1207,13 @@ the edge or give the partition a larger die.
 23.2 GB of memory at six threads before it was stopped, so it must run alone
 with fewer threads.
 
-``level`` synthesizes to 59,942 cells at 32a8098, 58 under the 60,000-cell
-partition limit. Its logic paths keep at least +61.1 ps after synthesis, but
-the ``rst_n`` gates of ``upd.rsp_valid`` and ``walk.rsp_valid`` miss by
-58.3 ps. ABC hangs those port gates at the far end of a chain of buffers on
-the reset net, which the floorplan removes. The same reset chain leaves
-``cfg`` and ``bucket`` under 100 ps after synthesis.
+``level`` synthesizes to 59,942 cells, 58 under the 60,000-cell partition
+limit. After synthesis the ``rst_n`` gates of ``upd.rsp_valid`` and
+``walk.rsp_valid`` miss by 58.3 ps, because ABC hangs them at the far end of
+a chain of buffers on the reset net. The floorplan removes that chain, and
+the layout at 68c25a8 passes at +6.1 ps. Its detailed routing took 2 h 23 min
+at four threads and peaked at 23.8 GB, so it must run alone. The same reset
+chain leaves ``cfg`` and ``bucket`` under 100 ps after synthesis.
 
 ``make pnr-table`` fails, because the sign-off summaries of the partitions
 are not in one build folder. ``update_start`` was laid out again at 68c25a8

@@ -121,7 +121,7 @@ made again.
 | Partition | Result | RTL | SDC | Setup WC / BC (ps) | Hold WC / BC (ps) | Instances | Area (µm²) |
 |---|---|---|---|---|---|---|---|
 | `ingress` | PASS | 7670bdf (current) | load | +96.5 / +245.3 | +45.3 / +2.5 | 29,360 | 1,737.6 |
-| `update_start` | PASS | 3764546 (current) | load | +741.8 / +1,044.5 | +46.3 / +7.7 | 8,193 | 541.2 |
+| `update_start` | PASS | 3764546 (current), again at 68c25a8 | load | +741.8 / +1,044.5 | +46.3 / +7.7 | 8,193 | 541.2 |
 | `report` | PASS | 3764546 (current) | load | +107.2 / +256.6 | +47.2 / +6.0 | 33,120 | 2,092.4 |
 | `dispatch` | PASS | 2d73d0b (current) | load | +42.1 / +126.3 | +36.0 / +3.6 | 63,804 | 4,119.2 |
 | `walk_context` | PASS | f9db805 (current) | load | +41.9 / +199.8 | +49.7 / +6.2 | 116,509 | 6,360.0 |
@@ -131,8 +131,8 @@ made again.
 | `cfg` | PASS | 7670bdf (current) | load | +123.9 / +230.8 | +41.1 / +7.7 | 85,565 | 4,627.2 |
 | `walk_share` | PASS | 3764546 (current) | load | +101.9 / +232.2 | +41.2 / +4.3 | 76,990 | 4,386.9 |
 | `oid` | synthesis PASS, not laid out | ef5b31c (current) | load, synthesis only | +124.0 / +255.3 after synthesis | | 49,435 cells after synthesis | |
-| `level` | synthesis FAIL on the `rst_n` port paths, not laid out | 32a8098 (current) | load, synthesis only | -58.3 / +167.5 after synthesis | | 59,942 cells after synthesis | |
-| `bucket` | FAIL in global routing (congestion) | f9db805 (current) | load | +33.4 / +216.5 after synthesis | | 45,822 cells after synthesis | |
+| `level` | PASS | 68c25a8 (current) | load | +6.1 / +202.9 | +23.9 / +1.4 | 190,054 | 17,835.0 |
+| `bucket` | FAIL in global routing (congestion, 964 units of overflow) | 68c25a8 (current) | load | +33.4 / +216.5 after synthesis | | 45,822 cells after synthesis | |
 
 `ldw_update` as a whole (139,518 cells) is over the 60,000-cell partition
 limit, so its engine, its load step and one of its eight identical context
@@ -147,7 +147,8 @@ sign-off, or in the section that a line names.
 | Item | Reason |
 |---|---|
 | Release 1.0 is not declared | The layout is not complete, and the synthesis, gate-level and long-run figures are from older RTL |
-| Layout is not complete | `oid`, `level` and `bucket` must still be laid out under the current SDC. `bucket` failed global routing, `level` misses on its `rst_n` port paths after synthesis, `oid` must route alone with fewer threads, and `make pnr-table` fails |
+| Layout is not complete | `oid` is not laid out under the current SDC, and its detailed routing needs about 23 GB at four threads or more. `make pnr-table` fails, because the sign-off summaries are not in one build folder |
+| `bucket` misses the layout | Global routing failed twice on the same RTL, with 964 units of overflow at best, all behind the middle of the top pin edge (Verification, Layout and sign-off) |
 | The level partition is 58 cells under the partition limit | Any growth of the level server puts `make pnr PART=level` over 60,000 cells again |
 | The glue of `ldw_update` between its partitions has no port budget | Two partitions that pass alone can miss side by side, so the glue must be registered or timed on the whole unit with glue classes (design review row 85) |
 | The cell budgets at the `make pnr` sizes are not measured on the current RTL | `make gls` last ran at bdfe319, and the units' own syntheses add up to an estimate |
