@@ -168,11 +168,11 @@ sign-off, or in the section that a line names.
 | Two walk contexts skipping buckets of four own orders reach one bucket every four cycles each | The report port takes two records a cycle for both contexts (`make test-walk_skip_rate`) |
 | The order-ID RAMs take the decide stage's write data during the start-up clear | `make oid-gls` shows it zero for the order-ID partition (netlist of fd39e12), but `make gls` has not run on this RTL (design review row 104) |
 | The level answer bound is not proven for the purge port's writes, deletes and releases | The level proof lets the purge only read and mark lost, so that traffic rests on assertions (Verification, Level answer time) |
-| The level answer bound leaves out ECC hold cycles | A burst of level ECC events, or a damaged hash set met by a lookup, holds issue, so no fixed bound holds then |
+| The level answer bound leaves out ECC and set-repair hold cycles | A burst of level ECC events, or a damaged hash set met by a lookup, holds issue, so no fixed bound holds then |
 | The walk response bound under load stands partly on stated figures | With the built level server used by nothing else, an emptied level of two buckets is proven answered within 50 counted cycles (`ldw_walk_level`, depth 60). The 412 cycles under load use the level proof's 56 and 59 cycles and port waits that are stated (Verification, Walk response time) |
 | The top level cannot reach the level server's starving pattern | `top_level_age` passes with and without the age hold, and `make test-level_starve` is the test of the rule |
 | The level server's answer and event queues are checked in simulation only | They are slot queues of their own, bound to `ldw_fifo_checker`, and the `ldw_fifo` proof does not cover them (design review row 106) |
-| The proofs need long time limits on a loaded machine | The level proof's limit is 5,400 s, the bucket proof's 2,400 s and the walk proof's 1,800 s |
+| The proofs need long time limits on a loaded machine | The level proof's limit is 5,400 s, the bucket and walk-level proofs' 2,400 s and the walk proof's 1,800 s |
 | Inside a damaged hash set, the level-found check of a next stays off for the instruments that no recovery sweeps | The checker exempts each instrument in the damaged set until a sweep of that instrument is done |
 | The book model counts only levels of its own book against the capacity band | Levels that hold only covered orders not yet removed are not counted |
 | The book model cannot tell whether a participant, firm or STP-key mass cancel passes over a level where it covers no order | The storage-error tests rest a covered order beside the damaged one to avoid the case |
