@@ -84,11 +84,10 @@ the stash, and `OID_FULL` is not expected below 256 orders.
 
 ## Results
 
-Every row comes from one `.ci/run` on a fresh clone of f779e0c on two cores
-(`taskset -c 0,1`), with an empty HOME and `CI=true`, unless it names another
-commit, in which case it was measured there and not repeated on the current
-RTL. The commits after f779e0c change only the README and the layout
-settings of `bucket`.
+A row without a commit comes from one `.ci/run` on a fresh clone of f779e0c
+on two cores (`taskset -c 0,1`), with an empty HOME and `CI=true`. A row that
+names a commit was measured there. The commits after f779e0c add tests and
+proofs and change no synthesized RTL.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -100,9 +99,9 @@ settings of `bucket`.
 | Tests | all pass | 386 passed, 2 known failures (`top_recover_cycles`, `top_commit_after_go_load`) | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | line 98.7% (1,132 of 1,147), branch 98.9% (1,492 of 1,508) | `make coverage` |
 | Cover points and stimulus bins | all | 58 of 58 cover points, 192 of 192 bins | `make coverage` |
-| Formal proofs | all pass | 9 of 9 (level 376 s, walk 112 s and 444 s, bucket 124 s) | `make formal` |
+| Formal proofs | all pass | 12 of 12 on two cores beside the tests at 5e90ac6 (level 1,036 s and cover 131 s, walk-level 248 s and cover 432 s, walk 294 s and 1,419 s, bucket 266 s and cover 97 s) | `make formal` |
 | Mutants | all caught, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| `.ci/run` on two cores | aims at half an hour | 70 minutes 20 seconds, fresh clone (f779e0c) | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
+| `.ci/run` on two cores | at most 75 minutes, aims at half an hour | over 75 minutes at 5e90ac6, stopped at 76 minutes with the proofs and builds done and 6 tests run. 70 minutes 20 seconds at f779e0c | `.ci/run` under `taskset -c 0,1`, empty HOME, `CI=true` |
 | Long constrained-random run, seed 4 | no error | 40,025 messages, storage audit clean (69ebbcb) | `make test-top_random_all_long LONG=1 TEST_TIMEOUT=14400` |
 | Full-size synthesis before placement | positive setup slack at both corners | +493.3 / +962.7 ps, 729,779 cells (9d2e5ef) | `make synth` |
 | Whole `ldw_top` at the `make pnr` sizes | at most 600,000 cells | 658,055 (bdfe319), missed. Not made on the current RTL, where the units' own syntheses add up to 536,465 | `make gls`, and for the sum `make pnr-synth PART=<unit>` |
@@ -153,7 +152,7 @@ sign-off, or in the section that a line names.
 | The glue of `ldw_update` between its partitions has no port budget | Two partitions that pass alone can miss side by side, so the glue must be registered or timed on the whole unit with glue classes (design review row 85) |
 | The cell budgets at the `make pnr` sizes are not measured on the current RTL | `make gls` last ran at bdfe319, and the units' own syntheses add up to an estimate |
 | An epoch commit written after `REANCHOR_CTRL.GO` can wait far longer than 64 cycles | It waits until the re-anchor is sequenced (specification, Epochs), 4,695 cycles in `make test-top_commit_after_go_load`, a known failure |
-| `.ci/run` on two cores does not meet the half-hour aim | The requirements aim at half an hour once every unit runs at the top level, and the two-core run took 70 minutes 20 seconds |
+| `.ci/run` on two cores is over its 75-minute limit and the half-hour aim | At 5e90ac6 the proofs and testbench builds took 64 minutes on two cores. The level proof with free RAM data and the walk-level proof add about 1,800 s of proof CPU time |
 | `MASS_DONE` waits for every message in flight at its filter's retire | Also for a long sweep on another instrument, which cannot carry a record of its generation (design review row 88) |
 | A crossing add is slower while a filter that can cover its instrument is open | Over a live order it is acknowledged 35 to 36 cycles after its last beat, against 20 with no filter (`make test-top_cross_rate_participant`, design review rows 94, 97 and 98) |
 | A `MASS_CANCEL` record that leaves ahead of its place in a message is not caught | At the ports it looks the same as one from background removal (design review row 95) |
