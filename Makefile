@@ -66,8 +66,6 @@ SLANG_FLAGS := -Werror --quiet
 
 TBS :=
 TESTS :=
-LONG_BUILDS :=
-LONG_TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk dv/top/tests.mk))
 include dv/coverage/coverage.mk
 
@@ -138,14 +136,11 @@ endef
 $(foreach tb,$(TBS),$(eval $(call TB_RULES,$(tb))))
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 
-# Testbenches and tests that take longest, named in LONG_BUILDS and LONG_TESTS
-# of the tests.mk files, start first, so that the last job of a parallel make
-# is never one of them while the other cores idle
-long_first = $(filter $(2),$(1)) $(filter-out $(2),$(1))
-STATUS_FILES := $(foreach t,$(call long_first,$(TESTS),$(LONG_TESTS)),$(RESULTS)/$(t).status)
-TB_BINARIES := $(foreach tb,$(call long_first,$(TBS),$(LONG_BUILDS)),$(BUILD)/$(tb)/$(tb))
+STATUS_FILES := $(TESTS:%=$(RESULTS)/%.status)
+TB_BINARIES := $(foreach tb,$(TBS),$(BUILD)/$(tb)/$(tb))
 
-# Every testbench, without running a test
+# Every testbench, without running a test. The top-level testbenches come
+# first in TBS, so their long builds start first.
 testbenches:
 	@$(if $(TB_BINARIES),$(MAKE) --no-print-directory -k -j $(JOBS) $(TB_BINARIES))
 

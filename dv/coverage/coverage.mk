@@ -35,7 +35,8 @@ cov_points = $(if $(call cov_defines,$(1)),$(COV_POINTS))
 .PHONY: coverage
 
 # Runs only the tests without a current result, so after make test it only
-# reports
+# reports. The top-level testbenches come first in TBS, so their long builds
+# start first.
 coverage:
 	@rm -rf $(COV_DIR)/annotated
 	@$(if $(STATUS_FILES),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -s --no-print-directory -k -j $(JOBS) \

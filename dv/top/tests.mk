@@ -25,12 +25,6 @@ tb_ldw_top_wide_FILES := $(LDW_TOP_FILES)
 tb_ldw_top_wide_FLAGS := -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0' \
   $(WIDE_SIZES)
 
-LONG_BUILDS += tb_ldw_top
-
-# Tests of several minutes
-LONG_TESTS += top_free_order_steady top_free_order_held top_purge_load_back_to_back \
-  top_sustained_rate top_random_all_seed1 top_random_all_seed2 top_random_all_seed3
-
 # The classes are included into the package, so rebuild when they change
 $(BUILD)/tb_ldw_top/tb_ldw_top $(BUILD)/tb_ldw_top_wide/tb_ldw_top_wide: $(LDW_TOP_DEPS)
 

@@ -23,9 +23,7 @@ BUCKET_TB_FILES := $(BUCKET_RTL_FILES) \
   dv/unit/bucket/tb_bucket_pkg.sv \
   dv/unit/bucket/tb_bucket.sv
 
-BUCKET_TB_FLAGS := $(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD)
-
-$(call add_tb,tb_bucket,tb_bucket,$(BUCKET_TB_FILES),$(BUCKET_TB_FLAGS))
+$(call add_tb,tb_bucket,tb_bucket,$(BUCKET_TB_FILES),$(UNIT_TB_FLAGS))
 
 BUCKET_TESTS := smoke random reuse exhaust walk_rate arbitration ecc reset freelist_cut
 
@@ -33,6 +31,6 @@ $(call add_tests,bucket,tb_bucket,$(BUCKET_TESTS))
 $(call add_test,bucket_random_seed2,tb_bucket,+seed=2 +test=random)
 $(call add_test,bucket_random_seed3,tb_bucket,+seed=3 +test=random)
 
-$(call add_tb,tb_bucket_full,tb_bucket,$(BUCKET_TB_FILES),$(BUCKET_TB_FLAGS) -GBUCKET_COUNT=16384)
+$(call add_tb,tb_bucket_full,tb_bucket,$(BUCKET_TB_FILES),$(UNIT_TB_FLAGS) -GBUCKET_COUNT=16384)
 
 $(call add_tests,bucket_full,tb_bucket_full,smoke random exhaust reset)

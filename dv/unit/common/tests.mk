@@ -10,7 +10,7 @@ $(call add_tb,tb_ram,tb_ram,$(COMMON_RTL_FILES) \
   dv/unit/common/tb_secded_ref_pkg.sv \
   dv/unit/common/tb_ram_lane.sv \
   dv/unit/common/tb_ram_secded_lane.sv \
-  dv/unit/common/tb_ram.sv,$(UNIT_TB_QUICK_BUILD))
+  dv/unit/common/tb_ram.sv)
 
 $(call add_tb,tb_fifo,tb_fifo,$(COMMON_RTL_FILES) \
   dv/unit/common/tb_fifo_lane.sv \

@@ -16,8 +16,8 @@ COMMON_RTL_FILES := \
 # Lint style is held on the RTL by make lint, not on the testbenches
 UNIT_TB_FLAGS := -Wno-lint -Wno-style
 
-# Most unit tests run for seconds while their testbenches take minutes to
-# compile, so those testbenches build their C++ without optimization
+# The oid and cfg tests run for seconds while their testbenches take minutes
+# to compile, so those build their C++ without optimization
 UNIT_TB_QUICK_BUILD := -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
 define TB_DECLARATION

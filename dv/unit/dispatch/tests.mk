@@ -26,8 +26,7 @@ DISPATCH_TB_FILES := \
   dv/unit/dispatch/tb_ldw_dispatch.sv
 
 # The saved table copies are whole packed tables, which SIDEEFFECT flags wrongly
-$(call add_tb,tb_ldw_dispatch,tb_ldw_dispatch,$(DISPATCH_TB_FILES), \
-  $(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) -Wno-SIDEEFFECT)
+$(call add_tb,tb_ldw_dispatch,tb_ldw_dispatch,$(DISPATCH_TB_FILES),$(UNIT_TB_FLAGS) -Wno-SIDEEFFECT)
 
 $(call add_test,dispatch_latency,tb_ldw_dispatch)
 $(call add_test,dispatch_hazard,tb_ldw_dispatch)

@@ -11,7 +11,7 @@ INGRESS_TB_FILES := \
   rtl/ingress/ldw_ingress_checker.sv \
   dv/unit/ingress/tb_ldw_ingress.sv
 
-$(call add_tb,tb_ldw_ingress,tb_ldw_ingress,$(INGRESS_TB_FILES),$(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD))
+$(call add_tb,tb_ldw_ingress,tb_ldw_ingress,$(INGRESS_TB_FILES),$(UNIT_TB_FLAGS))
 
 $(call add_test,ingress_fields,tb_ldw_ingress)
 $(call add_test,ingress_framing,tb_ldw_ingress)

@@ -35,7 +35,7 @@ LEVEL_TB_FILES := $(LEVEL_RTL_FILES) \
   dv/unit/level/tb_level_pkg.sv \
   dv/unit/level/tb_level.sv
 
-LEVEL_TB_FLAGS := $(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) --timescale 1ns/1ps
+LEVEL_TB_FLAGS := $(UNIT_TB_FLAGS) --timescale 1ns/1ps
 
 $(call add_tb,tb_level,tb_level,$(LEVEL_TB_FILES),$(LEVEL_TB_FLAGS))
 $(call add_tb,tb_level_full,tb_level,$(LEVEL_TB_FILES), \
@@ -57,7 +57,8 @@ LEVEL_QUEUE_FILES := $(LEVEL_RTL_FILES) \
   dv/unit/level/tb_level_queues_ref.sv \
   dv/unit/level/tb_level_queues.sv
 
-$(call add_tb,tb_level_queues,tb_level_queues,$(LEVEL_QUEUE_FILES),$(LEVEL_TB_FLAGS))
+$(call add_tb,tb_level_queues,tb_level_queues,$(LEVEL_QUEUE_FILES), \
+  $(LEVEL_TB_FLAGS) $(UNIT_TB_QUICK_BUILD))
 
 LEVEL_QUEUE_TESTS := ecc_random ecc_burst ecc_reset rsp_random rsp_full rsp_reset
 $(call add_tests,level_queue,tb_level_queues,$(LEVEL_QUEUE_TESTS))
@@ -79,9 +80,10 @@ $(foreach size,8 16 256 12 100,$(foreach name,codes random, \
     tb_level_sweep_pick$(if $(filter 8,$(size)),,_$(size)),+seed=1 +test=$(name))))
 
 # Set sweep of the whole server at the layout size and at instrument counts
-# that are not powers of two, with entries of unserved codes planted
+# that are not powers of two, with entries of unserved codes planted. These
+# short tests build without C++ optimization, as the queue testbench does.
 $(foreach size,16 12 100,$(call add_tb,tb_level_$(size),tb_level,$(LEVEL_TB_FILES), \
-  $(LEVEL_TB_FLAGS) -GINSTR_COUNT=$(size)))
+  $(LEVEL_TB_FLAGS) $(UNIT_TB_QUICK_BUILD) -GINSTR_COUNT=$(size)))
 $(foreach size,16 12 100,$(call add_test,level_sweep_served_$(size), \
   tb_level_$(size),+seed=1 +test=served))
 $(call add_test,level_sweep_pick_writes_8,tb_level_sweep_pick,+seed=1 +test=writes)

@@ -47,7 +47,6 @@ $(call add_test,oid_random_seed2,tb_oid,+seed=2 +test=random)
 $(call add_test,oid_random_seed3,tb_oid,+seed=3 +test=random)
 $(call add_test,oid_capacity,tb_oid_tiny,+seed=1 +test=capacity)
 $(call add_test,oid_fill,tb_oid_full,+seed=1 +test=fill)
-LONG_TESTS += oid_fill
 $(call add_test,oid_random_tiny,tb_oid_tiny,+seed=1 +test=random_tiny)
 $(call add_test,oid_random_tiny_seed2,tb_oid_tiny,+seed=2 +test=random_tiny)
 

@@ -25,8 +25,7 @@ PURGE_RTL_FILES := \
   rtl/purge/ldw_purge.sv \
   rtl/purge/ldw_purge_checker.sv
 
-$(call add_tb,tb_purge,tb_purge,$(PURGE_RTL_FILES) dv/unit/purge/tb_purge.sv, \
-  $(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD))
+$(call add_tb,tb_purge,tb_purge,$(PURGE_RTL_FILES) dv/unit/purge/tb_purge.sv,$(UNIT_TB_FLAGS))
 
 PURGE_TESTS := basic scopes compact compact_only watermark reuse ecc compact_idle ecc_compact ecc_link ecc_epoch
 PURGE_TESTS += delete_fault link_cut link_cut_empty attr_bad empty_level

@@ -31,7 +31,6 @@ UPDATE_RTL_FILES := \
 # gcc takes over ten CPU-minutes to compile at -Os and half a minute at -O0
 $(call add_tb,tb_ldw_update,tb_ldw_update,$(UPDATE_RTL_FILES) dv/unit/update/tb_ldw_update.sv, \
   $(UNIT_TB_FLAGS) -MAKEFLAGS OPT_FAST=-O0)
-LONG_BUILDS += tb_ldw_update
 
 $(call add_test,update_smoke,tb_ldw_update,+seed=1)
 $(call add_test,update_smoke_seed2,tb_ldw_update,+seed=2)

@@ -34,7 +34,7 @@ WALK_RTL_FILES := \
 
 $(call add_tb,tb_walk,tb_ldw_walk,$(WALK_RTL_FILES) \
   dv/unit/walk/tb_walk_pkg.sv \
-  dv/unit/walk/tb_ldw_walk.sv,$(UNIT_TB_FLAGS) $(UNIT_TB_QUICK_BUILD))
+  dv/unit/walk/tb_ldw_walk.sv,$(UNIT_TB_FLAGS))
 
 WALK_TESTS := policies skip_bucket decrement_equal cancel_oldest_chain fok_own fok_policies filters \
   key_zero unlink ecc_fault random reset skip_rate sweep_1000 response_time \
